@@ -366,9 +366,11 @@ package gj_pkg;
     logic [4:0]            idx;
   } gj_lane_t;
 
-  // Memory access from the AGU, valid in EX2
+  // Memory access from the AGU, valid in EX2. An access whose guard was false
+  // still arrives with exec low, so that the LSU returns its credit.
   typedef struct packed {
     logic                  valid;
+    logic                  exec;
     logic [ThreadBits-1:0] thread;
     logic                  enc_m1;
     logic                  store;
