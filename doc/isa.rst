@@ -197,15 +197,16 @@ LOOP and LOOPI
    ====== =========== ===================================================
 
 The LOOP end offset is bits 10:0 and the LOOPI end offset bits 7:0. Both are
-unsigned counts of words from the set-up bundle's PC to the first word of the
-last bundle of the body. The body starts at the bundle after the set-up
-bundle. The count is Ra[15:0] or the 8-bit immediate. A count of 0 skips the
-body and continues after its last bundle. Level 3 is illegal.
+unsigned counts of words from the set-up bundle's PC to the first word after
+the body, the loop's end PC. The body starts at the bundle after the set-up
+bundle, and its last bundle is the one whose next sequential PC equals the end
+PC. The count is Ra[15:0] or the 8-bit immediate. A count of 0 skips the body
+and continues at the end PC. Level 3 is illegal.
 
 When the last bundle of the body of the innermost active level completes
 without a taken branch, the count is decremented and, if it is still above
 zero, the next bundle is the start of the body. Otherwise the level becomes
-inactive and execution continues in sequence. A taken branch in the last
+inactive and execution continues at the end PC. A taken branch in the last
 bundle of a body leaves the level's count unchanged. Levels nest by number:
 level 1 must lie inside level 0 and level 2 inside level 1, and nested bodies
 must end on different bundles. Bodies of up to 32 bundles of the innermost
@@ -391,7 +392,7 @@ number reads 0 and ignores writes.
    0x04          THREADID  thread number, read only
    0x05          CYCLE     low 32 bits of the cycle counter, read only
    0x08 + 3l     LSl       loop level l start PC
-   0x09 + 3l     LEl       loop level l last-bundle PC
+   0x09 + 3l     LEl       loop level l end PC (first word after the body)
    0x0a + 3l     LCl       loop level l remaining count, 0 when the level is inactive
    0x14          GOLDX1    Gold register x1
    0x15          GOLDX2    Gold register x2

@@ -443,7 +443,7 @@ package gj_pkg;
   typedef struct packed {
     logic              active;
     logic [PcBits-1:0] start;
-    logic [PcBits-1:0] last;
+    logic [PcBits-1:0] end_pc;
     logic [15:0]       count;
   } gj_loop_t;
 
