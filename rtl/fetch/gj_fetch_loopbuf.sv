@@ -1,0 +1,132 @@
+// Loop buffer of one thread
+
+module gj_fetch_loopbuf
+  import gj_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                flush_i,
+    input  logic                write_i,
+    input  logic          [4:0] write_index_i,
+    // Valid and fault are implied for a buffered bundle, so they are not stored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gj_fe_bundle_t       write_bundle_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                start_i,
+    input  logic          [5:0] length_i,
+    input  logic                play_i,
+    input  logic                pop_i,
+    output logic                head_valid_o,
+    output gj_fe_bundle_t       head_o
+);
+
+  localparam int unsigned Entries = LoopBufBundles;
+  localparam int unsigned IndexBits = $clog2(Entries);
+  localparam int unsigned PrefetchDepth = 3;
+  localparam int unsigned SeedEntries = 2;
+
+  typedef struct packed {
+    logic [PcBits-1:0]          pc;
+    logic [PcBits-1:0]          next_pc;
+    logic [3:0]                 num_ops;
+    logic [PacketOps-1:0][31:0] ops;
+  } entry_t;
+
+  localparam int unsigned EntryBits = $bits(entry_t);
+
+  entry_t                 write_entry;
+  entry_t                 read_entry;
+  entry_t                 fifo_data;
+  entry_t                 fifo_head;
+  logic                   fifo_push;
+  logic                   fifo_full;
+  logic                   fifo_empty;
+  logic   [          1:0] fifo_count;
+  logic                   seed;
+  logic                   read_issue;
+  logic                   read_pending_q;
+  logic   [IndexBits-1:0] read_index_q;
+  logic   [IndexBits-1:0] last_index_q;
+
+  assign write_entry = '{
+          pc: write_bundle_i.pc,
+          next_pc: write_bundle_i.next_pc,
+          num_ops: write_bundle_i.num_ops,
+          ops: write_bundle_i.ops
+      };
+
+  gj_ram_1r1w #(
+      .Depth(Entries),
+      .Width(EntryBits)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .re_i   (read_issue),
+      .raddr_i(read_index_q),
+      .rdata_o(read_entry),
+      .we_i   (write_i),
+      .waddr_i(write_index_i),
+      .wdata_i(write_entry)
+  );
+
+  // Seed the first two entries while filling, so playback starts without a gap
+  assign seed = write_i && write_index_i < IndexBits'(SeedEntries);
+
+  assign fifo_push = seed || (read_pending_q && !flush_i);
+  assign fifo_data = read_pending_q ? read_entry : write_entry;
+
+  gj_fifo #(
+      .T    (entry_t),
+      .Depth(PrefetchDepth)
+  ) u_prefetch (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(flush_i),
+      .push_i (fifo_push),
+      .data_i (fifo_data),
+      .full_o (fifo_full),
+      .pop_i  (pop_i),
+      .data_o (fifo_head),
+      .empty_o(fifo_empty),
+      .count_o(fifo_count)
+  );
+
+  // Read ahead while the prefetch queue has room
+  assign read_issue = play_i && !flush_i
+                   && ({1'b0, fifo_count} + {1'b0, read_pending_q} < 3'(PrefetchDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+      read_index_q   <= '0;
+      last_index_q   <= '0;
+    end else begin
+      read_pending_q <= read_issue;
+      if (start_i) begin
+        last_index_q <= IndexBits'(length_i - 6'd1);
+        read_index_q <= (length_i > 6'(SeedEntries)) ? IndexBits'(SeedEntries) : '0;
+      end else if (read_issue) begin
+        read_index_q <= (read_index_q == last_index_q) ? '0 : read_index_q + 1'b1;
+      end
+    end
+  end
+
+  assign head_valid_o = !fifo_empty;
+  assign head_o = '{
+          valid: 1'b1,
+          pc: fifo_head.pc,
+          next_pc: fifo_head.next_pc,
+          num_ops: fifo_head.num_ops,
+          fault: FaultNone,
+          ops: fifo_head.ops
+      };
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seed && read_pending_q))
+  else $error("gj_fetch_loopbuf: seed and read return in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !fifo_full)
+  else $error("gj_fetch_loopbuf: prefetch overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> length_i inside {[1 : Entries]});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+`endif
+
+endmodule
