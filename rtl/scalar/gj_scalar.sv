@@ -1,0 +1,373 @@
+// Scalar unit
+
+module gj_scalar
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Vector fields and the decoded immediate of rd_op_i are not needed here
+    input  gj_op_t   [   NumSlots-1:0]                   rd_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [Cfg.threads-1:0]                   kill_i,
+    output logic     [   NumSlots-1:0]                   ex1_guard_o,
+    output logic     [   NumSlots-1:0][            31:0] ex1_sa_o,
+    output logic     [   NumSlots-1:0][            31:0] ex1_sb_o,
+    input  gj_swb_t                                      v2_swb_i,
+    input  gj_lane_t [ReturnLanes-1:0]                   lane_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A scalar load returns its data in the low word of a lane
+    input  logic     [ReturnLanes-1:0][Cfg.vec_bits-1:0] lane_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output gj_ctl_t                                      ctl_o,
+    output logic     [ ThreadBits-1:0]                   cr_rd_thread_o,
+    output logic     [            7:0]                   cr_rd_num_o,
+    input  logic     [           31:0]                   cr_rdata_i
+);
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1;
+
+  // Scalar write ports
+  localparam int unsigned SwbS0Alu = 0;
+  localparam int unsigned SwbS0Mul = 1;
+  localparam int unsigned SwbS1Alu = 2;
+  localparam int unsigned SwbS1Mul = 3;
+  localparam int unsigned SwbCtl = 4;
+  localparam int unsigned SwbV2 = 5;
+  localparam int unsigned SwbLane = 6;
+  localparam int unsigned SwbDebug = SwbLane + ReturnLanes;
+  localparam int unsigned NumSwb = SwbDebug + 1;
+
+  // Predicate write ports
+  localparam int unsigned PwbS0 = 0;
+  localparam int unsigned PwbS1 = 1;
+  localparam int unsigned PwbCtl = 2;
+  localparam int unsigned PwbDebug = 3;
+  localparam int unsigned NumPwb = 4;
+
+  localparam int unsigned SlotScalar0 = 5;
+  localparam int unsigned SlotScalar1 = 6;
+  localparam int unsigned SlotControl = 7;
+
+  logic    [MaxThreads-1:0] kill;
+  gj_swb_t [    NumSwb-1:0] swb_port;
+  gj_swb_t [    NumSwb-1:0] swb_write;
+  gj_pwb_t [    NumPwb-1:0] pwb_port;
+  gj_pwb_t [    NumPwb-1:0] pwb_write;
+  gj_swb_t                  debug_swb;
+  gj_pwb_t                  debug_pwb;
+
+  // Commit-trace points
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the testbench only
+  gj_swb_t [    NumSwb-1:0] trace_swb;
+  gj_pwb_t [    NumPwb-1:0] trace_pwb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign kill = MaxThreads'(kill_i);
+
+  // Debug register access will drive these ports. Until run control has it they are tied off.
+  assign debug_swb = '0;
+  assign debug_pwb = '0;
+
+  // Collect write ports
+  gj_swb_t [1:0] alu_wb;
+  gj_swb_t [1:0] mul_wb;
+  gj_pwb_t [1:0] cmp_wb;
+  gj_swb_t       ctl_swb;
+  gj_pwb_t       ctl_pwb;
+
+  always_comb begin
+    swb_port[SwbS0Alu] = alu_wb[0];
+    swb_port[SwbS0Mul] = mul_wb[0];
+    swb_port[SwbS1Alu] = alu_wb[1];
+    swb_port[SwbS1Mul] = mul_wb[1];
+    swb_port[SwbCtl]   = ctl_swb;
+    swb_port[SwbV2]    = v2_swb_i;
+    for (int k = 0; k < ReturnLanes; k++) begin
+      swb_port[SwbLane+k] = '{
+          valid: lane_i[k].valid && !lane_i[k].vector,
+          thread: lane_i[k].thread,
+          idx: lane_i[k].idx,
+          data: lane_data_i[k][31:0]
+      };
+    end
+    swb_port[SwbDebug] = debug_swb;
+    pwb_port[PwbS0]    = cmp_wb[0];
+    pwb_port[PwbS1]    = cmp_wb[1];
+    pwb_port[PwbCtl]   = ctl_pwb;
+    pwb_port[PwbDebug] = debug_pwb;
+  end
+
+  // Apply the EX2 commit decision
+  // Reads and bypasses use the ungated ports. A killed write only ever meets readers of its own
+  // thread, and those are dropped by the same kill.
+  always_comb begin
+    swb_write = swb_port;
+    pwb_write = pwb_port;
+    swb_write[SwbS0Alu].valid = swb_port[SwbS0Alu].valid && !kill[swb_port[SwbS0Alu].thread];
+    swb_write[SwbS1Alu].valid = swb_port[SwbS1Alu].valid && !kill[swb_port[SwbS1Alu].thread];
+    swb_write[SwbCtl].valid = swb_port[SwbCtl].valid && !kill[swb_port[SwbCtl].thread];
+    for (int p = 0; p < NumPwb; p++) begin
+      pwb_write[p].valid = pwb_port[p].valid && pwb_port[p].idx != '0;
+    end
+    pwb_write[PwbS0].valid  = pwb_write[PwbS0].valid && !kill[pwb_port[PwbS0].thread];
+    pwb_write[PwbS1].valid  = pwb_write[PwbS1].valid && !kill[pwb_port[PwbS1].thread];
+    pwb_write[PwbCtl].valid = pwb_write[PwbCtl].valid && !kill[pwb_port[PwbCtl].thread];
+  end
+
+  assign trace_swb = swb_write;
+  assign trace_pwb = pwb_write;
+
+  // Register files
+  logic [31:0] sreg_q[Threads][NumSregs];
+  logic [NumPregs-1:1] preg_q[Threads];
+
+  for (genvar t = 0; t < Threads; t++) begin : g_thread
+    for (genvar r = 0; r < NumSregs; r++) begin : g_sreg
+      logic        write_en;
+      logic [31:0] write_data;
+
+      always_comb begin
+        write_en   = 1'b0;
+        write_data = '0;
+        for (int p = 0; p < NumSwb; p++) begin
+          if (swb_write[p].valid && swb_write[p].thread == ThreadBits'(t) &&
+              swb_write[p].idx == 5'(r)) begin
+            write_en   = 1'b1;
+            write_data = write_data | swb_write[p].data;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (write_en) begin
+          sreg_q[t][r] <= write_data;
+        end
+      end
+    end
+
+    for (genvar r = 1; r < NumPregs; r++) begin : g_preg
+      logic write_en;
+      logic write_data;
+
+      always_comb begin
+        write_en   = 1'b0;
+        write_data = 1'b0;
+        for (int p = 0; p < NumPwb; p++) begin
+          if (pwb_write[p].valid && pwb_write[p].thread == ThreadBits'(t) &&
+              pwb_write[p].idx == 3'(r)) begin
+            write_en   = 1'b1;
+            write_data = write_data | pwb_write[p].data;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (write_en) begin
+          preg_q[t][r] <= write_data;
+        end
+      end
+    end
+  end
+
+  // Operand service for every slot
+  logic   [NumSlots-1:0]       ex1_valid_q;
+  gj_op_t [NumSlots-1:0]       ex1_op_q;
+  logic   [NumSlots-1:0][31:0] ex1_sa_q;
+  logic   [NumSlots-1:0][31:0] ex1_sb_q;
+  logic   [NumSlots-1:0]       ex1_pred_q;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    gj_op_t                 op;
+    logic   [ThreadSel-1:0] thread;
+    logic   [         31:0] rd_sa;
+    logic   [         31:0] rd_sb;
+    logic                   rd_pred;
+    logic                   ex1_pred;
+
+    assign op     = rd_op_i[s];
+    assign thread = op.thread[ThreadSel-1:0];
+
+    // Read in RD with write-through
+    always_comb begin
+      rd_sa   = sreg_q[thread][op.sa];
+      rd_sb   = sreg_q[thread][op.sb];
+      rd_pred = (op.gpred == '0) ? 1'b1 : preg_q[thread][op.gpred];
+      for (int p = 0; p < NumSwb; p++) begin
+        if (swb_port[p].valid && swb_port[p].thread == op.thread) begin
+          if (swb_port[p].idx == op.sa) rd_sa = swb_port[p].data;
+          if (swb_port[p].idx == op.sb) rd_sb = swb_port[p].data;
+        end
+      end
+      for (int p = 0; p < NumPwb; p++) begin
+        if (pwb_port[p].valid && pwb_port[p].thread == op.thread && pwb_port[p].idx == op.gpred &&
+            op.gpred != '0) begin
+          rd_pred = pwb_port[p].data;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ex1_valid_q[s] <= 1'b0;
+      end else begin
+        ex1_valid_q[s] <= op.valid && !kill[op.thread];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      ex1_op_q[s]   <= op;
+      ex1_sa_q[s]   <= rd_sa;
+      ex1_sb_q[s]   <= rd_sb;
+      ex1_pred_q[s] <= rd_pred;
+    end
+
+    // Complete in EX1 from the write ports
+    always_comb begin
+      ex1_sa_o[s] = ex1_sa_q[s];
+      ex1_sb_o[s] = ex1_sb_q[s];
+      ex1_pred    = ex1_pred_q[s];
+      for (int p = 0; p < NumSwb; p++) begin
+        if (swb_port[p].valid && swb_port[p].thread == ex1_op_q[s].thread) begin
+          if (swb_port[p].idx == ex1_op_q[s].sa) ex1_sa_o[s] = swb_port[p].data;
+          if (swb_port[p].idx == ex1_op_q[s].sb) ex1_sb_o[s] = swb_port[p].data;
+        end
+      end
+      for (int p = 0; p < NumPwb; p++) begin
+        if (pwb_port[p].valid && pwb_port[p].thread == ex1_op_q[s].thread &&
+            pwb_port[p].idx == ex1_op_q[s].gpred && ex1_op_q[s].gpred != '0) begin
+          ex1_pred = pwb_port[p].data;
+        end
+      end
+    end
+
+    assign ex1_guard_o[s] = ex1_valid_q[s] && (ex1_pred ^ ex1_op_q[s].gneg);
+  end
+
+  // Predicate sources of the C slot
+  logic [ThreadBits-1:0] ctl_thread;
+  logic [           2:0] ctl_pa_idx;
+  logic [           2:0] ctl_pb_idx;
+  logic                  rd_pa;
+  logic                  rd_pb;
+  logic                  ctl_pa_q;
+  logic                  ctl_pb_q;
+  logic                  ex1_pa;
+  logic                  ex1_pb;
+
+  assign ctl_thread = rd_op_i[SlotControl].thread;
+  assign ctl_pa_idx = rd_op_i[SlotControl].a[2:0];
+  assign ctl_pb_idx = rd_op_i[SlotControl].b[2:0];
+
+  always_comb begin
+    rd_pa = (ctl_pa_idx == '0) ? 1'b1 : preg_q[ctl_thread[ThreadSel-1:0]][ctl_pa_idx];
+    rd_pb = (ctl_pb_idx == '0) ? 1'b1 : preg_q[ctl_thread[ThreadSel-1:0]][ctl_pb_idx];
+    for (int p = 0; p < NumPwb; p++) begin
+      if (pwb_port[p].valid && pwb_port[p].thread == ctl_thread) begin
+        if (pwb_port[p].idx == ctl_pa_idx && ctl_pa_idx != '0) rd_pa = pwb_port[p].data;
+        if (pwb_port[p].idx == ctl_pb_idx && ctl_pb_idx != '0) rd_pb = pwb_port[p].data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ctl_pa_q <= rd_pa;
+    ctl_pb_q <= rd_pb;
+  end
+
+  always_comb begin
+    ex1_pa = ctl_pa_q;
+    ex1_pb = ctl_pb_q;
+    for (int p = 0; p < NumPwb; p++) begin
+      if (pwb_port[p].valid && pwb_port[p].thread == ex1_op_q[SlotControl].thread) begin
+        if (pwb_port[p].idx == ex1_op_q[SlotControl].a[2:0] && ex1_op_q[SlotControl].a[2:0] != '0)
+          ex1_pa = pwb_port[p].data;
+        if (pwb_port[p].idx == ex1_op_q[SlotControl].b[2:0] && ex1_op_q[SlotControl].b[2:0] != '0)
+          ex1_pb = pwb_port[p].data;
+      end
+    end
+  end
+
+  // S0 and S1
+  for (genvar k = 0; k < 2; k++) begin : g_alu
+    localparam int unsigned Slot = (k == 0) ? SlotScalar0 : SlotScalar1;
+
+    gj_scalar_alu #(
+        .Cfg(Cfg)
+    ) u_alu (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (ex1_valid_q[Slot]),
+        .thread_i(ex1_op_q[Slot].thread),
+        .opc_i   (ex1_op_q[Slot].opc),
+        .d_i     (ex1_op_q[Slot].d),
+        .imm_i   ({ex1_op_q[Slot].a, ex1_op_q[Slot].b, ex1_op_q[Slot].c}),
+        .guard_i (ex1_guard_o[Slot]),
+        .sa_i    (ex1_sa_o[Slot]),
+        .sb_i    (ex1_sb_o[Slot]),
+        .kill_i  (kill_i),
+        .alu_wb_o(alu_wb[k]),
+        .pwb_o   (cmp_wb[k]),
+        .mul_wb_o(mul_wb[k])
+    );
+  end
+
+  // C slot
+  gj_scalar_ctl #(
+      .Cfg(Cfg)
+  ) u_ctl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (ex1_valid_q[SlotControl]),
+      .thread_i      (ex1_op_q[SlotControl].thread),
+      .opc_i         (ex1_op_q[SlotControl].opc),
+      .d_i           (ex1_op_q[SlotControl].d),
+      .imm_i         ({ex1_op_q[SlotControl].a, ex1_op_q[SlotControl].b, ex1_op_q[SlotControl].c}),
+      .pc_i          (ex1_op_q[SlotControl].pc),
+      .next_pc_i     (ex1_op_q[SlotControl].next_pc),
+      .guard_i       (ex1_guard_o[SlotControl]),
+      .sa_i          (ex1_sa_o[SlotControl]),
+      .pa_i          (ex1_pa),
+      .pb_i          (ex1_pb),
+      .kill_i        (kill_i),
+      .cr_rd_thread_o(cr_rd_thread_o),
+      .cr_rd_num_o   (cr_rd_num_o),
+      .cr_rdata_i    (cr_rdata_i),
+      .swb_o         (ctl_swb),
+      .pwb_o         (ctl_pwb),
+      .ctl_o         (ctl_o)
+  );
+
+`ifndef SYNTHESIS
+  // Two writes to one register never land in one cycle
+  for (genvar p = 0; p < NumSwb; p++) begin : g_swb_pair
+    for (genvar q = p + 1; q < NumSwb; q++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(swb_write[p].valid &&
+                       swb_write[q].valid && swb_write[p].thread == swb_write[q].thread &&
+                       swb_write[p].idx == swb_write[q].idx));
+    end
+  end
+
+  for (genvar p = 0; p < NumPwb; p++) begin : g_pwb_pair
+    for (genvar q = p + 1; q < NumPwb; q++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(pwb_write[p].valid &&
+                       pwb_write[q].valid && pwb_write[p].thread == pwb_write[q].thread &&
+                       pwb_write[p].idx == pwb_write[q].idx));
+    end
+  end
+
+  // Writes only name threads of the build
+  for (genvar p = 0; p < NumSwb; p++) begin : g_swb_thread
+    assert property (@(posedge clk_i) disable iff (!rst_ni) swb_write[p].valid |->
+                     32'(swb_write[p].thread) < Threads);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_o.valid |->
+                   32'(ctl_o.thread) < Threads);
+`endif
+
+endmodule

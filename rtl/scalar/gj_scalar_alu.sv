@@ -1,0 +1,234 @@
+// Scalar slot datapath
+
+module gj_scalar_alu
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
+    input  logic    [ ThreadBits-1:0] thread_i,
+    input  logic    [            5:0] opc_i,
+    input  logic    [            4:0] d_i,
+    input  logic    [           12:0] imm_i,
+    input  logic                      guard_i,
+    input  logic    [           31:0] sa_i,
+    input  logic    [           31:0] sb_i,
+    input  logic    [Cfg.threads-1:0] kill_i,
+    output gj_swb_t                   alu_wb_o,
+    output gj_pwb_t                   pwb_o,
+    output gj_swb_t                   mul_wb_o
+);
+
+  localparam int unsigned HalfBits = 17;
+  localparam int unsigned ProductBits = 2 * HalfBits;
+
+  logic    [MaxThreads-1:0] kill;
+  logic                     go;
+  gj_sop_e                  opcode;
+  logic    [          31:0] imm8;
+  logic    [          31:0] imm13;
+  logic                     use_imm;
+  logic    [          31:0] operand_b;
+  logic    [           4:0] shift;
+  logic                     equal;
+  logic                     less;
+  logic                     less_unsigned;
+  logic    [          31:0] result;
+  logic                     writes_reg;
+  logic                     writes_pred;
+  logic                     pred_data;
+  logic                     is_mul;
+
+  assign kill = MaxThreads'(kill_i);
+  assign go = valid_i && guard_i && !kill[thread_i];
+
+  // Decode immediates
+  assign opcode = gj_sop_e'(opc_i);
+  assign imm8 = {{24{imm_i[7]}}, imm_i[7:0]};
+  assign imm13 = {{19{imm_i[12]}}, imm_i};
+
+  always_comb begin
+    unique case (opcode)
+      SopAddi, SopAndi, SopOri, SopXori, SopShli, SopShri, SopSrai: use_imm = 1'b1;
+      SopCmpeqi, SopCmpnei, SopCmplti, SopCmpgti: use_imm = 1'b1;
+      default: use_imm = 1'b0;
+    endcase
+  end
+
+  assign operand_b = use_imm ? imm8 : sb_i;
+  assign shift = operand_b[4:0];
+
+  // Share one comparator
+  assign equal = sa_i == operand_b;
+  assign less = $signed(sa_i) < $signed(operand_b);
+  assign less_unsigned = sa_i < operand_b;
+
+  // Select the result
+  always_comb begin
+    result = '0;
+    writes_reg = 1'b1;
+    writes_pred = 1'b0;
+    pred_data = 1'b0;
+    is_mul = 1'b0;
+    unique case (opcode)
+      SopAdd, SopAddi: result = sa_i + operand_b;
+      SopSub: result = sa_i - operand_b;
+      SopAnd, SopAndi: result = sa_i & operand_b;
+      SopOr, SopOri: result = sa_i | operand_b;
+      SopXor, SopXori: result = sa_i ^ operand_b;
+      SopShl, SopShli: result = sa_i << shift;
+      SopShr, SopShri: result = sa_i >> shift;
+      SopSra, SopSrai: result = $signed(sa_i) >>> shift;
+      SopMin: result = less ? sa_i : operand_b;
+      SopMax: result = less ? operand_b : sa_i;
+      SopMovi: result = imm13;
+      SopMovsh: result = {sa_i[18:0], imm_i};
+      SopMul, SopMulh: begin
+        writes_reg = 1'b0;
+        is_mul = 1'b1;
+      end
+      SopCmpeq, SopCmpeqi: begin
+        writes_reg  = 1'b0;
+        writes_pred = 1'b1;
+        pred_data   = equal;
+      end
+      SopCmpne, SopCmpnei: begin
+        writes_reg  = 1'b0;
+        writes_pred = 1'b1;
+        pred_data   = !equal;
+      end
+      SopCmplt, SopCmplti: begin
+        writes_reg  = 1'b0;
+        writes_pred = 1'b1;
+        pred_data   = less;
+      end
+      SopCmpltu: begin
+        writes_reg  = 1'b0;
+        writes_pred = 1'b1;
+        pred_data   = less_unsigned;
+      end
+      SopCmple: begin
+        writes_reg  = 1'b0;
+        writes_pred = 1'b1;
+        pred_data   = less || equal;
+      end
+      SopCmpgti: begin
+        writes_reg  = 1'b0;
+        writes_pred = 1'b1;
+        pred_data   = !(less || equal);
+      end
+      default: writes_reg = 1'b0;
+    endcase
+  end
+
+  // Hold ALU and compare results through EX2
+  logic                  alu_valid_q;
+  logic                  pred_valid_q;
+  logic [ThreadBits-1:0] thread_q;
+  logic [           4:0] dest_q;
+  logic [          31:0] result_q;
+  logic                  pred_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_valid_q  <= 1'b0;
+      pred_valid_q <= 1'b0;
+    end else begin
+      alu_valid_q  <= go && writes_reg;
+      pred_valid_q <= go && writes_pred;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    thread_q    <= thread_i;
+    dest_q      <= d_i;
+    result_q    <= result;
+    pred_data_q <= pred_data;
+  end
+
+  assign alu_wb_o = '{valid: alu_valid_q, thread: thread_q, idx: dest_q, data: result_q};
+  assign pwb_o = '{valid: pred_valid_q, thread: thread_q, idx: dest_q[2:0], data: pred_data_q};
+
+  // Form partial products in EX1
+  logic signed [HalfBits-1:0] a_low;
+  logic signed [HalfBits-1:0] a_high;
+  logic signed [HalfBits-1:0] b_low;
+  logic signed [HalfBits-1:0] b_high;
+
+  assign a_low  = {1'b0, sa_i[15:0]};
+  assign a_high = {sa_i[31], sa_i[31:16]};
+  assign b_low  = {1'b0, sb_i[15:0]};
+  assign b_high = {sb_i[31], sb_i[31:16]};
+
+  logic                          mul_valid_q;
+  logic                          mul_high_q;
+  logic        [ ThreadBits-1:0] mul_thread_q;
+  logic        [            4:0] mul_dest_q;
+  logic signed [ProductBits-1:0] pp_low_low_q;
+  logic signed [ProductBits-1:0] pp_low_high_q;
+  logic signed [ProductBits-1:0] pp_high_low_q;
+  logic signed [ProductBits-1:0] pp_high_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= go && is_mul;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go && is_mul) begin
+      mul_high_q     <= opcode == SopMulh;
+      mul_thread_q   <= thread_i;
+      mul_dest_q     <= d_i;
+      pp_low_low_q   <= a_low * b_low;
+      pp_low_high_q  <= a_low * b_high;
+      pp_high_low_q  <= a_high * b_low;
+      pp_high_high_q <= a_high * b_high;
+    end
+  end
+
+  // Sum partial products in EX2
+  logic signed [63:0] product;
+
+  assign product = 64'(pp_low_low_q) + (64'(pp_low_high_q) <<< 16) + (64'(pp_high_low_q) <<< 16) +
+      (64'(pp_high_high_q) <<< 32);
+
+  // Drop a multiply killed in EX2
+  logic                  mul_wb_valid_q;
+  logic [ThreadBits-1:0] mul_wb_thread_q;
+  logic [           4:0] mul_wb_dest_q;
+  logic [          31:0] mul_wb_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_wb_valid_q <= 1'b0;
+    end else begin
+      mul_wb_valid_q <= mul_valid_q && !kill[mul_thread_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_valid_q) begin
+      mul_wb_thread_q <= mul_thread_q;
+      mul_wb_dest_q   <= mul_dest_q;
+      mul_wb_data_q   <= mul_high_q ? product[63:32] : product[31:0];
+    end
+  end
+
+  assign mul_wb_o = '{
+          valid: mul_wb_valid_q,
+          thread: mul_wb_thread_q,
+          idx: mul_wb_dest_q,
+          data: mul_wb_data_q
+      };
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(alu_valid_q && pred_valid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_wb_valid_q |-> $past(mul_valid_q));
+`endif
+
+endmodule
