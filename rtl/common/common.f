@@ -1,0 +1,5 @@
+rtl/common/gj_rst_sync.sv
+rtl/common/gj_fifo.sv
+rtl/common/gj_rr_arb.sv
+rtl/common/gj_ram_1rw.sv
+rtl/common/gj_ram_1r1w.sv

@@ -1,0 +1,34 @@
+// Reset synchronizer
+
+module gj_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] stages_q;
+
+  // Assert at once, release after two edges
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stages_q <= 2'b00;
+    end else begin
+      stages_q <= {stages_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = stages_q[1];
+
+`ifndef SYNTHESIS
+  // Output follows the input down at once
+  always @(negedge rst_ni) begin
+    #0;
+    assert (!rst_no)
+    else $error("gj_rst_sync: output still released during reset");
+  end
+
+  // Release takes two edges
+  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 1) && $past(rst_ni, 2));
+`endif
+
+endmodule
