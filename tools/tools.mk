@@ -1,0 +1,27 @@
+# Tool commands for the Makefile
+
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+
+# Simulation
+SIM_TOOLS := poppy
+SIM_ONE := tools/sim.sh
+
+# Elaboration checks for latches, loops and drivers
+ELAB_TOOLS := gatesyn
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+
+# Synthesis to ASAP7 at the slow corner, macros last
+SYNTH_TOOLS := gatesyn
+SYNTH_LIBS := \
+  $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeram_512x8.lib \
+  $(ASAP7_DIR)/lib/NLDM/fakeregfile_32x46.lib
+synth_cmd = GJ_LIBS="$(SYNTH_LIBS)" gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Place and route and equivalence are not scripted yet
+PNR_TOOLS := laypnr eqcheck
