@@ -1,0 +1,196 @@
+// Address generation unit
+
+module gj_agu
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the M slots are used, and of them not the vector or scalar source fields
+    input  gj_op_t   [   NumSlots-1:0]                   rd_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [Cfg.threads-1:0]                   kill_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Operands of the other slots pass by this unit
+    input  logic     [   NumSlots-1:0]                   ex1_guard_i,
+    input  logic     [   NumSlots-1:0][            31:0] ex1_sa_i,
+    input  logic     [   NumSlots-1:0][            31:0] ex1_sb_i,
+    input  logic     [   NumSlots-1:0][Cfg.vec_bits-1:0] ex1_va_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output gj_mreq_t [            1:0]                   mreq_o,
+    output logic     [            1:0][Cfg.vec_bits-1:0] mreq_data_o
+);
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned NumAwb = 3;
+  localparam int unsigned AwbDebug = 2;
+
+  logic    [MaxThreads-1:0] kill;
+  gj_swb_t [    NumAwb-1:0] awb_port;
+  gj_swb_t [    NumAwb-1:0] awb_write;
+  gj_swb_t                  debug_awb;
+
+  // Commit-trace point
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the testbench only
+  gj_swb_t [    NumAwb-1:0] trace_awb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign kill = MaxThreads'(kill_i);
+
+  // Debug register access will drive this port. Until run control has it the port is tied off.
+  assign debug_awb = '0;
+  assign awb_port[AwbDebug] = debug_awb;
+
+  // Apply the EX2 commit decision
+  always_comb begin
+    awb_write = awb_port;
+    for (int m = 0; m < 2; m++) begin
+      awb_write[m].valid = awb_port[m].valid && !kill[awb_port[m].thread];
+    end
+  end
+
+  assign trace_awb = awb_write;
+
+  // Address and modifier registers, index 0-7 address and 8-15 modifier
+  logic [31:0] areg_q[Threads][2*NumAregs];
+
+  for (genvar t = 0; t < Threads; t++) begin : g_thread
+    for (genvar r = 0; r < 2 * NumAregs; r++) begin : g_reg
+      logic        write_en;
+      logic [31:0] write_data;
+
+      always_comb begin
+        write_en   = 1'b0;
+        write_data = '0;
+        for (int p = 0; p < NumAwb; p++) begin
+          if (awb_write[p].valid && awb_write[p].thread == ThreadBits'(t) &&
+              awb_write[p].idx == 5'(r)) begin
+            write_en   = 1'b1;
+            write_data = write_data | awb_write[p].data;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (write_en) begin
+          areg_q[t][r] <= write_data;
+        end
+      end
+    end
+  end
+
+  // M0 and M1
+  for (genvar m = 0; m < 2; m++) begin : g_slot
+    localparam int unsigned Slot = 32'(SlotM0) + m;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The address stage takes the ISA fields, not the decoded sources
+    gj_op_t                 op;
+    gj_op_t                 ex1_op_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic   [ThreadSel-1:0] thread;
+    logic   [          4:0] a_idx;
+    logic   [          4:0] m_idx;
+    logic   [         31:0] rd_areg;
+    logic   [         31:0] rd_mreg;
+    logic                   ex1_valid_q;
+    logic   [         31:0] ex1_areg_q;
+    logic   [         31:0] ex1_mreg_q;
+    logic   [          4:0] ex1_a_idx;
+    logic   [          4:0] ex1_m_idx;
+    logic   [         31:0] ex1_areg;
+    logic   [         31:0] ex1_mreg;
+
+    assign op     = rd_op_i[Slot];
+    assign thread = op.thread[ThreadSel-1:0];
+    assign a_idx  = {2'b00, op.a[2:0]};
+    assign m_idx  = {2'b01, op.a[2:0]};
+
+    // Read in RD with write-through
+    always_comb begin
+      rd_areg = areg_q[thread][a_idx[3:0]];
+      rd_mreg = areg_q[thread][m_idx[3:0]];
+      for (int p = 0; p < NumAwb; p++) begin
+        if (awb_port[p].valid && awb_port[p].thread == op.thread) begin
+          if (awb_port[p].idx == a_idx) rd_areg = awb_port[p].data;
+          if (awb_port[p].idx == m_idx) rd_mreg = awb_port[p].data;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ex1_valid_q <= 1'b0;
+      end else begin
+        ex1_valid_q <= op.valid && !kill[op.thread];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      ex1_op_q   <= op;
+      ex1_areg_q <= rd_areg;
+      ex1_mreg_q <= rd_mreg;
+    end
+
+    // Complete in EX1 from the write ports
+    assign ex1_a_idx = {2'b00, ex1_op_q.a[2:0]};
+    assign ex1_m_idx = {2'b01, ex1_op_q.a[2:0]};
+
+    always_comb begin
+      ex1_areg = ex1_areg_q;
+      ex1_mreg = ex1_mreg_q;
+      for (int p = 0; p < NumAwb; p++) begin
+        if (awb_port[p].valid && awb_port[p].thread == ex1_op_q.thread) begin
+          if (awb_port[p].idx == ex1_a_idx) ex1_areg = awb_port[p].data;
+          if (awb_port[p].idx == ex1_m_idx) ex1_mreg = awb_port[p].data;
+        end
+      end
+    end
+
+    gj_agu_addr #(
+        .Cfg(Cfg)
+    ) u_addr (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (ex1_valid_q),
+        .thread_i   (ex1_op_q.thread),
+        .enc_slot_i (ex1_op_q.enc_slot),
+        .opc_i      (ex1_op_q.opc),
+        .d_i        (ex1_op_q.d),
+        .a_i        (ex1_op_q.a[2:0]),
+        .imm_i      ({ex1_op_q.b, ex1_op_q.c}),
+        .pc_i       (ex1_op_q.pc),
+        .guard_i    (ex1_guard_i[Slot]),
+        .areg_i     (ex1_areg),
+        .mreg_i     (ex1_mreg),
+        .sa_i       (ex1_sa_i[Slot]),
+        .sb_i       (ex1_sb_i[Slot]),
+        .va_i       (ex1_va_i[Slot]),
+        .kill_i     (kill_i),
+        .awb_o      (awb_port[m]),
+        .mreq_o     (mreq_o[m]),
+        .mreq_data_o(mreq_data_o[m])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // Two writes to one register never land in one cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(awb_write[0].valid &&
+                   awb_write[1].valid && awb_write[0].thread == awb_write[1].thread &&
+                   awb_write[0].idx == awb_write[1].idx));
+
+  for (genvar p = 0; p < NumAwb; p++) begin : g_awb_thread
+    assert property (@(posedge clk_i) disable iff (!rst_ni) awb_write[p].valid |->
+                     32'(awb_write[p].thread) < Threads);
+  end
+
+  // A request keeps the encoded slot of its twin pair
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_o[0].valid && mreq_o[1].valid &&
+                   mreq_o[0].thread == mreq_o[1].thread |-> mreq_o[0].enc_m1 != mreq_o[1].enc_m1);
+`endif
+
+endmodule

@@ -1,0 +1,257 @@
+// Address stage of one M slot
+
+module gj_agu_addr
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        valid_i,
+    input  logic     [  ThreadBits-1:0] thread_i,
+    input  gj_slot_e                    enc_slot_i,
+    input  logic     [             5:0] opc_i,
+    input  logic     [             4:0] d_i,
+    input  logic     [             2:0] a_i,
+    input  logic     [             7:0] imm_i,
+    input  logic     [      PcBits-1:0] pc_i,
+    input  logic                        guard_i,
+    input  logic     [            31:0] areg_i,
+    input  logic     [            31:0] mreg_i,
+    input  logic     [            31:0] sa_i,
+    input  logic     [            31:0] sb_i,
+    input  logic     [Cfg.vec_bits-1:0] va_i,
+    input  logic     [ Cfg.threads-1:0] kill_i,
+    output gj_swb_t                     awb_o,
+    output gj_mreq_t                    mreq_o,
+    output logic     [Cfg.vec_bits-1:0] mreq_data_o
+);
+
+  localparam int unsigned RevBits = 18;
+  localparam int unsigned OffsetBits = RevBits + 2;
+  localparam logic [4:0] ModifierBase = 5'd8;
+
+  logic      [MaxThreads-1:0] kill;
+  logic                       go;
+  gj_memop_e                  opcode;
+  gj_amode_e                  mode;
+  logic      [          31:0] imm8;
+
+  assign kill   = MaxThreads'(kill_i);
+  assign go     = valid_i && !kill[thread_i];
+  assign opcode = gj_memop_e'(opc_i);
+  assign mode   = gj_amode_e'(imm_i[1:0]);
+  assign imm8   = {{24{imm_i[7]}}, imm_i};
+
+  // Classify the operation
+  logic       is_mem;
+  logic       is_post;
+  logic       store;
+  logic       vector;
+  logic [1:0] size;
+  logic       sign;
+  logic [1:0] scale;
+
+  always_comb begin
+    is_mem  = 1'b1;
+    is_post = 1'b0;
+    store   = 1'b0;
+    vector  = 1'b0;
+    size    = 2'd2;
+    sign    = 1'b0;
+    scale   = 2'd0;
+    unique case (opcode)
+      MemLdv, MemStv, MemLdvp, MemStvp: begin
+        vector = 1'b1;
+        size   = 2'd1;
+        scale  = 2'd1;
+      end
+      MemLdw, MemStw, MemLdwp, MemStwp: scale = 2'd2;
+      MemLdh, MemSth, MemLdhp, MemSthp: begin
+        size  = 2'd1;
+        sign  = 1'b1;
+        scale = 2'd1;
+      end
+      MemLdhu, MemLdhup: begin
+        size  = 2'd1;
+        scale = 2'd1;
+      end
+      MemLdb, MemStb, MemLdbp, MemStbp: begin
+        size = 2'd0;
+        sign = 1'b1;
+      end
+      MemLdbu, MemLdbup: size = 2'd0;
+      default: is_mem = 1'b0;
+    endcase
+    unique case (opcode)
+      MemStv, MemStvp, MemStw, MemSth, MemStb, MemStwp, MemSthp, MemStbp: store = 1'b1;
+      default: ;
+    endcase
+    unique case (opcode)
+      MemLdvp, MemStvp, MemLdwp, MemLdhp, MemLdhup, MemLdbp, MemLdbup, MemStwp, MemSthp, MemStbp:
+      is_post = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // Effective address
+  logic [31:0] address;
+
+  assign address = is_post ? areg_i : areg_i + (imm8 << scale);
+
+  // Linear step
+  logic [31:0] step;
+  logic [31:0] linear_next;
+
+  assign step = {{16{mreg_i[15]}}, mreg_i[15:0]};
+  assign linear_next = areg_i + step;
+
+  // Circular step
+  // The window mask is the length minus one with every lower bit set, which is P - 1 for the
+  // smallest power of two P not below the length.
+  logic [   RevBits-1:0] length;
+  logic [   RevBits-1:0] window;
+  logic [OffsetBits-1:0] offset;
+  logic [   RevBits-1:0] wrapped;
+  logic [OffsetBits-1:0] above;
+  logic [   RevBits-1:0] below;
+  logic [          31:0] circular_next;
+
+  always_comb begin
+    length = {mreg_i[31:16], 2'b00};
+    window = length - RevBits'(1);
+    for (int shift = 1; shift < RevBits; shift = shift * 2) begin
+      window = window | (window >> shift);
+    end
+  end
+
+  assign offset = OffsetBits'(areg_i[RevBits-1:0] & window) + OffsetBits'(step);
+  assign above  = offset - OffsetBits'(length);
+  assign below  = offset[RevBits-1:0] + length;
+
+  always_comb begin
+    if (offset[OffsetBits-1]) begin
+      wrapped = below;
+    end else if (!above[OffsetBits-1]) begin
+      wrapped = above[RevBits-1:0];
+    end else begin
+      wrapped = offset[RevBits-1:0];
+    end
+  end
+
+  assign circular_next = {areg_i[31:RevBits], (areg_i[RevBits-1:0] & ~window) | (wrapped & window)};
+
+  // Bit-reversed step
+  logic [RevBits-1:0] reversed_addr;
+  logic [RevBits-1:0] reversed_step;
+  logic [RevBits-1:0] reversed_sum;
+  logic [RevBits-1:0] bitrev_low;
+
+  always_comb begin
+    for (int i = 0; i < RevBits; i++) begin
+      reversed_addr[i] = areg_i[RevBits-1-i];
+      reversed_step[i] = step[RevBits-1-i];
+    end
+    reversed_sum = reversed_addr + reversed_step;
+    for (int i = 0; i < RevBits; i++) begin
+      bitrev_low[i] = reversed_sum[RevBits-1-i];
+    end
+  end
+
+  // Register write of this slot
+  logic        writes;
+  logic [ 4:0] write_idx;
+  logic [31:0] write_data;
+
+  always_comb begin
+    writes     = 1'b1;
+    write_idx  = {2'b00, d_i[2:0]};
+    write_data = areg_i + imm8;
+    if (is_post) begin
+      write_idx = {2'b00, a_i};
+      unique case (mode)
+        AmodCircular: write_data = circular_next;
+        AmodBitrev: write_data = {areg_i[31:RevBits], bitrev_low};
+        default: write_data = linear_next;
+      endcase
+    end else begin
+      unique case (opcode)
+        MemAmov:  write_data = sa_i;
+        MemMmov: begin
+          write_idx  = ModifierBase | {2'b00, d_i[2:0]};
+          write_data = sa_i;
+        end
+        MemAaddi: write_data = areg_i + imm8;
+        MemAadd:  write_data = areg_i + sb_i;
+        default:  writes = 1'b0;
+      endcase
+    end
+  end
+
+  // Hold the write through EX2
+  logic                  awb_valid_q;
+  logic [ThreadBits-1:0] awb_thread_q;
+  logic [           4:0] awb_idx_q;
+  logic [          31:0] awb_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awb_valid_q <= 1'b0;
+    end else begin
+      awb_valid_q <= go && guard_i && writes;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    awb_thread_q <= thread_i;
+    awb_idx_q    <= write_idx;
+    awb_data_q   <= write_data;
+  end
+
+  assign awb_o = '{valid: awb_valid_q, thread: awb_thread_q, idx: awb_idx_q, data: awb_data_q};
+
+  // Register the memory request into EX2
+  logic     mreq_valid_q;
+  gj_mreq_t mreq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mreq_valid_q <= 1'b0;
+    end else begin
+      mreq_valid_q <= go && is_mem;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mreq_q <= '{
+        valid: 1'b0,
+        exec: guard_i,
+        thread: thread_i,
+        enc_m1: enc_slot_i == SlotM1,
+        store: store,
+        vector: vector,
+        size: size,
+        sign: sign,
+        addr: address,
+        dest: d_i,
+        pc: pc_i
+    };
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go && store) begin
+      mreq_data_o <= vector ? va_i : Cfg.vec_bits'(sb_i);
+    end
+  end
+
+  always_comb begin
+    mreq_o       = mreq_q;
+    mreq_o.valid = mreq_valid_q;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_o.valid |-> mreq_o.size != 2'd3);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) awb_valid_q |-> awb_idx_q < 5'd16);
+`endif
+
+endmodule
