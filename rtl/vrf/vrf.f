@@ -1,0 +1,1 @@
+rtl/vrf/gj_vrf.sv

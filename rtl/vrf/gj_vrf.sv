@@ -1,0 +1,169 @@
+// Vector register file
+
+module gj_vrf
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg,
+    localparam int unsigned Threads = Cfg.threads,
+    localparam int unsigned VecBits = Cfg.vec_bits
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the vector source fields are read here
+    input  gj_op_t   [   NumSlots-1:0]              rd_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [   NumSlots-1:0][VecBits-1:0] ex1_va_o,
+    output logic     [   NumSlots-1:0][VecBits-1:0] ex1_vb_o,
+    input  gj_vwb_t  [            1:0]              mac_wb_i,
+    input  logic     [            1:0][VecBits-1:0] mac_wdata_i,
+    input  gj_vwb_t  [            1:0]              alu_wb_i,
+    input  logic     [            1:0][VecBits-1:0] alu_wdata_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Scalar load lanes carry a 5-bit index, of which the vector file uses four bits
+    input  gj_lane_t [ReturnLanes-1:0]              lane_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [ReturnLanes-1:0][VecBits-1:0] lane_data_i
+);
+
+  localparam int unsigned Ports = 4 + ReturnLanes;
+  localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
+
+  // Slots with a read port: va on V0, V1, V2, M0 and M1, vb on V0, V1 and V2
+  localparam logic [NumSlots-1:0] VaSlots = 8'b0001_1111;
+  localparam logic [NumSlots-1:0] VbSlots = 8'b0000_0111;
+
+  typedef logic [VecBits-1:0] vec_t;
+
+  typedef struct packed {
+    logic [ThreadBits-1:0] thread;
+    logic [3:0]            idx;
+  } reg_ref_t;
+
+  // Commit-trace point
+  gj_vwb_t [  Ports-1:0]               trace_vwb;
+  vec_t    [  Ports-1:0]               trace_vdata;
+
+  vec_t    [Threads-1:0][NumVregs-1:0] regs_q;
+
+  // Gather the write ports
+  always_comb begin
+    trace_vwb[0]   = mac_wb_i[0];
+    trace_vwb[1]   = mac_wb_i[1];
+    trace_vwb[2]   = alu_wb_i[0];
+    trace_vwb[3]   = alu_wb_i[1];
+    trace_vdata[0] = mac_wdata_i[0];
+    trace_vdata[1] = mac_wdata_i[1];
+    trace_vdata[2] = alu_wdata_i[0];
+    trace_vdata[3] = alu_wdata_i[1];
+    for (int k = 0; k < ReturnLanes; k++) begin
+      trace_vwb[4+k] = '{
+          valid: lane_i[k].valid && lane_i[k].vector,
+          thread: lane_i[k].thread,
+          idx: lane_i[k].idx[3:0]
+      };
+      trace_vdata[4+k] = lane_data_i[k];
+    end
+  end
+
+  // Register entries
+  for (genvar t = 0; t < Threads; t++) begin : g_thread
+    for (genvar r = 0; r < NumVregs; r++) begin : g_reg
+      logic [Ports-1:0] hit;
+      vec_t             data;
+
+      always_comb begin
+        data = '0;
+        for (int p = 0; p < Ports; p++) begin
+          hit[p] = trace_vwb[p].valid && trace_vwb[p].thread == ThreadBits'(t)
+              && trace_vwb[p].idx == 4'(r);
+          if (hit[p]) begin
+            data = trace_vdata[p];
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (|hit) begin
+          regs_q[t][r] <= data;
+        end
+      end
+
+`ifndef SYNTHESIS
+      a_one_writer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit))
+      else $error("two writes to V%0d of thread %0d in one cycle", r, t);
+`endif
+    end
+  end
+
+  // Read ports
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    for (genvar b = 0; b < 2; b++) begin : g_src
+      if ((b == 0) ? VaSlots[s] : VbSlots[s]) begin : g_port
+        reg_ref_t rd_ref;
+        vec_t     rd_data;
+        reg_ref_t ex1_ref_q;
+        vec_t     ex1_data_q;
+        vec_t     ex1_data;
+
+        assign rd_ref = '{
+                thread: rd_op_i[s].thread,
+                idx: (b == 0) ? rd_op_i[s].va : rd_op_i[s].vb
+            };
+
+        // Read with write-through in RD
+        always_comb begin
+          rd_data = regs_q[TidBits'(rd_ref.thread)][rd_ref.idx];
+          for (int p = 0; p < Ports; p++) begin
+            if (trace_vwb[p].valid && trace_vwb[p].thread == rd_ref.thread
+                && trace_vwb[p].idx == rd_ref.idx) begin
+              rd_data = trace_vdata[p];
+            end
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          ex1_ref_q  <= rd_ref;
+          ex1_data_q <= rd_data;
+        end
+
+        // Bypass in EX1
+        always_comb begin
+          ex1_data = ex1_data_q;
+          for (int p = 0; p < Ports; p++) begin
+            if (trace_vwb[p].valid && trace_vwb[p].thread == ex1_ref_q.thread
+                && trace_vwb[p].idx == ex1_ref_q.idx) begin
+              ex1_data = trace_vdata[p];
+            end
+          end
+        end
+
+        if (b == 0) begin : g_a
+          assign ex1_va_o[s] = ex1_data;
+        end else begin : g_b
+          assign ex1_vb_o[s] = ex1_data;
+        end
+      end else if (b == 0) begin : g_no_a
+        assign ex1_va_o[s] = '0;
+
+`ifndef SYNTHESIS
+        a_no_read :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !(rd_op_i[s].valid && rd_op_i[s].va_en))
+        else $error("vector source A on slot %0d, which has no read port", s);
+`endif
+      end else begin : g_no_b
+        assign ex1_vb_o[s] = '0;
+
+`ifndef SYNTHESIS
+        a_no_read :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !(rd_op_i[s].valid && rd_op_i[s].vb_en))
+        else $error("vector source B on slot %0d, which has no read port", s);
+`endif
+      end
+    end
+  end
+
+endmodule
