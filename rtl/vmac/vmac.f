@@ -1,0 +1,2 @@
+rtl/vmac/gj_vmac_slot.sv
+rtl/vmac/gj_vmac.sv

@@ -1,0 +1,119 @@
+// Vector MAC slots V0 and V1
+
+module gj_vmac
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg,
+    localparam int unsigned Threads = Cfg.threads,
+    localparam int unsigned VecBits = Cfg.vec_bits
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the two MAC slots are used
+    input  gj_op_t  [NumSlots-1:0]              rd_op_i,
+    input  logic    [ Threads-1:0]              kill_i,
+    input  logic    [NumSlots-1:0]              ex1_guard_i,
+    input  logic    [NumSlots-1:0][       31:0] ex1_sb_i,
+    input  logic    [NumSlots-1:0][VecBits-1:0] ex1_va_i,
+    input  logic    [NumSlots-1:0][VecBits-1:0] ex1_vb_i,
+    input  gj_crw_t                             crw_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output gj_vwb_t [         1:0]              wb_o,
+    output logic    [         1:0][VecBits-1:0] wdata_o,
+    output logic    [ Threads-1:0]              sat_o
+);
+
+  localparam int unsigned Lanes = VecBits / 16;
+  localparam int unsigned MacSlots = 2;
+  localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
+
+  typedef logic [Lanes-1:0][AccBits-1:0] acc_vec_t;
+
+  acc_vec_t [ Threads-1:0][   NumAccs-1:0] acc_q;
+  logic     [MacSlots-1:0][ThreadBits-1:0] rd_thread;
+  logic     [MacSlots-1:0][           2:0] rd_acc;
+  acc_vec_t [MacSlots-1:0]                 rd_data;
+  logic     [MacSlots-1:0]                 we;
+  logic     [MacSlots-1:0][     Lanes-1:0] lane_we;
+  acc_vec_t [MacSlots-1:0]                 wr_data;
+  logic     [MacSlots-1:0]                 slot_sat;
+  logic     [ Threads-1:0]                 sat_q;
+
+  for (genvar s = 0; s < MacSlots; s++) begin : g_slot
+    gj_vmac_slot #(
+        .Cfg (Cfg),
+        .Slot(s)
+    ) u_slot (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .rd_op_i      (rd_op_i[s]),
+        .kill_i       (kill_i),
+        .ex1_guard_i  (ex1_guard_i[s]),
+        .ex1_sb_i     (ex1_sb_i[s][15:0]),
+        .ex1_va_i     (ex1_va_i[s]),
+        .ex1_vb_i     (ex1_vb_i[s]),
+        .ex3_thread_o (rd_thread[s]),
+        .ex3_acc_o    (rd_acc[s]),
+        .ex3_acc_i    (rd_data[s]),
+        .acc_we_o     (we[s]),
+        .acc_lane_we_o(lane_we[s]),
+        .acc_wdata_o  (wr_data[s]),
+        .sat_o        (slot_sat[s]),
+        .wb_o         (wb_o[s]),
+        .wdata_o      (wdata_o[s])
+    );
+
+    assign rd_data[s] = acc_q[TidBits'(rd_thread[s])][rd_acc[s]];
+  end
+
+  // Accumulator entries, written at the end of EX3
+  for (genvar t = 0; t < Threads; t++) begin : g_thread
+    for (genvar a = 0; a < NumAccs; a++) begin : g_acc
+      logic [MacSlots-1:0] hit;
+
+      for (genvar s = 0; s < MacSlots; s++) begin : g_hit
+        assign hit[s] = we[s] && rd_thread[s] == ThreadBits'(t) && rd_acc[s] == 3'(a);
+      end
+
+      for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+        always_ff @(posedge clk_i) begin
+          if (hit[0] && lane_we[0][lane]) begin
+            acc_q[t][a][lane] <= wr_data[0][lane];
+          end else if (hit[1] && lane_we[1][lane]) begin
+            acc_q[t][a][lane] <= wr_data[1][lane];
+          end
+        end
+      end
+
+`ifndef SYNTHESIS
+      a_one_writer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(&hit))
+      else $error("both MAC slots write ACC%0d of thread %0d", a, t);
+`endif
+    end
+  end
+
+  // Sticky saturation; an MTCR of STATUS is younger than any readout in EX3
+  for (genvar t = 0; t < Threads; t++) begin : g_sat
+    logic set;
+    logic cr_write;
+
+    assign cr_write = crw_i.valid && crw_i.thread == ThreadBits'(t) && crw_i.crn == CrStatus;
+    assign set = (slot_sat[0] && rd_thread[0] == ThreadBits'(t))
+        || (slot_sat[1] && rd_thread[1] == ThreadBits'(t));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sat_q[t] <= 1'b0;
+      end else if (cr_write) begin
+        sat_q[t] <= crw_i.data[0];
+      end else if (set) begin
+        sat_q[t] <= 1'b1;
+      end
+    end
+  end
+
+  assign sat_o = sat_q;
+
+endmodule

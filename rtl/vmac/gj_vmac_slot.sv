@@ -1,0 +1,348 @@
+// Vector MAC slot pipeline
+
+module gj_vmac_slot
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg,
+    parameter int unsigned Slot = 0,
+    localparam int unsigned Threads = Cfg.threads,
+    localparam int unsigned VecBits = Cfg.vec_bits,
+    localparam int unsigned Lanes = VecBits / 16
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Decode fields that only other units read
+    input  gj_op_t                                rd_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [   Threads-1:0]              kill_i,
+    input  logic                                  ex1_guard_i,
+    input  logic    [          15:0]              ex1_sb_i,
+    input  logic    [   VecBits-1:0]              ex1_va_i,
+    input  logic    [   VecBits-1:0]              ex1_vb_i,
+    output logic    [ThreadBits-1:0]              ex3_thread_o,
+    output logic    [           2:0]              ex3_acc_o,
+    input  logic    [     Lanes-1:0][AccBits-1:0] ex3_acc_i,
+    output logic                                  acc_we_o,
+    output logic    [     Lanes-1:0]              acc_lane_we_o,
+    output logic    [     Lanes-1:0][AccBits-1:0] acc_wdata_o,
+    output logic                                  sat_o,
+    output gj_vwb_t                               wb_o,
+    output logic    [   VecBits-1:0]              wdata_o
+);
+
+  localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned HalfLanes = Lanes / 2;
+  localparam int unsigned ProdBits = 32;
+  localparam int unsigned ShiftBits = 6;
+  localparam int unsigned WideBits = 1 << ShiftBits;
+
+  typedef logic signed [15:0] lane_t;
+  typedef logic signed [ProdBits-1:0] prod_t;
+  typedef logic signed [AccBits-1:0] acc_t;
+
+  typedef enum logic [1:0] {
+    KindReal,
+    KindComplex,
+    KindRead
+  } kind_e;
+
+  // Per-lane sign of the two products; a set bit subtracts
+  typedef struct packed {
+    logic even_first;
+    logic even_second;
+    logic odd_first;
+    logic odd_second;
+  } signs_t;
+
+  typedef struct packed {
+    logic [ThreadBits-1:0] thread;
+    gj_macop_e             opc;
+    logic [4:0]            d;
+    logic [2:0]            a;
+    logic                  half;
+    logic [ShiftBits-1:0]  shift;
+  } ex1_op_t;
+
+  typedef struct packed {
+    logic [ThreadBits-1:0] thread;
+    kind_e                 kind;
+    logic                  accumulate;
+    signs_t                signs;
+    logic                  half;
+    logic [2:0]            acc;
+    logic [3:0]            vd;
+    logic [ShiftBits-1:0]  shift;
+  } ctl_t;
+
+  logic                     ex1_valid_q;
+  ex1_op_t                  ex1_q;
+  logic                     ex1_fire;
+  logic                     ex1_known;
+  ctl_t                     ex1_ctl;
+  lane_t   [     Lanes-1:0] va;
+  lane_t   [     Lanes-1:0] vb;
+  lane_t   [     Lanes-1:0] mul_a;
+  lane_t   [     Lanes-1:0] mul_b;
+  lane_t   [     Lanes-1:0] complex_a;
+  lane_t   [     Lanes-1:0] complex_b;
+
+  logic                     ex2_valid_q;
+  ctl_t                     ex2_q;
+  lane_t   [     Lanes-1:0] ex2_a_q;
+  lane_t   [     Lanes-1:0] ex2_b_q;
+
+  logic                     ex3_valid_q;
+  ctl_t                     ex3_q;
+  prod_t   [     Lanes-1:0] ex3_prod_q;
+  logic    [     Lanes-1:0] lane_sat;
+  lane_t   [     Lanes-1:0] read_lanes;
+
+  logic                     ex4_valid_q;
+  logic    [ThreadBits-1:0] ex4_thread_q;
+  logic    [           3:0] ex4_vd_q;
+  logic    [   VecBits-1:0] ex4_data_q;
+
+  // Capture the RD operation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex1_valid_q <= 1'b0;
+    end else begin
+      ex1_valid_q <= rd_op_i.valid && !kill_i[TidBits'(rd_op_i.thread)];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex1_q.thread <= rd_op_i.thread;
+    ex1_q.opc    <= gj_macop_e'(rd_op_i.opc);
+    ex1_q.d      <= rd_op_i.d;
+    ex1_q.a      <= rd_op_i.a[2:0];
+    ex1_q.half   <= rd_op_i.c[0];
+    ex1_q.shift  <= rd_op_i.imm[ShiftBits-1:0];
+  end
+
+  assign va = ex1_va_i;
+  assign vb = ex1_vb_i;
+
+  // Decode the operation
+  always_comb begin
+    ex1_known          = 1'b1;
+    ex1_ctl.thread     = ex1_q.thread;
+    ex1_ctl.kind       = KindReal;
+    ex1_ctl.accumulate = 1'b0;
+    ex1_ctl.signs      = '0;
+    ex1_ctl.half       = ex1_q.half;
+    ex1_ctl.acc        = ex1_q.d[2:0];
+    ex1_ctl.vd         = ex1_q.d[3:0];
+    ex1_ctl.shift      = ex1_q.shift;
+    case (ex1_q.opc)
+      MacMul, MacMuls, MacClr, MacMov: ;
+      MacMac, MacMacs:                 ex1_ctl.accumulate = 1'b1;
+      MacMsu, MacMsus: begin
+        ex1_ctl.accumulate = 1'b1;
+        ex1_ctl.signs = '{
+            even_first: 1'b1,
+            even_second: 1'b0,
+            odd_first: 1'b1,
+            odd_second: 1'b0
+        };
+      end
+      MacCmul, MacCmac: begin
+        ex1_ctl.kind = KindComplex;
+        ex1_ctl.accumulate = ex1_q.opc == MacCmac;
+        ex1_ctl.signs = '{
+            even_first: 1'b0,
+            even_second: 1'b1,
+            odd_first: 1'b0,
+            odd_second: 1'b0
+        };
+      end
+      MacCmsu: begin
+        ex1_ctl.kind = KindComplex;
+        ex1_ctl.accumulate = 1'b1;
+        ex1_ctl.signs = '{
+            even_first: 1'b1,
+            even_second: 1'b0,
+            odd_first: 1'b1,
+            odd_second: 1'b1
+        };
+      end
+      MacCmacj, MacCmulj: begin
+        ex1_ctl.kind = KindComplex;
+        ex1_ctl.accumulate = ex1_q.opc == MacCmacj;
+        ex1_ctl.signs = '{
+            even_first: 1'b0,
+            even_second: 1'b0,
+            odd_first: 1'b1,
+            odd_second: 1'b0
+        };
+      end
+      MacRd: begin
+        ex1_ctl.kind = KindRead;
+        ex1_ctl.acc  = ex1_q.a;
+      end
+      default:                         ex1_known = 1'b0;
+    endcase
+  end
+
+  assign ex1_fire = ex1_valid_q && ex1_guard_i && ex1_known && !kill_i[TidBits'(ex1_q.thread)];
+
+  // Pair complex operands; output lane m of the half uses multipliers 2m and 2m+1
+  always_comb begin
+    for (int m = 0; m < HalfLanes; m++) begin
+      lane_t real_b;
+      lane_t imag_b;
+      complex_a[2*m] = ex1_q.half ? va[HalfLanes+(m&~1)] : va[m&~1];
+      complex_a[2*m+1] = ex1_q.half ? va[HalfLanes+(m|1)] : va[m|1];
+      real_b = ex1_q.half ? vb[HalfLanes+(m&~1)] : vb[m&~1];
+      imag_b = ex1_q.half ? vb[HalfLanes+(m|1)] : vb[m|1];
+      complex_b[2*m] = (m % 2 == 0) ? real_b : imag_b;
+      complex_b[2*m+1] = (m % 2 == 0) ? imag_b : real_b;
+    end
+  end
+
+  // Route operands to the multipliers
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      mul_a[j] = va[j];
+      mul_b[j] = vb[j];
+    end
+    case (ex1_q.opc)
+      MacMuls, MacMacs, MacMsus: begin
+        for (int j = 0; j < Lanes; j++) begin
+          mul_b[j] = ex1_sb_i;
+        end
+      end
+      MacClr:  mul_b = '0;
+      MacMov: begin
+        for (int j = 0; j < Lanes; j++) begin
+          mul_b[j] = 16'sd1;
+        end
+      end
+      MacCmul, MacCmac, MacCmsu, MacCmacj, MacCmulj: begin
+        mul_a = complex_a;
+        mul_b = complex_b;
+      end
+      default: ;
+    endcase
+  end
+
+  // Register the multiplier inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_valid_q <= 1'b0;
+    end else begin
+      ex2_valid_q <= ex1_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex2_q   <= ex1_ctl;
+    ex2_a_q <= mul_a;
+    ex2_b_q <= mul_b;
+  end
+
+  // Multiply and register the products
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex3_valid_q <= 1'b0;
+    end else begin
+      ex3_valid_q <= ex2_valid_q && !kill_i[TidBits'(ex2_q.thread)];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex3_q <= ex2_q;
+    for (int j = 0; j < Lanes; j++) begin
+      ex3_prod_q[j] <= ex2_a_q[j] * ex2_b_q[j];
+    end
+  end
+
+  assign ex3_thread_o = ex3_q.thread;
+  assign ex3_acc_o = ex3_q.acc;
+
+  // Accumulate
+  always_comb begin
+    acc_we_o = ex3_valid_q && ex3_q.kind != KindRead;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      acc_t base;
+      acc_t first;
+      acc_t second;
+      logic odd;
+      int unsigned m;
+      odd = lane % 2 == 1;
+      m = lane % HalfLanes;
+      base = ex3_q.accumulate ? acc_t'(ex3_acc_i[lane]) : '0;
+      if (ex3_q.kind == KindComplex) begin
+        first = acc_t'(ex3_prod_q[2*m]);
+        second = acc_t'(ex3_prod_q[2*m+1]);
+        acc_lane_we_o[lane] = (lane >= HalfLanes) == ex3_q.half;
+      end else begin
+        first = acc_t'(ex3_prod_q[lane]);
+        second = '0;
+        acc_lane_we_o[lane] = 1'b1;
+      end
+      if (odd ? ex3_q.signs.odd_first : ex3_q.signs.even_first) begin
+        first = -first;
+      end
+      if (odd ? ex3_q.signs.odd_second : ex3_q.signs.even_second) begin
+        second = -second;
+      end
+      acc_wdata_o[lane] = base + first + second;
+    end
+  end
+
+  // Shift, round and saturate for VRD
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic signed [WideBits-1:0] wide;
+      logic signed [   AccBits:0] shifted;
+      logic                       round_bit;
+      wide = WideBits'($signed(ex3_acc_i[lane]));
+      round_bit = (ex3_q.shift == '0) ? 1'b0 : wide[ex3_q.shift-1];
+      shifted = (AccBits + 1)'(wide >>> ex3_q.shift) + (AccBits + 1)'(round_bit);
+      lane_sat[lane] = 1'b0;
+      read_lanes[lane] = shifted[15:0];
+      if (shifted > (AccBits + 1)'(32767)) begin
+        lane_sat[lane]   = 1'b1;
+        read_lanes[lane] = 16'sh7fff;
+      end else if (shifted < -(AccBits + 1)'(32768)) begin
+        lane_sat[lane]   = 1'b1;
+        read_lanes[lane] = 16'sh8000;
+      end
+    end
+  end
+
+  assign sat_o = ex3_valid_q && ex3_q.kind == KindRead && |lane_sat;
+
+  // Vector write port in EX4
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex4_valid_q <= 1'b0;
+    end else begin
+      ex4_valid_q <= ex3_valid_q && ex3_q.kind == KindRead;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex4_thread_q <= ex3_q.thread;
+    ex4_vd_q     <= ex3_q.vd;
+    ex4_data_q   <= read_lanes;
+  end
+
+  assign wb_o = '{valid: ex4_valid_q, thread: ex4_thread_q, idx: ex4_vd_q};
+  assign wdata_o = ex4_data_q;
+
+`ifndef SYNTHESIS
+  a_thread_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex1_valid_q |-> int'(ex1_q.thread) < Threads)
+  else $error("MAC operation of an absent thread on slot %0d", Slot);
+
+  a_mac_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_op_i.valid |-> rd_op_i.enc_slot inside {SlotV0, SlotV1})
+  else $error("non-MAC operation on MAC slot %0d", Slot);
+`endif
+
+endmodule
