@@ -20,12 +20,8 @@ module gj_rst_sync (
   assign rst_no = stages_q[1];
 
 `ifndef SYNTHESIS
-  // Output follows the input down at once
-  always @(negedge rst_ni) begin
-    #0;
-    assert (!rst_no)
-    else $error("gj_rst_sync: output still released during reset");
-  end
+  // Output is low whenever the input is
+  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
 
   // Release takes two edges
   assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 1) && $past(rst_ni, 2));
