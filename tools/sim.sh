@@ -14,6 +14,20 @@ seed=$4
 build_dir=$5
 shift 5
 
+# Take the design under test from +dut=, not passed on
+dut=u_dut
+plusargs=()
+for word in "$@"; do
+  case "$word" in
+    +dut=*) dut=${word#+dut=} ;;
+    *) plusargs+=("$word") ;;
+  esac
+done
+random_state=(--two-state=random:"$seed" --two-state-scope "$top.$dut")
+if [ "$dut" = none ]; then
+  random_state=()
+fi
+
 sim_timeout=${GJ_SIM_TIMEOUT:-900}
 
 command -v poppy >/dev/null || { echo "sim.sh: poppy not found" >&2; exit 2; }
@@ -25,8 +39,7 @@ log=$build_dir/$name.log
 # Run from the repository root so that list paths resolve
 status=0
 timeout "$sim_timeout" poppy sim -f "$filelist" --top "$top" --seed "$seed" \
-  --two-state=random:"$seed" --two-state-scope "$top.u_dut" \
-  --cache "$build_dir/cache" "$@" >"$log" 2>&1 || status=$?
+  "${random_state[@]}" --cache "$build_dir/cache" "${plusargs[@]}" >"$log" 2>&1 || status=$?
 
 if [ "$status" -eq 124 ]; then
   echo "sim.sh: $name timed out after $sim_timeout s" >>"$log"
