@@ -1,0 +1,1 @@
+rtl/sched/gj_sched.sv

@@ -1,0 +1,294 @@
+// Thread scheduler
+
+module gj_sched
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  gj_op_t         [Cfg.threads-1:0][NumSlots-1:0] is_ops_i,
+    input  gj_binfo_t      [Cfg.threads-1:0]               is_info_i,
+    input  logic           [Cfg.threads-1:0]               is_ready_i,
+    output logic           [Cfg.threads-1:0]               issue_o,
+    input  logic           [Cfg.threads-1:0]               run_i,
+    input  gj_redirect_t   [Cfg.threads-1:0]               redirect_i,
+    input  logic           [Cfg.threads-1:0]               ctl_release_i,
+    input  logic           [Cfg.threads-1:0]               kill_i,
+    input  logic           [Cfg.threads-1:0][         3:0] credit_ret_i,
+    input  logic           [Cfg.threads-1:0][         7:0] share_i,
+    input  logic           [Cfg.threads-1:0][         7:0] wait_bound_i,
+    output gj_op_t         [   NumSlots-1:0]               rd_op_o,
+    output gj_binfo_t      [Cfg.threads-1:0]               rd_info_o,
+    output gj_sched_perf_t                                 perf_o
+);
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned RankBits = $clog2(Threads);
+  localparam int unsigned CreditBits = $clog2(MemCredits + 1);
+  localparam int unsigned WindowBits = 8;
+  localparam int unsigned NumPairs = 3;
+
+  // Twin pairs, first slot of each, and each slot's partner and pair
+  localparam gj_slot_e PairFirst[NumPairs] = '{SlotV0, SlotM0, SlotS0};
+  localparam int unsigned Twin[NumSlots] = '{1, 0, 2, 4, 3, 6, 5, 7};
+  localparam int unsigned PairOf[NumSlots] = '{0, 0, 0, 1, 1, 2, 2, 0};
+  localparam logic [NumSlots-1:0] Paired = 8'b0111_1011;
+
+  logic   [  RankBits-1:0]                 pointer_q;
+  logic   [   Threads-1:0]                 blocked_q;
+  logic   [   Threads-1:0][CreditBits-1:0] credits_q;
+  logic   [   Threads-1:0][           1:0] rd_mem_q;
+  logic   [   Threads-1:0][           1:0] ex1_mem_q;
+  logic   [WindowBits-1:0]                 window_q;
+  logic   [   Threads-1:0][WindowBits-1:0] issued_q;
+  logic   [   Threads-1:0][WindowBits-1:0] waited_q;
+
+  logic   [   Threads-1:0]                 credit_ok;
+  logic   [   Threads-1:0]                 eligible;
+  logic   [   Threads-1:0]                 urgent;
+  logic   [   Threads-1:0][    RankBits:0] key;
+  logic   [   Threads-1:0][  RankBits-1:0] rank;
+  logic   [   Threads-1:0][  NumSlots-1:0] need;
+  logic   [   Threads-1:0]                 placed;
+  logic   [   Threads-1:0][  NumSlots-1:0] phys;
+  logic   [   Threads-1:0][  NumPairs-1:0] swap;
+  logic   [  NumSlots-1:0]                 used;
+  gj_op_t [  NumSlots-1:0]                 rd_op_d;
+
+  // Fit a bundle onto the free slots, moving a lone twin to its partner
+  function automatic logic fit_bundle(
+      input logic [NumSlots-1:0] want, input logic [NumSlots-1:0] free,
+      output logic [NumSlots-1:0] take, output logic [NumPairs-1:0] swapped);
+    logic ok;
+    ok      = 1'b1;
+    take    = '0;
+    swapped = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      int unsigned first;
+      first = 32'(PairFirst[p]);
+      unique case (want[first+:2])
+        2'b11: begin
+          ok &= &free[first+:2];
+          take[first+:2] = 2'b11;
+        end
+        2'b01: begin
+          ok &= |free[first+:2];
+          take[first+:2] = free[first] ? 2'b01 : 2'b10;
+          swapped[p] = !free[first];
+        end
+        2'b10: begin
+          ok &= |free[first+:2];
+          take[first+:2] = free[first+1] ? 2'b10 : 2'b01;
+          swapped[p] = !free[first+1];
+        end
+        default: ;
+      endcase
+    end
+    ok &= !want[SlotV2] || free[SlotV2];
+    ok &= !want[SlotC] || free[SlotC];
+    take[SlotV2] = want[SlotV2];
+    take[SlotC]  = want[SlotC];
+    return ok;
+  endfunction
+
+  // Gate issue per thread
+  for (genvar t = 0; t < Threads; t++) begin : g_gate
+    for (genvar s = 0; s < NumSlots; s++) begin : g_need
+      assign need[t][s] = is_ops_i[t][s].valid;
+    end
+
+    assign credit_ok[t] = credits_q[t] >= CreditBits'(is_info_i[t].num_mem);
+    assign eligible[t]  = is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t] &&
+                          !redirect_i[t].valid;
+    assign urgent[t] = issued_q[t] < share_i[t] || waited_q[t] >= wait_bound_i[t];
+
+    // Urgent threads first, each group in rotating order from the pointer
+    assign key[t] = {!urgent[t], RankBits'(t) - pointer_q};
+  end
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      rank[t] = '0;
+      for (int u = 0; u < Threads; u++) begin
+        if (key[u] < key[t]) rank[t] += RankBits'(1);
+      end
+    end
+  end
+
+  // Place bundles in priority order
+  always_comb begin
+    logic [NumSlots-1:0] take;
+    logic [NumPairs-1:0] swapped;
+    logic                fits;
+    take    = '0;
+    swapped = '0;
+    fits    = 1'b0;
+    used    = '0;
+    placed = '0;
+    phys   = '0;
+    swap   = '0;
+    for (int k = 0; k < Threads; k++) begin
+      for (int t = 0; t < Threads; t++) begin
+        if (32'(rank[t]) == k) begin
+          fits = fit_bundle(need[t], ~used, take, swapped);
+          if (eligible[t] && fits) begin
+            placed[t] = 1'b1;
+            phys[t]   = take;
+            swap[t]   = swapped;
+            used      = used | take;
+          end
+        end
+      end
+    end
+  end
+
+  // Drop a thread whose older bundle is killed this cycle
+  assign issue_o = placed & ~kill_i;
+
+  // Route operations to physical slots
+  always_comb begin
+    rd_op_d = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int t = 0; t < Threads; t++) begin
+        if (issue_o[t] && phys[t][s]) begin
+          rd_op_d[s] = (Paired[s] && swap[t][PairOf[s]]) ? is_ops_i[t][Twin[s]] : is_ops_i[t][s];
+        end
+      end
+    end
+  end
+
+  // RD stage registers
+  logic      [NumSlots-1:0] rd_valid_q;
+  gj_op_t    [NumSlots-1:0] rd_op_q;
+  logic      [ Threads-1:0] rd_info_valid_q;
+  gj_binfo_t [ Threads-1:0] rd_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q      <= '0;
+      rd_info_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) rd_valid_q[s] <= rd_op_d[s].valid;
+      rd_info_valid_q <= issue_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_op_q   <= rd_op_d;
+    rd_info_q <= is_info_i;
+  end
+
+  always_comb begin
+    rd_op_o   = rd_op_q;
+    rd_info_o = rd_info_q;
+    for (int s = 0; s < NumSlots; s++) rd_op_o[s].valid = rd_valid_q[s];
+    for (int t = 0; t < Threads; t++) rd_info_o[t].valid = rd_info_valid_q[t];
+  end
+
+  // Rotate priority and count the share window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= '0;
+      window_q  <= '0;
+    end else begin
+      pointer_q <= pointer_q + RankBits'(1);
+      window_q  <= window_q + WindowBits'(1);
+    end
+  end
+
+  for (genvar t = 0; t < Threads; t++) begin : g_state
+    logic [CreditBits-1:0] taken;
+    logic [CreditBits-1:0] refund;
+
+    assign taken  = issue_o[t] ? CreditBits'(is_info_i[t].num_mem) : '0;
+    assign refund = kill_i[t] ? CreditBits'(rd_mem_q[t]) + CreditBits'(ex1_mem_q[t]) : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        blocked_q[t] <= 1'b0;
+        credits_q[t] <= CreditBits'(MemCredits);
+        rd_mem_q[t]  <= '0;
+        ex1_mem_q[t] <= '0;
+        issued_q[t]  <= '0;
+        waited_q[t]  <= '0;
+      end else begin
+        // Block behind a control bundle until it commits
+        if (redirect_i[t].valid || ctl_release_i[t]) begin
+          blocked_q[t] <= 1'b0;
+        end else if (issue_o[t] && is_info_i[t].ctl) begin
+          blocked_q[t] <= 1'b1;
+        end
+
+        // Take and return credits, refunding killed bundles before EX2
+        credits_q[t] <= credits_q[t] - taken + CreditBits'(credit_ret_i[t]) + refund;
+        rd_mem_q[t]  <= taken[1:0];
+        ex1_mem_q[t] <= kill_i[t] ? 2'd0 : rd_mem_q[t];
+
+        // Count bundles in this window
+        if (window_q == '1) begin
+          issued_q[t] <= '0;
+        end else if (issue_o[t] && issued_q[t] != '1) begin
+          issued_q[t] <= issued_q[t] + WindowBits'(1);
+        end
+
+        // Count cycles spent issuable without issuing
+        if (issue_o[t] || !eligible[t]) begin
+          waited_q[t] <= '0;
+        end else if (waited_q[t] != '1) begin
+          waited_q[t] <= waited_q[t] + WindowBits'(1);
+        end
+      end
+    end
+  end
+
+  // Report events
+  always_comb begin
+    perf_o = '0;
+    for (int t = 0; t < Threads; t++) begin
+      perf_o.bundle[t]       = issue_o[t];
+      perf_o.ops[t]          = issue_o[t] ? is_info_i[t].num_ops : '0;
+      perf_o.sb_stall[t]     = is_info_i[t].valid && run_i[t] && !blocked_q[t] && !is_ready_i[t];
+      perf_o.credit_stall[t] = is_ready_i[t] && run_i[t] && !blocked_q[t] && !credit_ok[t];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Bundles never split or share a slot
+  for (genvar t = 0; t < Threads; t++) begin : g_check
+    int unsigned urgent_wait;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        urgent_wait <= 0;
+      end else if (eligible[t] && urgent[t] && !kill_i[t] && !issue_o[t]) begin
+        urgent_wait <= urgent_wait + 1;
+      end else begin
+        urgent_wait <= 0;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[t] |-> $countones(
+        phys[t]
+    ) == $countones(
+        need[t]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_o[t] |-> is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credits_q[t]) <= MemCredits);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) urgent_wait < Threads);
+
+    for (genvar u = t + 1; u < Threads; u++) begin : g_pair
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          issue_o[t] && issue_o[u] |-> (phys[t] & phys[u]) == '0);
+    end
+  end
+
+  // Steered operations keep their encoded slot
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_op_d[s].valid |-> 32'(rd_op_d[s].enc_slot) == s || 32'(rd_op_d[s].enc_slot) == Twin[s]);
+  end
+`endif
+
+endmodule
