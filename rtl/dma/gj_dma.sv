@@ -1,0 +1,402 @@
+// DMA engine
+
+module gj_dma
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg,
+    parameter type axi_req_t = gj_dma_req_large_t,
+    parameter type axi_rsp_t = gj_dma_rsp_large_t
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    output axi_req_t                                             axi_req_o,
+    input  axi_rsp_t                                             axi_rsp_i,
+    input  gj_regbus_req_t                                       reg_req_i,
+    output gj_regbus_rsp_t                                       reg_rsp_o,
+    // Control registers are per channel, not per thread, so the thread field is unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gj_crw_t                                              crw_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output gj_bank_req_t                                         wr_req_o,
+    output logic           [Cfg.vec_bits/8-1:0]                  wr_mask_o,
+    output logic           [  Cfg.vec_bits-1:0]                  wr_data_o,
+    input  logic                                                 wr_gnt_i,
+    output gj_bank_req_t                                         rd_req_o,
+    input  logic                                                 rd_gnt_i,
+    input  logic                                                 rd_valid_i,
+    input  logic           [  Cfg.vec_bits-1:0]                  rd_data_i,
+    output logic           [   Cfg.threads-1:0][DmaChannels-1:0] evt_o,
+    output logic           [               1:0]                  beat_o
+);
+
+  localparam int unsigned DataBits = Cfg.axi_data_bits;
+  localparam int unsigned BeatBytes = DataBits / 8;
+  localparam int unsigned WordBits = $clog2(DataBits / 32);
+  localparam int unsigned ChanBits = $clog2(DmaChannels);
+
+  typedef logic [WordBits-1:0] word_idx_t;
+
+  logic                                                              enable_q;
+
+  // Register access
+  logic                                                              reg_hit;
+  logic       [          ChanBits-1:0]                               reg_chan;
+  logic       [                   2:0]                               reg_idx;
+  logic                                                              crw_hit;
+  logic       [          ChanBits-1:0]                               crw_chan;
+  logic       [                   2:0]                               crw_idx;
+  logic       [       DmaChannels-1:0]                               chan_wr;
+  logic       [       DmaChannels-1:0][                   2:0]       chan_wr_idx;
+  logic       [       DmaChannels-1:0][                  31:0]       chan_wr_data;
+
+  // Channels
+  logic       [       DmaChannels-1:0][                   7:0][31:0] chan_regs;
+  logic       [       DmaChannels-1:0]                               chan_busy;
+  logic       [       DmaChannels-1:0]                               chan_out;
+  logic       [       DmaChannels-1:0]                               offer_valid;
+  logic       [       DmaChannels-1:0][       DmaAddrBits-1:0]       offer_addr;
+  logic       [       DmaChannels-1:0][                   7:0]       offer_len;
+  logic       [       DmaChannels-1:0][          LineBits-1:0]       offer_line;
+  logic       [       DmaChannels-1:0][          LineBits-1:0]       offer_first;
+  logic       [       DmaChannels-1:0][                   8:0]       offer_lines;
+  word_idx_t  [       DmaChannels-1:0]                               offer_rot;
+  word_idx_t  [       DmaChannels-1:0]                               offer_head;
+  word_idx_t  [       DmaChannels-1:0]                               offer_tail;
+  logic       [       DmaChannels-1:0]                               offer_pre;
+  logic       [       DmaChannels-1:0]                               offer_take;
+  logic       [       DmaChannels-1:0]                               chan_error;
+  logic       [       DmaChannels-1:0]                               chan_idle;
+  logic       [       DmaChannels-1:0]                               chan_evt;
+  logic       [       DmaChannels-1:0][        ThreadBits-1:0]       chan_evt_thread;
+
+  // Burst issue
+  logic       [          ChanBits-1:0]                               ar_ptr_q;
+  logic       [          ChanBits-1:0]                               aw_ptr_q;
+  logic                                                              ar_pick_valid;
+  logic       [          ChanBits-1:0]                               ar_pick;
+  logic                                                              aw_pick_valid;
+  logic       [          ChanBits-1:0]                               aw_pick;
+  logic                                                              ar_take;
+  logic                                                              aw_take;
+  logic                                                              ar_valid_q;
+  gj_dma_ax_t                                                        ar_q;
+  logic                                                              aw_valid_q;
+  gj_dma_ax_t                                                        aw_q;
+  logic                                                              slot_free;
+  logic       [ $clog2(DmaMaxReads):0]                               slots_used;
+  logic       [$clog2(DmaMaxWrites):0]                               writes_q;
+  logic       [       DmaChannels-1:0][$clog2(DmaMaxWrites):0]       chan_writes_q;
+  logic                                                              tx_full;
+
+  // AXI data channels
+  logic                                                              r_ready;
+  logic                                                              w_valid;
+  logic       [          DataBits-1:0]                               w_data;
+  logic       [         BeatBytes-1:0]                               w_strb;
+  logic                                                              w_last;
+  logic                                                              b_fire;
+  logic                                                              b_error;
+  logic       [       DmaChannels-1:0]                               rx_error;
+  logic       [       DmaChannels-1:0]                               rx_idle;
+
+  // Hold every ready low until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) enable_q <= 1'b0;
+    else enable_q <= 1'b1;
+  end
+
+  // Decode register accesses
+  assign reg_hit  = reg_req_i.valid && reg_req_i.addr[11:8] == 4'h0;
+  assign reg_chan = reg_req_i.addr[7:5];
+  assign reg_idx  = reg_req_i.addr[4:2];
+  assign crw_hit  = crw_i.valid && crw_i.crn[7:6] == CrDmaBase[7:6];
+  assign crw_chan = crw_i.crn[5:3];
+  assign crw_idx  = crw_i.crn[2:0];
+
+  always_comb begin
+    for (int c = 0; c < DmaChannels; c++) begin
+      chan_wr[c] = 1'b0;
+      chan_wr_idx[c] = reg_idx;
+      chan_wr_data[c] = reg_req_i.wdata;
+      if (crw_hit && crw_chan == ChanBits'(c)) begin
+        chan_wr[c] = 1'b1;
+        chan_wr_idx[c] = crw_idx;
+        chan_wr_data[c] = crw_i.data;
+      end else if (reg_hit && reg_req_i.write && reg_chan == ChanBits'(c)) begin
+        chan_wr[c] = 1'b1;
+      end
+    end
+  end
+
+  // A write loses to a thread's move on the same channel, or finds the channel busy
+  always_comb begin
+    reg_rsp_o.rdata = '0;
+    reg_rsp_o.error = 1'b0;
+    if (reg_req_i.valid && !reg_hit) begin
+      reg_rsp_o.error = 1'b1;
+    end else if (reg_hit) begin
+      reg_rsp_o.rdata = chan_regs[reg_chan][reg_idx];
+      if (reg_req_i.write) begin
+        reg_rsp_o.error = (crw_hit && crw_chan == reg_chan) || reg_idx == 3'd1 ||
+            (reg_idx != 3'd0 && chan_busy[reg_chan]);
+      end
+    end
+  end
+
+  // Channels
+  for (genvar c = 0; c < DmaChannels; c++) begin : g_chan
+    gj_dma_chan #(
+        .Cfg(Cfg)
+    ) u_chan (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .wr_en_i      (chan_wr[c]),
+        .wr_idx_i     (chan_wr_idx[c]),
+        .wr_data_i    (chan_wr_data[c]),
+        .regs_o       (chan_regs[c]),
+        .busy_o       (chan_busy[c]),
+        .outbound_o   (chan_out[c]),
+        .offer_valid_o(offer_valid[c]),
+        .offer_addr_o (offer_addr[c]),
+        .offer_len_o  (offer_len[c]),
+        .offer_line_o (offer_line[c]),
+        .offer_first_o(offer_first[c]),
+        .offer_lines_o(offer_lines[c]),
+        .offer_rot_o  (offer_rot[c]),
+        .offer_head_o (offer_head[c]),
+        .offer_tail_o (offer_tail[c]),
+        .offer_pre_o  (offer_pre[c]),
+        .offer_take_i (offer_take[c]),
+        .error_i      (chan_error[c]),
+        .idle_i       (chan_idle[c]),
+        .evt_o        (chan_evt[c]),
+        .evt_thread_o (chan_evt_thread[c])
+    );
+  end
+
+  // Pick the next channel in turn for each direction
+  always_comb begin
+    ar_pick_valid = 1'b0;
+    ar_pick = '0;
+    aw_pick_valid = 1'b0;
+    aw_pick = '0;
+    for (int i = DmaChannels - 1; i >= 0; i--) begin
+      if (offer_valid[ar_ptr_q+ChanBits'(i)] && !chan_out[ar_ptr_q+ChanBits'(i)]) begin
+        ar_pick_valid = 1'b1;
+        ar_pick = ar_ptr_q + ChanBits'(i);
+      end
+      if (offer_valid[aw_ptr_q+ChanBits'(i)] && chan_out[aw_ptr_q+ChanBits'(i)]) begin
+        aw_pick_valid = 1'b1;
+        aw_pick = aw_ptr_q + ChanBits'(i);
+      end
+    end
+  end
+
+  assign ar_take = ar_pick_valid && slot_free && (!ar_valid_q || axi_rsp_i.ar_ready);
+  assign aw_take = aw_pick_valid && writes_q < ($clog2(
+      DmaMaxWrites
+  ) + 1)'(DmaMaxWrites) && !tx_full && (!aw_valid_q || axi_rsp_i.aw_ready);
+
+  always_comb begin
+    offer_take = '0;
+    if (ar_take) offer_take[ar_pick] = 1'b1;
+    if (aw_take) offer_take[aw_pick] = 1'b1;
+  end
+
+  // Address channels
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      aw_valid_q <= 1'b0;
+      ar_ptr_q   <= '0;
+      aw_ptr_q   <= '0;
+    end else begin
+      if (axi_rsp_i.ar_ready) ar_valid_q <= 1'b0;
+      if (axi_rsp_i.aw_ready) aw_valid_q <= 1'b0;
+      if (ar_take) begin
+        ar_valid_q <= 1'b1;
+        ar_ptr_q   <= ar_pick + 1'b1;
+      end
+      if (aw_take) begin
+        aw_valid_q <= 1'b1;
+        aw_ptr_q   <= aw_pick + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_take) begin
+      ar_q.id    <= ar_pick;
+      ar_q.addr  <= offer_addr[ar_pick];
+      ar_q.len   <= offer_len[ar_pick];
+      ar_q.size  <= 3'($clog2(BeatBytes));
+      ar_q.burst <= AxiIncr;
+    end
+    if (aw_take) begin
+      aw_q.id    <= aw_pick;
+      aw_q.addr  <= offer_addr[aw_pick];
+      aw_q.len   <= offer_len[aw_pick];
+      aw_q.size  <= 3'($clog2(BeatBytes));
+      aw_q.burst <= AxiIncr;
+    end
+  end
+
+  // Write responses
+  assign b_fire  = axi_rsp_i.b_valid && enable_q;
+  assign b_error = axi_rsp_i.b.resp != AxiOkay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_q      <= '0;
+      chan_writes_q <= '0;
+    end else begin
+      writes_q <= writes_q + ($clog2(
+          DmaMaxWrites
+      ) + 1)'(aw_take) - ($clog2(
+          DmaMaxWrites
+      ) + 1)'(b_fire);
+      for (int c = 0; c < DmaChannels; c++) begin
+        chan_writes_q[c] <=
+            chan_writes_q[c] + ($clog2(DmaMaxWrites) + 1)'(aw_take && aw_pick == ChanBits'(c)) -
+            ($clog2(DmaMaxWrites) + 1)'(b_fire && axi_rsp_i.b.id == ChanBits'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < DmaChannels; c++) begin
+      chan_error[c] = rx_error[c] || (b_fire && b_error && axi_rsp_i.b.id == ChanBits'(c));
+      chan_idle[c]  = rx_idle[c] && chan_writes_q[c] == '0;
+    end
+  end
+
+  // Inbound data
+  gj_dma_rx #(
+      .Cfg(Cfg)
+  ) u_rx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (enable_q),
+      .alloc_i     (ar_take),
+      .alloc_ch_i  (ar_pick),
+      .alloc_line_i(offer_line[ar_pick]),
+      .alloc_rot_i (offer_rot[ar_pick]),
+      .alloc_head_i(offer_head[ar_pick]),
+      .alloc_tail_i(offer_tail[ar_pick]),
+      .alloc_len_i (offer_len[ar_pick]),
+      .slot_free_o (slot_free),
+      .slots_used_o(slots_used),
+      .r_valid_i   (axi_rsp_i.r_valid),
+      .r_ready_o   (r_ready),
+      .r_id_i      (axi_rsp_i.r.id),
+      .r_data_i    (axi_rsp_i.r.data),
+      .r_resp_i    (axi_rsp_i.r.resp),
+      .r_last_i    (axi_rsp_i.r.last),
+      .error_o     (rx_error),
+      .idle_o      (rx_idle),
+      .wr_req_o    (wr_req_o),
+      .wr_mask_o   (wr_mask_o),
+      .wr_data_o   (wr_data_o),
+      .wr_gnt_i    (wr_gnt_i)
+  );
+
+  // Outbound data
+  gj_dma_tx #(
+      .Cfg(Cfg)
+  ) u_tx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (aw_take),
+      .push_first_i(offer_first[aw_pick]),
+      .push_lines_i(offer_lines[aw_pick]),
+      .push_rot_i  (offer_rot[aw_pick]),
+      .push_head_i (offer_head[aw_pick]),
+      .push_tail_i (offer_tail[aw_pick]),
+      .push_len_i  (offer_len[aw_pick]),
+      .push_pre_i  (offer_pre[aw_pick]),
+      .full_o      (tx_full),
+      .rd_req_o    (rd_req_o),
+      .rd_gnt_i    (rd_gnt_i),
+      .rd_valid_i  (rd_valid_i),
+      .rd_data_i   (rd_data_i),
+      .w_valid_o   (w_valid),
+      .w_ready_i   (axi_rsp_i.w_ready),
+      .w_data_o    (w_data),
+      .w_strb_o    (w_strb),
+      .w_last_o    (w_last)
+  );
+
+  // Manager outputs
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.ar       = ar_q;
+    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.r_ready  = r_ready;
+    axi_req_o.aw       = aw_q;
+    axi_req_o.aw_valid = aw_valid_q;
+    axi_req_o.w.data   = w_data;
+    axi_req_o.w.strb   = w_strb;
+    axi_req_o.w.last   = w_last;
+    axi_req_o.w_valid  = w_valid;
+    axi_req_o.b_ready  = enable_q;
+  end
+
+  // Events and beat strobes
+  always_comb begin
+    evt_o = '0;
+    for (int c = 0; c < DmaChannels; c++) begin
+      for (int t = 0; t < Cfg.threads; t++) begin
+        if (chan_evt[c] && chan_evt_thread[c] == ThreadBits'(t)) evt_o[t][c] = 1'b1;
+      end
+    end
+  end
+
+  assign beat_o[0] = axi_rsp_i.r_valid && r_ready;
+  assign beat_o[1] = w_valid && axi_rsp_i.w_ready;
+
+`ifndef SYNTHESIS
+  initial
+    assert (DataBits == $bits(axi_req_o.w.data))
+    else $fatal(1, "gj_dma: Cfg.axi_data_bits does not match the AXI request type");
+
+  a_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
+      axi_req_o.ar
+  ));
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
+      axi_req_o.aw
+  ));
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
+      axi_req_o.w
+  ));
+  a_reads_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slots_used <= ($clog2(
+      DmaMaxReads
+  ) + 1)'(DmaMaxReads));
+  a_writes_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_q <= ($clog2(
+      DmaMaxWrites
+  ) + 1)'(DmaMaxWrites));
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_rsp_i.b_valid && axi_req_o.b_ready |-> chan_writes_q[axi_rsp_i.b.id] != '0);
+  a_ar_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.ar_valid |-> (axi_req_o.ar.addr[11:0] >> $clog2(
+      BeatBytes
+  )) + 12'(axi_req_o.ar.len) < 12'(4096 / BeatBytes));
+  a_aw_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_o.aw_valid |-> (axi_req_o.aw.addr[11:0] >> $clog2(
+      BeatBytes
+  )) + 12'(axi_req_o.aw.len) < 12'(4096 / BeatBytes));
+  a_ready_in_reset :
+  assert property (@(posedge clk_i) !enable_q |-> !axi_req_o.r_ready && !axi_req_o.b_ready);
+`endif
+
+endmodule

@@ -1,0 +1,318 @@
+// DMA channel
+
+module gj_dma_chan
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          wr_en_i,
+    input  logic [                             2:0]       wr_idx_i,
+    input  logic [                            31:0]       wr_data_i,
+    output logic [                             7:0][31:0] regs_o,
+    output logic                                          busy_o,
+    output logic                                          outbound_o,
+    output logic                                          offer_valid_o,
+    output logic [                 DmaAddrBits-1:0]       offer_addr_o,
+    output logic [                             7:0]       offer_len_o,
+    output logic [                    LineBits-1:0]       offer_line_o,
+    output logic [                    LineBits-1:0]       offer_first_o,
+    output logic [                             8:0]       offer_lines_o,
+    output logic [$clog2(Cfg.axi_data_bits/32)-1:0]       offer_rot_o,
+    output logic [$clog2(Cfg.axi_data_bits/32)-1:0]       offer_head_o,
+    output logic [$clog2(Cfg.axi_data_bits/32)-1:0]       offer_tail_o,
+    output logic                                          offer_pre_o,
+    input  logic                                          offer_take_i,
+    input  logic                                          error_i,
+    input  logic                                          idle_i,
+    output logic                                          evt_o,
+    output logic [                  ThreadBits-1:0]       evt_thread_o
+);
+
+  localparam int unsigned BeatBytes = Cfg.axi_data_bits / 8;
+  localparam int unsigned OffBits = $clog2(BeatBytes);
+  localparam int unsigned LocalBits = 20;
+  localparam int unsigned PageBytes = 4096;
+
+  // Register indices
+  localparam logic [2:0] RegCtrl = 3'd0;
+  localparam logic [2:0] RegStatus = 3'd1;
+  localparam logic [2:0] RegSysLo = 3'd2;
+  localparam logic [2:0] RegSysHi = 3'd3;
+  localparam logic [2:0] RegLocal = 3'd4;
+  localparam logic [2:0] RegSize = 3'd5;
+  localparam logic [2:0] RegSysStride = 3'd6;
+  localparam logic [2:0] RegLocalStride = 3'd7;
+
+  localparam logic [7:0] DefaultMaxLen = 8'd15;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StCheck,
+    StLimit,
+    StRun,
+    StDrain
+  } state_e;
+
+  state_e                    state_q;
+
+  // Descriptor
+  logic                      outbound_q;
+  logic                      evt_en_q;
+  logic   [  ThreadBits-1:0] evt_thread_q;
+  logic   [             7:0] max_len_q;
+  logic   [ DmaAddrBits-1:0] sys_addr_q;
+  logic   [   LocalBits-1:0] local_addr_q;
+  logic   [            15:0] row_len_q;
+  logic   [            15:0] row_count_q;
+  logic   [            31:0] sys_stride_q;
+  logic   [   LocalBits-1:0] local_stride_q;
+
+  // Status
+  logic                      done_q;
+  logic                      error_q;
+  logic                      cfg_error_q;
+  logic                      aborted_q;
+
+  // Walker
+  logic   [ DmaAddrBits-1:0] cur_sys_q;
+  logic   [   LocalBits-1:0] cur_local_q;
+  logic   [ DmaAddrBits-1:0] row_sys_q;
+  logic   [   LocalBits-1:0] row_local_q;
+  logic   [            15:0] row_left_q;
+  logic   [            15:0] rows_left_q;
+  logic   [LocalBits+16-1:0] extent_q;
+
+  logic                      stop;
+  logic                      start;
+  logic                      abort;
+  logic                      desc_write;
+  logic                      bad_desc;
+  logic   [LocalBits+17-1:0] local_end;
+
+  // Burst sizing
+  logic   [     OffBits-1:0] sys_off;
+  logic   [     OffBits-1:0] local_off;
+  logic   [            15:0] to_page;
+  logic   [            15:0] to_max;
+  logic   [            15:0] burst_bytes;
+  // Byte offsets below a word and counts above a beat are dropped on purpose
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [            16:0] sys_span;
+  logic   [            16:0] local_span;
+  logic   [   LocalBits-1:0] local_base;
+  logic   [     OffBits-1:0] tail_off;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      row_end;
+  logic                      load_offer;
+
+  assign busy_o = state_q != StIdle;
+  assign outbound_o = outbound_q;
+  assign evt_thread_o = evt_thread_q;
+  assign stop = error_q || aborted_q;
+
+  // Decode register writes
+  assign desc_write = wr_en_i && !busy_o;
+  assign start = desc_write && wr_idx_i == RegCtrl && wr_data_i[0];
+  assign abort = wr_en_i && busy_o && wr_idx_i == RegCtrl && wr_data_i[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outbound_q     <= 1'b0;
+      evt_en_q       <= 1'b0;
+      evt_thread_q   <= '0;
+      max_len_q      <= DefaultMaxLen;
+      sys_addr_q     <= '0;
+      local_addr_q   <= '0;
+      row_len_q      <= '0;
+      row_count_q    <= '0;
+      sys_stride_q   <= '0;
+      local_stride_q <= '0;
+    end else if (desc_write) begin
+      case (wr_idx_i)
+        RegCtrl: begin
+          outbound_q   <= wr_data_i[2];
+          evt_en_q     <= wr_data_i[3];
+          evt_thread_q <= wr_data_i[4+:ThreadBits];
+          max_len_q    <= wr_data_i[15:8];
+        end
+        RegSysLo: sys_addr_q[31:0] <= wr_data_i;
+        RegSysHi: sys_addr_q[DmaAddrBits-1:32] <= wr_data_i[DmaAddrBits-33:0];
+        RegLocal: local_addr_q <= wr_data_i[LocalBits-1:0];
+        RegSize: begin
+          row_len_q   <= wr_data_i[15:0];
+          row_count_q <= wr_data_i[31:16];
+        end
+        RegSysStride: sys_stride_q <= wr_data_i;
+        RegLocalStride: local_stride_q <= wr_data_i[LocalBits-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Read back
+  always_comb begin
+    regs_o = '0;
+    regs_o[RegCtrl][2] = outbound_q;
+    regs_o[RegCtrl][3] = evt_en_q;
+    regs_o[RegCtrl][4+:ThreadBits] = evt_thread_q;
+    regs_o[RegCtrl][15:8] = max_len_q;
+    regs_o[RegStatus][0] = busy_o;
+    regs_o[RegStatus][1] = done_q;
+    regs_o[RegStatus][2] = error_q;
+    regs_o[RegStatus][3] = cfg_error_q;
+    regs_o[RegStatus][4] = aborted_q;
+    regs_o[RegSysLo] = sys_addr_q[31:0];
+    regs_o[RegSysHi][DmaAddrBits-33:0] = sys_addr_q[DmaAddrBits-1:32];
+    regs_o[RegLocal][LocalBits-1:0] = local_addr_q;
+    regs_o[RegSize] = {row_count_q, row_len_q};
+    regs_o[RegSysStride] = sys_stride_q;
+    regs_o[RegLocalStride][LocalBits-1:0] = local_stride_q;
+  end
+
+  // Check the descriptor
+  assign bad_desc = sys_addr_q[1:0] != 2'b00 || local_addr_q[1:0] != 2'b00 ||
+      row_len_q[1:0] != 2'b00 || sys_stride_q[1:0] != 2'b00 || local_stride_q[1:0] != 2'b00 ||
+      row_len_q == '0 || row_count_q == '0;
+  assign local_end = (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(extent_q) +
+      (LocalBits + 17)'(row_len_q);
+
+  // Size the next burst
+  assign sys_off = cur_sys_q[OffBits-1:0];
+  assign local_off = cur_local_q[OffBits-1:0];
+  assign to_page = 16'(PageBytes) - 16'(cur_sys_q[11:0]);
+  assign to_max = (16'(max_len_q) + 16'd1) * 16'(BeatBytes) - 16'(sys_off);
+
+  always_comb begin
+    burst_bytes = row_left_q;
+    if (to_page < burst_bytes) burst_bytes = to_page;
+    if (to_max < burst_bytes) burst_bytes = to_max;
+  end
+
+  assign sys_span = 17'(sys_off) + 17'(burst_bytes) + 17'(BeatBytes - 1);
+  assign local_span = 17'(local_off) + 17'(burst_bytes) + 17'(BeatBytes - 1);
+  assign local_base = cur_local_q - LocalBits'(sys_off);
+  assign tail_off = sys_off + OffBits'(burst_bytes);
+  assign row_end = burst_bytes == row_left_q;
+  assign load_offer = state_q == StRun && !stop && rows_left_q != '0 &&
+      (!offer_valid_o || offer_take_i);
+
+  // Channel state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= StIdle;
+      done_q        <= 1'b0;
+      error_q       <= 1'b0;
+      cfg_error_q   <= 1'b0;
+      aborted_q     <= 1'b0;
+      offer_valid_o <= 1'b0;
+      evt_o         <= 1'b0;
+    end else begin
+      evt_o <= 1'b0;
+      if (error_i && busy_o) error_q <= 1'b1;
+      if (abort) aborted_q <= 1'b1;
+      if (offer_take_i || stop) offer_valid_o <= 1'b0;
+      if (load_offer) offer_valid_o <= 1'b1;
+
+      case (state_q)
+        StIdle: begin
+          if (start) begin
+            done_q      <= 1'b0;
+            error_q     <= 1'b0;
+            cfg_error_q <= 1'b0;
+            aborted_q   <= 1'b0;
+            state_q     <= StCheck;
+          end
+        end
+        StCheck: state_q <= StLimit;
+        StLimit: begin
+          if (bad_desc || local_end > (LocalBits + 17)'(Cfg.dmem_bytes)) begin
+            cfg_error_q <= 1'b1;
+            evt_o       <= evt_en_q;
+            state_q     <= StIdle;
+          end else begin
+            state_q <= StRun;
+          end
+        end
+        StRun: begin
+          if (stop || (rows_left_q == '0 && (!offer_valid_o || offer_take_i))) state_q <= StDrain;
+        end
+        StDrain: begin
+          if (idle_i && !offer_valid_o) begin
+            done_q  <= !error_q && !aborted_q;
+            evt_o   <= evt_en_q;
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Walk the rows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_left_q <= '0;
+    end else if (state_q == StCheck) begin
+      rows_left_q <= row_count_q;
+    end else if (load_offer && row_end) begin
+      rows_left_q <= rows_left_q - 16'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
+      cur_sys_q   <= sys_addr_q;
+      row_sys_q   <= sys_addr_q;
+      cur_local_q <= local_addr_q;
+      row_local_q <= local_addr_q;
+      row_left_q  <= row_len_q;
+      extent_q    <= (LocalBits + 16)'(row_count_q - 16'd1) * (LocalBits + 16)'(local_stride_q);
+    end else if (load_offer) begin
+      if (row_end) begin
+        cur_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
+        row_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
+        cur_local_q <= row_local_q + local_stride_q;
+        row_local_q <= row_local_q + local_stride_q;
+        row_left_q  <= row_len_q;
+      end else begin
+        cur_sys_q   <= cur_sys_q + DmaAddrBits'(burst_bytes);
+        cur_local_q <= cur_local_q + LocalBits'(burst_bytes);
+        row_left_q  <= row_left_q - burst_bytes;
+      end
+    end
+  end
+
+  // Offer the burst
+  always_ff @(posedge clk_i) begin
+    if (load_offer) begin
+      offer_addr_o  <= cur_sys_q;
+      offer_len_o   <= 8'(sys_span[16:OffBits] - 1'b1);
+      offer_line_o  <= local_base[OffBits+:LineBits];
+      offer_first_o <= cur_local_q[OffBits+:LineBits];
+      offer_lines_o <= 9'(local_span[16:OffBits]);
+      offer_rot_o   <= local_base[OffBits-1:2];
+      offer_head_o  <= sys_off[OffBits-1:2];
+      offer_tail_o  <= tail_off[OffBits-1:2];
+      offer_pre_o   <= local_off < sys_off;
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial
+    assert (Cfg.axi_data_bits == Cfg.vec_bits)
+    else $fatal(1, "gj_dma_chan: AXI width must equal the line width");
+
+  a_offer_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_valid_o |-> busy_o);
+  a_take_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_take_i |-> offer_valid_o);
+  a_burst_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_offer |-> burst_bytes != '0);
+  a_no_page_cross :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_offer |-> 13'(cur_sys_q[11:0]) + 13'(burst_bytes) <= 13'(PageBytes));
+`endif
+
+endmodule

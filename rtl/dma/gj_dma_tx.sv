@@ -1,0 +1,227 @@
+// DMA outbound data path
+
+module gj_dma_tx
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg
+) (
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            push_i,
+    input  logic         [                    LineBits-1:0] push_first_i,
+    input  logic         [                             8:0] push_lines_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] push_rot_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] push_head_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] push_tail_i,
+    input  logic         [                             7:0] push_len_i,
+    input  logic                                            push_pre_i,
+    output logic                                            full_o,
+    output gj_bank_req_t                                    rd_req_o,
+    input  logic                                            rd_gnt_i,
+    input  logic                                            rd_valid_i,
+    input  logic         [                Cfg.vec_bits-1:0] rd_data_i,
+    output logic                                            w_valid_o,
+    input  logic                                            w_ready_i,
+    output logic         [           Cfg.axi_data_bits-1:0] w_data_o,
+    output logic         [         Cfg.axi_data_bits/8-1:0] w_strb_o,
+    output logic                                            w_last_o
+);
+
+  localparam int unsigned DataBits = Cfg.axi_data_bits;
+  localparam int unsigned Words = DataBits / 32;
+  localparam int unsigned WordBits = $clog2(Words);
+  localparam int unsigned Jobs = DmaMaxWrites;
+  localparam int unsigned JobBits = $clog2(Jobs);
+  localparam int unsigned Depth = 8;
+  localparam int unsigned PtrBits = $clog2(Depth);
+
+  typedef logic [WordBits-1:0] word_idx_t;
+
+  // Write burst jobs in AW order
+  logic      [      Jobs-1:0][LineBits-1:0] job_first_q;
+  logic      [      Jobs-1:0][         8:0] job_lines_q;
+  word_idx_t [      Jobs-1:0]               job_rot_q;
+  word_idx_t [      Jobs-1:0]               job_head_q;
+  word_idx_t [      Jobs-1:0]               job_tail_q;
+  logic      [      Jobs-1:0][         7:0] job_len_q;
+  logic      [      Jobs-1:0]               job_pre_q;
+  logic      [     JobBits:0]               job_wr_q;
+  logic      [     JobBits:0]               job_read_q;
+  logic      [     JobBits:0]               job_asm_q;
+  logic      [   JobBits-1:0]               read_job;
+  logic      [   JobBits-1:0]               asm_job;
+
+  // Line reader
+  logic      [           8:0]               read_line_q;
+  logic      [           1:0]               inflight_q;
+  logic                                     read_fire;
+
+  // Line data queue
+  logic      [     Depth-1:0][DataBits-1:0] line_q;
+  logic      [   PtrBits-1:0]               line_wr_q;
+  logic      [   PtrBits-1:0]               line_rd_q;
+  logic      [     PtrBits:0]               line_count_q;
+  logic      [  DataBits-1:0]               line_head;
+  logic      [  DataBits-1:0]               line_next;
+
+  // Beat assembler
+  logic      [           7:0]               beat_q;
+  logic      [           8:0]               used_q;
+  logic      [  DataBits-1:0]               hold_q;
+  logic                                     asm_valid;
+  logic                                     first;
+  logic                                     last;
+  logic                                     rotated;
+  logic                                     low_pop;
+  logic                                     high_pop;
+  logic      [           1:0]               pops;
+  logic      [  DataBits-1:0]               low_line;
+  logic      [  DataBits-1:0]               high_line;
+  // The upper half of the shifted window is never sent
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [2*DataBits-1:0]               window;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [     Words-1:0]               strb_words;
+  logic                                     asm_fire;
+
+  assign read_job = job_read_q[JobBits-1:0];
+  assign asm_job  = job_asm_q[JobBits-1:0];
+  assign full_o   = job_wr_q == {~job_asm_q[JobBits], job_asm_q[JobBits-1:0]};
+
+  // Queue the job
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      job_first_q[job_wr_q[JobBits-1:0]] <= push_first_i;
+      job_lines_q[job_wr_q[JobBits-1:0]] <= push_lines_i;
+      job_rot_q[job_wr_q[JobBits-1:0]]   <= push_rot_i;
+      job_head_q[job_wr_q[JobBits-1:0]]  <= push_head_i;
+      job_tail_q[job_wr_q[JobBits-1:0]]  <= push_tail_i;
+      job_len_q[job_wr_q[JobBits-1:0]]   <= push_len_i;
+      job_pre_q[job_wr_q[JobBits-1:0]]   <= push_pre_i;
+    end
+  end
+
+  // Read the lines ahead of the assembler
+  assign rd_req_o.valid = job_read_q != job_wr_q &&
+      (PtrBits + 1)'(line_count_q) + (PtrBits + 1)'(inflight_q) < (PtrBits + 1)'(Depth);
+  assign rd_req_o.write = 1'b0;
+  assign rd_req_o.line = job_first_q[read_job] + LineBits'(read_line_q);
+  assign read_fire = rd_req_o.valid && rd_gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_wr_q    <= '0;
+      job_read_q  <= '0;
+      job_asm_q   <= '0;
+      read_line_q <= '0;
+      inflight_q  <= '0;
+    end else begin
+      if (push_i) job_wr_q <= job_wr_q + 1'b1;
+      if (read_fire) begin
+        if (read_line_q + 9'd1 == job_lines_q[read_job]) begin
+          read_line_q <= '0;
+          job_read_q  <= job_read_q + 1'b1;
+        end else begin
+          read_line_q <= read_line_q + 9'd1;
+        end
+      end
+      inflight_q <= inflight_q + 2'(read_fire) - 2'(rd_valid_i);
+      if (asm_fire && last) job_asm_q <= job_asm_q + 1'b1;
+    end
+  end
+
+  // Line data queue
+  for (genvar e = 0; e < Depth; e++) begin : g_line
+    always_ff @(posedge clk_i) begin
+      if (rd_valid_i && line_wr_q == PtrBits'(e)) line_q[e] <= rd_data_i;
+    end
+  end
+
+  assign line_head = line_q[line_rd_q];
+  assign line_next = line_q[line_rd_q+PtrBits'(1)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_wr_q    <= '0;
+      line_rd_q    <= '0;
+      line_count_q <= '0;
+    end else begin
+      line_wr_q <= line_wr_q + PtrBits'(rd_valid_i);
+      line_rd_q <= line_rd_q + PtrBits'(asm_fire ? pops : 2'd0);
+      line_count_q <= line_count_q + (PtrBits + 1)'(rd_valid_i) -
+          (PtrBits + 1)'(asm_fire ? pops : 2'd0);
+    end
+  end
+
+  // Assemble one beat from two lines
+  assign asm_valid = job_asm_q != job_wr_q;
+  assign first = beat_q == '0;
+  assign last = beat_q == job_len_q[asm_job];
+  assign rotated = job_rot_q[asm_job] != '0;
+  assign low_pop = !rotated || (first && !job_pre_q[asm_job]);
+  assign high_pop = rotated && (used_q + 9'(low_pop)) < job_lines_q[asm_job];
+  assign pops = 2'(low_pop) + 2'(high_pop);
+  assign low_line = (first || !rotated) ? line_head : hold_q;
+  assign high_line = low_pop ? line_next : line_head;
+  assign window = {high_line, low_line} >> (32 * job_rot_q[asm_job]);
+
+  always_comb begin
+    for (int w = 0; w < Words; w++) begin
+      strb_words[w] = (!first || word_idx_t'(w) >= job_head_q[asm_job]) &&
+          (!last || job_tail_q[asm_job] == '0 || word_idx_t'(w) < job_tail_q[asm_job]);
+    end
+  end
+
+  assign asm_fire = asm_valid && line_count_q >= (PtrBits + 1)'(pops) && (!w_valid_o || w_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q    <= '0;
+      used_q    <= '0;
+      w_valid_o <= 1'b0;
+    end else begin
+      if (w_ready_i) w_valid_o <= 1'b0;
+      if (asm_fire) begin
+        w_valid_o <= 1'b1;
+        beat_q    <= last ? 8'd0 : beat_q + 8'd1;
+        used_q    <= last ? 9'd0 : used_q + 9'(pops);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (asm_fire) begin
+      hold_q   <= high_line;
+      w_data_o <= window[DataBits-1:0];
+      w_last_o <= last;
+      for (int w = 0; w < Words; w++) w_strb_o[4*w+:4] <= {4{strb_words[w]}};
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
+  a_line_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_count_q <= (PtrBits + 1)'(Depth));
+  a_valid_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> inflight_q != '0);
+  a_lines_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      asm_fire && last |-> used_q + 9'(pops) == job_lines_q[asm_job]);
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_o.valid && !rd_gnt_i |=> rd_req_o.valid && $stable(
+      rd_req_o.line
+  ));
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_data_o
+  ) && $stable(
+      w_strb_o
+  ) && $stable(
+      w_last_o
+  ));
+`endif
+
+endmodule
