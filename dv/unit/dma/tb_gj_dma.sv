@@ -1,0 +1,954 @@
+// DMA unit testbench
+
+module tb_gj_dma
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg,
+    parameter type req_t = gj_dma_req_large_t,
+    parameter type rsp_t = gj_dma_rsp_large_t
+);
+
+  localparam int unsigned DataBits = Cfg.axi_data_bits;
+  localparam int unsigned BeatBytes = DataBits / 8;
+  localparam int unsigned LineBytes = Cfg.vec_bits / 8;
+  localparam int unsigned MemBytes = Cfg.dmem_bytes;
+  localparam int unsigned Lines = MemBytes / LineBytes;
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned SliceBytes = MemBytes / DmaChannels;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+
+  typedef logic [DmaAddrBits-1:0] addr_t;
+
+  typedef struct {
+    bit          outbound;
+    addr_t       sys;
+    int unsigned local_addr;
+    int unsigned row_len;
+    int unsigned rows;
+    int unsigned sys_stride;
+    int unsigned local_stride;
+    bit          evt_en;
+    int unsigned evt_thread;
+    int unsigned max_len;
+  } desc_t;
+
+  typedef struct {
+    int unsigned          tag;
+    logic [DmaIdBits-1:0] id;
+    addr_t                addr;
+    int unsigned          len;
+    int unsigned          beat;
+    longint unsigned      due;
+    logic [1:0]           resp;
+  } burst_t;
+
+  logic                                               clk = 1'b0;
+  logic                                               rst_n = 1'b0;
+  req_t                                               axi_req;
+  rsp_t                                               axi_rsp;
+  gj_regbus_req_t                                     reg_req = '0;
+  gj_regbus_rsp_t                                     reg_rsp;
+  gj_crw_t                                            crw = '0;
+  gj_bank_req_t                                       wr_req;
+  logic           [   LineBytes-1:0]                  wr_mask;
+  logic           [Cfg.vec_bits-1:0]                  wr_data;
+  logic                                               wr_gnt;
+  gj_bank_req_t                                       rd_req;
+  logic                                               rd_gnt;
+  logic                                               rd_valid;
+  logic           [Cfg.vec_bits-1:0]                  rd_data;
+  logic           [     Threads-1:0][DmaChannels-1:0] evt;
+  logic           [             1:0]                  beat;
+
+  always #5 clk = ~clk;
+
+  gj_dma #(
+      .Cfg      (Cfg),
+      .axi_req_t(req_t),
+      .axi_rsp_t(rsp_t)
+  ) dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .axi_req_o (axi_req),
+      .axi_rsp_i (axi_rsp),
+      .reg_req_i (reg_req),
+      .reg_rsp_o (reg_rsp),
+      .crw_i     (crw),
+      .wr_req_o  (wr_req),
+      .wr_mask_o (wr_mask),
+      .wr_data_o (wr_data),
+      .wr_gnt_i  (wr_gnt),
+      .rd_req_o  (rd_req),
+      .rd_gnt_i  (rd_gnt),
+      .rd_valid_i(rd_valid),
+      .rd_data_i (rd_data),
+      .evt_o     (evt),
+      .beat_o    (beat)
+  );
+
+  // Knobs
+  int unsigned                        ar_ready_pct = 70;
+  int unsigned                        r_valid_pct = 80;
+  int unsigned                        aw_ready_pct = 70;
+  int unsigned                        w_ready_pct = 70;
+  int unsigned                        b_valid_pct = 80;
+  int unsigned                        wr_gnt_pct = 60;
+  int unsigned                        rd_gnt_pct = 60;
+  int unsigned                        latency_min = 20;
+  int unsigned                        latency_max = 200;
+  bit                                 interleave = 1'b1;
+  bit                                 error_en = 1'b0;
+  addr_t                              error_lo;
+  addr_t                              error_hi;
+
+  // Model state and statistics
+  longint unsigned                    now = 0;
+  int unsigned                        next_tag = 0;
+  burst_t                             ar_list             [          $];
+  burst_t                             aw_list             [          $];
+  burst_t                             b_list              [          $];
+  int unsigned                        r_tag;
+  int unsigned                        b_tag;
+  int unsigned                        reads_out = 0;
+  int unsigned                        writes_out = 0;
+  int unsigned                        max_reads_seen = 0;
+  int unsigned                        max_writes_seen = 0;
+  int unsigned                        ar_count            [DmaChannels];
+  int unsigned                        aw_count            [DmaChannels];
+  int unsigned                        max_len             [DmaChannels];
+  longint unsigned                    r_beats = 0;
+  longint unsigned                    w_beats = 0;
+  longint unsigned                    r_first = 0;
+  longint unsigned                    r_last = 0;
+  longint unsigned                    w_first = 0;
+  longint unsigned                    w_last = 0;
+  int unsigned                        errors = 0;
+  longint unsigned                    stop_time           [DmaChannels];
+  int unsigned                        after_stop          [DmaChannels];
+  int unsigned                        evt_count           [ MaxThreads] [DmaChannels];
+
+  // Memories and their expected images
+  byte unsigned                       smem                [     addr_t];
+  byte unsigned                       exp_smem            [     addr_t];
+  logic            [Cfg.vec_bits-1:0] dmem                [      Lines];
+  byte unsigned                       exp_dmem            [   MemBytes];
+
+  function automatic void fail(string what);
+    errors++;
+    $error("tb_gj_dma: %s", what);
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(99, 0) < pct;
+  endfunction
+
+  // System memory, unwritten bytes read as a function of the address
+  function automatic byte unsigned fill_byte(addr_t addr);
+    logic [31:0] h;
+    h = (addr[31:0] ^ {24'h0, addr[39:32]}) * 32'h9e37_79b1;
+    return h[31:24];
+  endfunction
+
+  function automatic byte unsigned sys_byte(addr_t addr);
+    if (smem.exists(addr)) return smem[addr];
+    return fill_byte(addr);
+  endfunction
+
+  function automatic byte unsigned local_byte(int unsigned addr);
+    return dmem[addr/LineBytes][8*(addr%LineBytes)+:8];
+  endfunction
+
+  function automatic bit hits_error(addr_t lo, addr_t hi);
+    return error_en && lo <= error_hi && hi >= error_lo;
+  endfunction
+
+  function automatic addr_t beat_base(burst_t b);
+    return ((b.addr / BeatBytes) + addr_t'(b.beat)) * BeatBytes;
+  endfunction
+
+  function automatic int unsigned latency();
+    return $urandom_range(latency_max, latency_min);
+  endfunction
+
+  // Oldest due burst of a list that is also the oldest of its ID
+  function automatic int pick(ref burst_t list[$], input int unsigned prefer, input bit any);
+    int found[$];
+    for (int i = 0; i < list.size(); i++) begin
+      bit blocked = 1'b0;
+      for (int j = 0; j < i; j++) if (list[j].id == list[i].id) blocked = 1'b1;
+      if (!blocked && list[i].due <= now) begin
+        if (list[i].tag == prefer && !any) return i;
+        found.push_back(i);
+      end
+    end
+    if (found.size() == 0) return -1;
+    if (any) return found[$urandom_range(found.size()-1, 0)];
+    return found[0];
+  endfunction
+
+  function automatic int find_tag(ref burst_t list[$], input int unsigned tag);
+    for (int i = 0; i < list.size(); i++) if (list[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  function automatic void check_ax(burst_t b, string channel);
+    addr_t last_byte;
+    last_byte = ((b.addr / BeatBytes) + addr_t'(b.len)) * BeatBytes + BeatBytes - 1;
+    if (b.addr[1:0] != 2'b00) fail($sformatf("%s address %h not word aligned", channel, b.addr));
+    if ((last_byte >> 12) != (b.addr >> 12))
+      fail($sformatf("%s burst at %h crosses 4 KiB", channel, b.addr));
+    if (b.len > max_len[b.id])
+      fail($sformatf(
+           "%s length %0d over the channel maximum %0d", channel, b.len + 1, max_len[b.id] + 1));
+  endfunction
+
+  // AXI4 memory model
+  always @(posedge clk or negedge rst_n) begin
+    rsp_t   nx;
+    burst_t b;
+    int     i;
+    addr_t  base;
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      ar_list.delete();
+      aw_list.delete();
+      b_list.delete();
+      reads_out  = 0;
+      writes_out = 0;
+    end else begin
+      now++;
+      nx = axi_rsp;
+
+      // Address requests
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        b = '{
+            tag: next_tag,
+            id: axi_req.ar.id,
+            addr: axi_req.ar.addr,
+            len: axi_req.ar.len,
+            beat: 0,
+            due: now + latency(),
+            resp: AxiOkay
+        };
+        next_tag++;
+        if (now > stop_time[b.id]) after_stop[b.id]++;
+        check_ax(b, "AR");
+        if (axi_req.ar.size != 3'($clog2(BeatBytes)) || axi_req.ar.burst != AxiIncr)
+          fail("AR not a full-width INCR");
+        ar_list.push_back(b);
+        ar_count[b.id]++;
+        reads_out++;
+        if (reads_out > max_reads_seen) max_reads_seen = reads_out;
+        if (reads_out > DmaMaxReads) fail("more than 16 read bursts in flight");
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        b = '{
+            tag: next_tag,
+            id: axi_req.aw.id,
+            addr: axi_req.aw.addr,
+            len: axi_req.aw.len,
+            beat: 0,
+            due: 0,
+            resp: AxiOkay
+        };
+        next_tag++;
+        if (now > stop_time[b.id]) after_stop[b.id]++;
+        check_ax(b, "AW");
+        if (axi_req.aw.size != 3'($clog2(BeatBytes)) || axi_req.aw.burst != AxiIncr)
+          fail("AW not a full-width INCR");
+        aw_list.push_back(b);
+        aw_count[b.id]++;
+        writes_out++;
+        if (writes_out > max_writes_seen) max_writes_seen = writes_out;
+        if (writes_out > DmaMaxWrites) fail("more than 8 write bursts in flight");
+      end
+
+      // Read data
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        i = find_tag(ar_list, r_tag);
+        if (axi_rsp.r.resp != AxiOkay && now < stop_time[axi_rsp.r.id])
+          stop_time[axi_rsp.r.id] = now;
+        if (r_beats == 0) r_first = now;
+        r_beats++;
+        r_last = now;
+        if (ar_list[i].beat == ar_list[i].len) begin
+          ar_list.delete(i);
+          reads_out--;
+        end else begin
+          ar_list[i].beat++;
+        end
+        nx.r_valid = 1'b0;
+      end
+      if (!nx.r_valid && chance(r_valid_pct)) begin
+        i = pick(ar_list, r_tag, interleave);
+        if (i >= 0) begin
+          b = ar_list[i];
+          base = beat_base(b);
+          r_tag = b.tag;
+          nx.r_valid = 1'b1;
+          nx.r.id = b.id;
+          nx.r.last = b.beat == b.len;
+          nx.r.resp = hits_error(base, base + BeatBytes - 1) ? AxiSlvErr : AxiOkay;
+          for (int k = 0; k < BeatBytes; k++) nx.r.data[8*k+:8] = sys_byte(base + k);
+        end
+      end
+
+      // Write data, taken only behind its address
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        base = beat_base(aw_list[0]);
+        if (w_beats == 0) w_first = now;
+        w_beats++;
+        w_last = now;
+        for (int k = 0; k < BeatBytes; k++) begin
+          if (axi_req.w.strb[k]) begin
+            if (base + k < aw_list[0].addr)
+              fail($sformatf("strobe below the burst start %h", aw_list[0].addr));
+            smem[base+k] = axi_req.w.data[8*k+:8];
+          end
+        end
+        if (axi_req.w.last != (aw_list[0].beat == aw_list[0].len))
+          fail("WLAST does not match AWLEN");
+        if (hits_error(base, base + BeatBytes - 1)) aw_list[0].resp = AxiSlvErr;
+        if (aw_list[0].beat == aw_list[0].len) begin
+          b = aw_list.pop_front();
+          b.due = now + latency();
+          b_list.push_back(b);
+        end else begin
+          aw_list[0].beat++;
+        end
+      end
+
+      // Write responses
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        i = find_tag(b_list, b_tag);
+        if (axi_rsp.b.resp != AxiOkay && now < stop_time[axi_rsp.b.id])
+          stop_time[axi_rsp.b.id] = now;
+        b_list.delete(i);
+        writes_out--;
+        nx.b_valid = 1'b0;
+      end
+      if (!nx.b_valid && chance(b_valid_pct)) begin
+        i = pick(b_list, 0, 1'b1);
+        if (i >= 0) begin
+          b_tag = b_list[i].tag;
+          nx.b_valid = 1'b1;
+          nx.b.id = b_list[i].id;
+          nx.b.resp = b_list[i].resp;
+        end
+      end
+
+      nx.ar_ready = chance(ar_ready_pct);
+      nx.aw_ready = chance(aw_ready_pct);
+      nx.w_ready  = aw_list.size() != 0 && chance(w_ready_pct);
+      axi_rsp <= nx;
+    end
+  end
+
+  // Bank model, each stream granted at least once in four cycles
+  logic         [1:0]                   wr_lost_q;
+  logic         [1:0]                   rd_lost_q;
+  logic                                 wr_allow_q;
+  logic                                 rd_allow_q;
+  logic         [1:0]                   rd_pipe_valid_q;
+  logic         [1:0][Cfg.vec_bits-1:0] rd_pipe_data_q;
+  gj_bank_req_t                         wr_prev_q;
+  gj_bank_req_t                         rd_prev_q;
+
+  assign wr_gnt   = wr_req.valid && (wr_allow_q || wr_lost_q == 2'd3);
+  assign rd_gnt   = rd_req.valid && (rd_allow_q || rd_lost_q == 2'd3);
+  assign rd_valid = rd_pipe_valid_q[1];
+  assign rd_data  = rd_pipe_data_q[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_lost_q       <= '0;
+      rd_lost_q       <= '0;
+      wr_allow_q      <= 1'b0;
+      rd_allow_q      <= 1'b0;
+      rd_pipe_valid_q <= '0;
+      wr_prev_q       <= '0;
+      rd_prev_q       <= '0;
+    end else begin
+      wr_allow_q <= chance(wr_gnt_pct);
+      rd_allow_q <= chance(rd_gnt_pct);
+      wr_lost_q  <= wr_req.valid && !wr_gnt ? wr_lost_q + 2'd1 : 2'd0;
+      rd_lost_q  <= rd_req.valid && !rd_gnt ? rd_lost_q + 2'd1 : 2'd0;
+      wr_prev_q  <= wr_req.valid && !wr_gnt ? wr_req : '0;
+      rd_prev_q  <= rd_req.valid && !rd_gnt ? rd_req : '0;
+      if (wr_prev_q.valid && wr_req != wr_prev_q)
+        fail("bank write request dropped or changed before its grant");
+      if (rd_prev_q.valid && rd_req != rd_prev_q)
+        fail("bank read request dropped or changed before its grant");
+      if (wr_gnt) begin
+        if (!wr_req.write) fail("inbound stream request is not a write");
+        for (int k = 0; k < LineBytes; k++) begin
+          if (wr_mask[k]) dmem[wr_req.line][8*k+:8] <= wr_data[8*k+:8];
+        end
+      end
+      if (rd_gnt && rd_req.write) fail("outbound stream request is a write");
+      rd_pipe_valid_q <= {rd_pipe_valid_q[0], rd_gnt};
+      rd_pipe_data_q  <= {rd_pipe_data_q[0], dmem[rd_req.line]};
+    end
+  end
+
+  // Ready and valid stay low in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (axi_req.r_ready || axi_req.b_ready) fail("manager ready high in reset");
+      if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)
+        fail("manager valid high in reset");
+      if (wr_req.valid || rd_req.valid) fail("bank request in reset");
+      if (evt != '0) fail("event in reset");
+    end
+  end
+
+  // Events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < Threads; t++) begin
+        for (int c = 0; c < DmaChannels; c++) if (evt[t][c]) evt_count[t][c]++;
+      end
+    end
+  end
+
+  // Watchdog
+  longint unsigned cycle = 0;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) $fatal(1, "tb_gj_dma: watchdog expired after %0d cycles", cycle);
+  end
+
+  // Register access, one cycle each
+  task automatic reg_access(input bit write, input int unsigned addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = 12'(addr);
+    reg_req.wdata = wdata;
+    #1;
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    @(negedge clk);
+    reg_req = '0;
+  endtask
+
+  task automatic reg_write(input int unsigned ch, input int unsigned idx, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1'b1, ch * 32 + idx * 4, data, rdata, error);
+    if (error) fail($sformatf("write to channel %0d register %0d refused", ch, idx));
+  endtask
+
+  task automatic reg_read(input int unsigned ch, input int unsigned idx, output logic [31:0] data);
+    bit error;
+    reg_access(1'b0, ch * 32 + idx * 4, '0, data, error);
+    if (error) fail($sformatf("read of channel %0d register %0d refused", ch, idx));
+  endtask
+
+  task automatic crw_write(input int unsigned ch, input int unsigned idx, input logic [31:0] data);
+    @(negedge clk);
+    crw.valid  = 1'b1;
+    crw.thread = ThreadBits'($urandom_range(Threads - 1, 0));
+    crw.crn    = CrDmaBase + 8'(ch * 8 + idx);
+    crw.data   = data;
+    @(negedge clk);
+    crw = '0;
+  endtask
+
+  function automatic logic [31:0] ctrl_word(desc_t d, bit start);
+    return {16'h0, 8'(d.max_len), 2'b00, 2'(d.evt_thread), d.evt_en, d.outbound, 1'b0, start};
+  endfunction
+
+  task automatic program_channel(input int unsigned ch, input desc_t d, input bit via_crw);
+    logic [31:0] words[8];
+    max_len[ch] = d.max_len;
+    words[2] = d.sys[31:0];
+    words[3] = 32'(d.sys[39:32]);
+    words[4] = d.local_addr;
+    words[5] = {16'(d.rows), 16'(d.row_len)};
+    words[6] = d.sys_stride;
+    words[7] = d.local_stride;
+    for (int idx = 2; idx < 8; idx++) begin
+      if (via_crw) crw_write(ch, idx, words[idx]);
+      else reg_write(ch, idx, words[idx]);
+    end
+    if (via_crw) crw_write(ch, 0, ctrl_word(d, 1'b1));
+    else reg_write(ch, 0, ctrl_word(d, 1'b1));
+  endtask
+
+  task automatic wait_idle(input int unsigned ch, output logic [31:0] status);
+    do begin
+      repeat (8) @(posedge clk);
+      reg_read(ch, 1, status);
+    end while (status[0]);
+  endtask
+
+  // Reference transfer, applied to the expected images
+  task automatic apply_expected(desc_t d);
+    for (int unsigned r = 0; r < d.rows; r++) begin
+      for (int unsigned j = 0; j < d.row_len; j++) begin
+        addr_t       s = d.sys + addr_t'(r) * d.sys_stride + j;
+        int unsigned l = d.local_addr + r * d.local_stride + j;
+        if (d.outbound) exp_smem[s] = exp_dmem[l];
+        else exp_dmem[l] = exp_smem.exists(s) ? exp_smem[s] : fill_byte(s);
+      end
+    end
+  endtask
+
+  task automatic check_memories(string what);
+    int unsigned bad = 0;
+    for (int unsigned a = 0; a < MemBytes; a++) begin
+      if (local_byte(a) != exp_dmem[a]) begin
+        if (bad < 8)
+          fail($sformatf("%s: local byte %h is %h, expected %h", what, a, local_byte(a), exp_dmem[a]
+               ));
+        bad++;
+      end
+    end
+    foreach (smem[a]) begin
+      if (!exp_smem.exists(a) || exp_smem[a] != smem[a]) begin
+        if (bad < 16) fail($sformatf("%s: system byte %h is %h, not expected", what, a, smem[a]));
+        bad++;
+      end
+    end
+    foreach (exp_smem[a]) begin
+      if (!smem.exists(a)) begin
+        if (bad < 24) fail($sformatf("%s: system byte %h never written", what, a));
+        bad++;
+      end
+    end
+    if (bad != 0) fail($sformatf("%s: %0d bytes differ", what, bad));
+    else $display("  %s: memories match", what);
+  endtask
+
+  // Take the actual contents of a region as expected, after an error or abort
+  task automatic resync(int unsigned ch);
+    addr_t lo = addr_t'(ch + 1) << 32;
+    for (int unsigned a = ch * SliceBytes; a < (ch + 1) * SliceBytes; a++)
+      exp_dmem[a] = local_byte(a);
+    foreach (smem[a]) if (a >= lo && a < lo + (addr_t'(1) << 32)) exp_smem[a] = smem[a];
+  endtask
+
+  function automatic int unsigned pick4(int unsigned lo, int unsigned hi);
+    return ($urandom_range(hi, lo) / 4) * 4;
+  endfunction
+
+  // Random descriptor inside the channel's own slice and system region
+  function automatic desc_t random_desc(int unsigned ch, bit outbound, int unsigned max_row);
+    desc_t       d;
+    int unsigned span;
+    d.outbound     = outbound;
+    d.row_len      = pick4(4, max_row);
+    d.rows         = $urandom_range(6, 1);
+    d.local_stride = chance(20) ? pick4(0, d.row_len) : d.row_len + pick4(0, 3 * LineBytes);
+    span           = (d.rows - 1) * d.local_stride + d.row_len;
+    if (span > SliceBytes) begin
+      d.rows = 1;
+      span   = d.row_len;
+    end
+    d.local_addr = ch * SliceBytes + pick4(0, SliceBytes - span);
+    d.sys_stride = chance(20) ? pick4(0, d.row_len) : d.row_len + pick4(0, 8192);
+    d.sys        = (addr_t'(ch + 1) << 32) + addr_t'(pick4(0, 32'h00ff_ffff));
+    d.evt_en     = chance(80);
+    d.evt_thread = $urandom_range(Threads - 1, 0);
+    d.max_len    = chance(70) ? 15 : $urandom_range(255, 0);
+    return d;
+  endfunction
+
+  function automatic void clear_stats();
+    r_beats = 0;
+    w_beats = 0;
+    for (int c = 0; c < DmaChannels; c++) begin
+      ar_count[c]   = 0;
+      aw_count[c]   = 0;
+      stop_time[c]  = '1;
+      after_stop[c] = 0;
+    end
+  endfunction
+
+  task automatic reset_dut(int unsigned cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void init_memories();
+    for (int unsigned l = 0; l < Lines; l++) begin
+      for (int k = 0; k < LineBytes; k++) dmem[l][8*k+:8] = 8'($urandom);
+    end
+    for (int unsigned a = 0; a < MemBytes; a++) exp_dmem[a] = local_byte(a);
+    smem.delete();
+    exp_smem.delete();
+  endfunction
+
+  // Run one descriptor per channel at once and check the result
+  task automatic run_round(string name, desc_t d[DmaChannels], bit via_crw[DmaChannels],
+                           bit active[DmaChannels]);
+    logic [31:0] status;
+    int unsigned evt_before[DmaChannels];
+    for (int c = 0; c < DmaChannels; c++)
+      evt_before[c] = d[c].evt_en ? evt_count[d[c].evt_thread][c] : 0;
+    for (int c = 0; c < DmaChannels; c++) if (active[c]) program_channel(c, d[c], via_crw[c]);
+    for (int c = 0; c < DmaChannels; c++) begin
+      if (!active[c]) continue;
+      wait_idle(c, status);
+      if (status[4:1] != 4'b0001)
+        fail($sformatf("%s: channel %0d status %b, expected done", name, c, status[4:0]));
+      apply_expected(d[c]);
+    end
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < DmaChannels; c++) begin
+      if (active[c] && d[c].evt_en && evt_count[d[c].evt_thread][c] != evt_before[c] + 1)
+        fail($sformatf(
+             "%s: channel %0d raised %0d events",
+             name,
+             c,
+             evt_count[d[c].evt_thread][c] - evt_before[c]
+             ));
+    end
+    check_memories(name);
+  endtask
+
+  // Random 2D transfers on every channel, both directions
+  task automatic test_basic(int unsigned rounds);
+    desc_t d[DmaChannels];
+    bit    via_crw[DmaChannels];
+    bit    active[DmaChannels];
+    for (int r = 0; r < rounds; r++) begin
+      for (int c = 0; c < DmaChannels; c++) begin
+        d[c]       = random_desc(c, (r + c) % 2 == 1, chance(50) ? 256 : 3000);
+        via_crw[c] = chance(25);
+        active[c]  = 1'b1;
+      end
+      $display("[%0t] round %0d: 8 channels", $time, r);
+      run_round($sformatf("round %0d", r), d, via_crw, active);
+    end
+    $display("  most bursts in flight: %0d reads, %0d writes", max_reads_seen, max_writes_seen);
+  endtask
+
+  // Error responses in mid-transfer
+  task automatic test_errors();
+    desc_t              d      [DmaChannels];
+    bit                 via_crw[DmaChannels];
+    bit                 active [DmaChannels];
+    logic        [31:0] status;
+    int unsigned        after  [DmaChannels];
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int c = 0; c < DmaChannels; c++) begin
+        d[c]       = random_desc(c, c % 2 == 1, 256);
+        via_crw[c] = 1'b0;
+        active[c]  = 1'b1;
+      end
+      // Error channel: long rows, error window on its third row
+      d[2+dir] = random_desc(2 + dir, dir == 1, 256);
+      d[2+dir].row_len = 1024;
+      d[2+dir].rows = SliceBytes / 1024 - 1;
+      d[2+dir].max_len = 15;
+      d[2+dir].local_stride = 1024;
+      d[2+dir].sys_stride = 2048;
+      d[2+dir].local_addr = (2 + dir) * SliceBytes;
+      d[2+dir].evt_en = 1'b1;
+      error_lo = d[2+dir].sys + 2 * 2048 + 256;
+      error_hi = error_lo + 3;
+      error_en = 1'b1;
+      $display("[%0t] %s error response on channel %0d", $time, dir ? "write" : "read", 2 + dir);
+      for (int c = 0; c < DmaChannels; c++) program_channel(c, d[c], via_crw[c]);
+      for (int c = 0; c < DmaChannels; c++) begin
+        wait_idle(c, status);
+        if (c == 2 + dir) begin
+          if (status[4:1] != 4'b0010)
+            fail($sformatf("channel %0d status %b, expected error", c, status[4:0]));
+          foreach (ar_list[i])
+          if (ar_list[i].id == c) fail("read burst still open when the channel stopped");
+          foreach (aw_list[i])
+          if (aw_list[i].id == c) fail("write burst still open when the channel stopped");
+          foreach (b_list[i])
+          if (b_list[i].id == c) fail("write response still open when the channel stopped");
+          after[c] = dir ? aw_count[c] : ar_count[c];
+        end else begin
+          if (status[4:1] != 4'b0001)
+            fail($sformatf("channel %0d status %b, expected done", c, status[4:0]));
+          apply_expected(d[c]);
+        end
+      end
+      // Allow the burst already in the address register and one taken in the same cycle
+      if (stop_time[2+dir] == '1) fail("no error response was given");
+      if (after_stop[2+dir] > 2)
+        fail($sformatf("error channel issued %0d bursts after its error", after_stop[2+dir]));
+      $display("  channel %0d issued %0d bursts after the error", 2 + dir, after_stop[2+dir]);
+      error_en = 1'b0;
+      resync(2 + dir);
+      check_memories($sformatf("%s error", dir ? "write" : "read"));
+      clear_stats();
+    end
+  endtask
+
+  // Abort in mid-transfer, both directions
+  task automatic test_abort();
+    desc_t              d;
+    logic        [31:0] status;
+    int unsigned        evt_before;
+    for (int dir = 0; dir < 2; dir++) begin
+      d = random_desc(5, dir == 1, 256);
+      d.row_len = 2048;
+      d.rows = 8;
+      d.local_stride = 2048;
+      d.sys_stride = 4096;
+      d.local_addr = 5 * SliceBytes;
+      d.evt_en = 1'b1;
+      evt_before = evt_count[d.evt_thread][5];
+      clear_stats();
+      $display("[%0t] abort of a %s transfer", $time, dir ? "outbound" : "inbound");
+      program_channel(5, d, 1'b0);
+      repeat ($urandom_range(400, 100)) @(posedge clk);
+      reg_write(5, 0, ctrl_word(d, 1'b0) | 32'h2);
+      stop_time[5] = now;
+      wait_idle(5, status);
+      if (status[4:1] != 4'b1000) fail($sformatf("aborted channel status %b", status[4:0]));
+      foreach (ar_list[i]) if (ar_list[i].id == 5) fail("read burst still open after abort");
+      foreach (aw_list[i]) if (aw_list[i].id == 5) fail("write burst still open after abort");
+      foreach (b_list[i]) if (b_list[i].id == 5) fail("write response still open after abort");
+      if (after_stop[5] > 2)
+        fail($sformatf("channel issued %0d bursts after the abort", after_stop[5]));
+      $display("  channel issued %0d bursts after the abort", after_stop[5]);
+      repeat (2) @(posedge clk);
+      if (evt_count[d.evt_thread][5] != evt_before + 1) fail("abort raised no event");
+      resync(5);
+      check_memories("abort");
+    end
+  endtask
+
+  // Descriptors that must be refused
+  task automatic test_bad_descriptors();
+    desc_t              d;
+    logic        [31:0] status;
+    int unsigned        evt_before;
+    for (int kind = 0; kind < 9; kind++) begin
+      d = random_desc(6, kind % 2 == 1, 256);
+      d.evt_en = 1'b1;
+      case (kind)
+        0: d.sys += 2;
+        1: d.local_addr += 1;
+        2: d.row_len += 2;
+        3: d.sys_stride += 1;
+        4: d.local_stride += 2;
+        5: d.row_len = 0;
+        6: begin
+          // A zero stride keeps the range check from catching the zero count
+          d.rows = 0;
+          d.local_stride = 0;
+        end
+        7: begin
+          d.rows = 2;
+          d.local_stride = MemBytes - d.local_addr;
+        end
+        default: begin
+          d.local_addr = MemBytes - 64;
+          d.rows = 1;
+          d.row_len = 128;
+        end
+      endcase
+      evt_before = evt_count[d.evt_thread][6];
+      clear_stats();
+      program_channel(6, d, kind == 3);
+      wait_idle(6, status);
+      if (status[4:1] != 4'b0100)
+        fail($sformatf("bad descriptor %0d: status %b", kind, status[4:0]));
+      if (ar_count[6] != 0 || aw_count[6] != 0)
+        fail($sformatf("bad descriptor %0d issued a burst", kind));
+      if (evt_count[d.evt_thread][6] != evt_before + 1)
+        fail($sformatf("bad descriptor %0d raised no event", kind));
+    end
+    $display("  9 bad descriptors refused");
+    check_memories("bad descriptors");
+  endtask
+
+  // Register map rules
+  task automatic test_registers();
+    desc_t        d;
+    logic  [31:0] data;
+    bit           error;
+    d = random_desc(1, 1'b0, 256);
+    d.row_len = 2048;
+    d.rows = 8;
+    d.local_stride = 2048;
+    d.local_addr = SliceBytes;
+    for (int idx = 2; idx < 8; idx++) reg_write(7, idx, 32'hffff_ffff);
+    reg_read(7, 3, data);
+    if (data != 32'h0000_00ff) fail($sformatf("system address high reads %h", data));
+    reg_read(7, 4, data);
+    if (data != 32'h000f_ffff) fail($sformatf("local address reads %h", data));
+    reg_read(7, 6, data);
+    if (data != 32'hffff_ffff) fail($sformatf("system stride reads %h", data));
+    reg_access(1'b1, 7 * 32 + 4, 32'h0, data, error);
+    if (!error) fail("write to the status register accepted");
+    reg_access(1'b0, 12'h100, 32'h0, data, error);
+    if (!error) fail("read outside the register window accepted");
+    program_channel(1, d, 1'b0);
+    reg_access(1'b1, 1 * 32 + 16, 32'h40, data, error);
+    if (!error) fail("descriptor write to a busy channel accepted");
+    reg_read(1, 4, data);
+    if (data != d.local_addr) fail("descriptor of a busy channel changed");
+    // A thread's move and an APB write to one channel in the same cycle
+    @(negedge clk);
+    crw.valid = 1'b1;
+    crw.crn = CrDmaBase + 8'(7 * 8 + 6);
+    crw.data = 32'h1234;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr = 12'(7 * 32 + 7 * 4);
+    reg_req.wdata = 32'h5678;
+    #1;
+    if (!reg_rsp.error) fail("APB write beside a thread move on one channel accepted");
+    @(negedge clk);
+    crw = '0;
+    reg_req = '0;
+    reg_read(7, 6, data);
+    if (data != 32'h1234) fail("thread move lost");
+    reg_read(7, 7, data);
+    if (data != 32'h000f_ffff) fail("dropped APB write took effect");
+    wait_idle(1, data);
+    apply_expected(d);
+    check_memories("registers");
+    $display("  register map checks done");
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset();
+    desc_t        d      [DmaChannels];
+    bit           via_crw[DmaChannels];
+    bit           active [DmaChannels];
+    logic  [31:0] data;
+    for (int c = 0; c < DmaChannels; c++) begin
+      d[c] = random_desc(c, c % 2 == 1, 3000);
+      program_channel(c, d[c], 1'b0);
+    end
+    repeat ($urandom_range(300, 50)) @(posedge clk);
+    $display("[%0t] reset in mid-traffic", $time);
+    #3;
+    rst_n = 1'b0;
+    crw.valid = 1'b1;
+    crw.crn = CrDmaBase + 8'(4 * 8 + 4);
+    crw.data = 32'h40;
+    repeat (5) @(posedge clk);
+    crw = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    // First cycle after reset: program channel 0 through a thread's move
+    d[0] = random_desc(0, 1'b0, 3000);
+    crw.valid = 1'b1;
+    crw.crn = CrDmaBase + 8'(0 * 8 + 2);
+    crw.data = d[0].sys[31:0];
+    @(negedge clk);
+    crw = '0;
+    reg_read(0, 2, data);
+    if (data != d[0].sys[31:0]) fail("write in the first cycle after reset lost");
+    reg_read(0, 0, data);
+    if (data != 32'h0000_0f00) fail($sformatf("control register after reset is %h", data));
+    reg_read(4, 4, data);
+    if (data != 32'h0) fail("write during reset took effect");
+    for (int c = 0; c < DmaChannels; c++) begin
+      reg_read(c, 1, data);
+      if (data != 32'h0) fail($sformatf("channel %0d status %h after reset", c, data));
+    end
+    // Take the memories as they are, then run a full round
+    for (int unsigned a = 0; a < MemBytes; a++) exp_dmem[a] = local_byte(a);
+    exp_smem = smem;
+    for (int c = 0; c < DmaChannels; c++) begin
+      if (c != 0) d[c] = random_desc(c, c % 2 == 1, 3000);
+      via_crw[c] = 1'b0;
+      active[c]  = 1'b1;
+    end
+    run_round("after reset", d, via_crw, active);
+  endtask
+
+  // Share of busy beats on long 2D transfers
+  task automatic measure(input bit outbound, input int unsigned len, output real share);
+    desc_t                  d;
+    logic            [31:0] status;
+    longint unsigned        beats;
+    longint unsigned        first;
+    longint unsigned        last;
+    d.outbound     = outbound;
+    d.row_len      = 4096;
+    d.rows         = MemBytes / 4096;
+    d.local_addr   = 0;
+    d.local_stride = 4096;
+    d.sys          = 40'h12_0000_0044;
+    d.sys_stride   = 8192;
+    d.evt_en       = 1'b0;
+    d.evt_thread   = 0;
+    d.max_len      = len - 1;
+    clear_stats();
+    program_channel(0, d, 1'b0);
+    wait_idle(0, status);
+    if (status[4:1] != 4'b0001) fail($sformatf("measurement transfer status %b", status[4:0]));
+    apply_expected(d);
+    beats = outbound ? w_beats : r_beats;
+    first = outbound ? w_first : r_first;
+    last  = outbound ? w_last : r_last;
+    share = 100.0 * real'(beats) / real'(last - first + 1);
+    $display("  %s, %0d-beat bursts: %0d beats in %0d cycles, %5.1f%% busy", outbound ? "W" : "R",
+             len, beats, last - first + 1, share);
+  endtask
+
+  task automatic test_perf();
+    real share;
+    int unsigned lens[2];
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_valid_pct = 100;
+    b_valid_pct = 100;
+    wr_gnt_pct = 100;
+    rd_gnt_pct = 100;
+    interleave = 1'b0;
+    lens[0] = 16;
+    lens[1] = 4096 / BeatBytes;
+    $display("[%0t] busy share, latency %0d to %0d cycles, no backpressure", $time, latency_min,
+             latency_max);
+    foreach (lens[i]) begin
+      measure(1'b0, lens[i], share);
+      if (share < 90.0)
+        fail($sformatf("R busy share %5.1f%% with %0d-beat bursts is under 90%%", share, lens[i]));
+      measure(1'b1, lens[i], share);
+      if (i == 0) begin
+        $display(
+            "  W with 16-beat bursts is a measurement only: 8 write bursts of 16 beats cover too little latency");
+      end else if (share < 90.0) begin
+        fail($sformatf("W busy share %5.1f%% with %0d-beat bursts is under 90%%", share, lens[i]));
+      end
+    end
+    check_memories("measurement");
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    void'($value$plusargs("wr_gnt_pct=%d", wr_gnt_pct));
+    void'($value$plusargs("rd_gnt_pct=%d", rd_gnt_pct));
+    $display("tb_gj_dma: test %s, %0d-bit AXI, %0d KiB local memory", test, DataBits,
+             MemBytes / 1024);
+    for (int c = 0; c < DmaChannels; c++) max_len[c] = 15;
+    clear_stats();
+    init_memories();
+    reset_dut(5);
+    case (test)
+      "basic": test_basic(6);
+      "errors": test_errors();
+      "abort": test_abort();
+      "baddesc": test_bad_descriptors();
+      "registers": test_registers();
+      "reset": test_reset();
+      "perf": test_perf();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    repeat (10) @(posedge clk);
+    if (errors != 0) $fatal(1, "tb_gj_dma: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
