@@ -43,6 +43,8 @@ module gj_fetch_loopbuf
   logic                   fifo_empty;
   logic   [          1:0] fifo_count;
   logic                   seed;
+  logic                   bypass;
+  entry_t                 head_entry;
   logic                   read_issue;
   logic                   read_pending_q;
   logic   [IndexBits-1:0] read_index_q;
@@ -71,7 +73,9 @@ module gj_fetch_loopbuf
   // Seed the first two entries while filling, so playback starts without a gap
   assign seed = write_i && write_index_i < IndexBits'(SeedEntries);
 
-  assign fifo_push = seed || (read_pending_q && !flush_i);
+  // Pass returning data straight through when the prefetch queue is empty
+  assign bypass = fifo_empty && read_pending_q;
+  assign fifo_push = seed || (read_pending_q && !flush_i && !(bypass && pop_i));
   assign fifo_data = read_pending_q ? read_entry : write_entry;
 
   gj_fifo #(
@@ -84,7 +88,7 @@ module gj_fetch_loopbuf
       .push_i (fifo_push),
       .data_i (fifo_data),
       .full_o (fifo_full),
-      .pop_i  (pop_i),
+      .pop_i  (pop_i && !bypass),
       .data_o (fifo_head),
       .empty_o(fifo_empty),
       .count_o(fifo_count)
@@ -110,14 +114,15 @@ module gj_fetch_loopbuf
     end
   end
 
-  assign head_valid_o = !fifo_empty;
+  assign head_valid_o = !fifo_empty || read_pending_q;
+  assign head_entry = bypass ? read_entry : fifo_head;
   assign head_o = '{
           valid: 1'b1,
-          pc: fifo_head.pc,
-          next_pc: fifo_head.next_pc,
-          num_ops: fifo_head.num_ops,
+          pc: head_entry.pc,
+          next_pc: head_entry.next_pc,
+          num_ops: head_entry.num_ops,
           fault: FaultNone,
-          ops: fifo_head.ops
+          ops: head_entry.ops
       };
 
 `ifndef SYNTHESIS
