@@ -477,7 +477,6 @@ package gj_ref_pkg;
       illegal = 1'b0;
       for (int unsigned k = 0; k < PacketOps + 1; k++) begin
         if (32'(here) + 4 * k >= 32'(PmemWords * 4)) begin
-          pc_trace.push_back(here);
           stop_fault(FaultFetch, here);
           return;
         end
@@ -489,7 +488,6 @@ package gj_ref_pkg;
         if (pmem[here/4+k][31]) break;
       end
       next_pc = here + 16'(4 * ops.size());
-      pc_trace.push_back(here);
       bundles++;
 
       if (!permitted(32'(here), 4 * ops.size(), 2)) begin
@@ -606,6 +604,7 @@ package gj_ref_pkg;
         trace[KindGold][0].push_back({449'h0, gold_x2, 1'b0, gold_x1});
 
       // Register writes
+      pc_trace.push_back(here);
       foreach (writes[i]) apply(writes[i]);
       if (new_sat) sat = 1'b1;
       if (cr_write) write_cr(cr_num, cr_value);

@@ -44,7 +44,7 @@ module tb_bfm;
       .AddrBits(HostAddrBits),
       .req_t   (gj_host_req_t),
       .rsp_t   (gj_host_rsp_t)
-  ) u_mem (
+  ) u_dut (
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (host_req),
@@ -189,21 +189,21 @@ module tb_bfm;
     for (int unsigned i = 0; i < bytes.size(); i++) shadow[32'h0ff3+i] = bytes[i];
 
     $display("tb_bfm: 300 random bursts, INCR, WRAP, FIXED and narrow");
-    u_mem.latency_min = 1;
-    u_mem.latency_max = 30;
+    u_dut.latency_min = 1;
+    u_dut.latency_max = 30;
     for (int unsigned i = 0; i < 300; i++) random_burst(32'h0001_0000 * (i % 4));
 
     $display("tb_bfm: SLVERR on a chosen range");
-    u_mem.error_en = 1'b1;
-    u_mem.error_lo = 32'h0002_0100;
-    u_mem.error_hi = 32'h0002_01ff;
+    u_dut.error_en = 1'b1;
+    u_dut.error_lo = 32'h0002_0100;
+    u_dut.error_hi = 32'h0002_01ff;
     u_host.read_bytes(32'h0002_00f0, 32, back, resp);
     if (resp != AxiSlvErr) fail("read over the error range was not refused");
     u_host.read_bytes(32'h0002_0000, 32, back, resp);
     if (resp != AxiOkay) fail("read outside the error range was refused");
     u_host.write_bytes(32'h0002_01f8, bytes[0:15], resp);
     if (resp != AxiSlvErr) fail("write over the error range was not refused");
-    u_mem.error_en = 1'b0;
+    u_dut.error_en = 1'b0;
 
     $display("tb_bfm: APB writes, reads and PSLVERR");
     for (int unsigned i = 0; i < 16; i++) u_apb.write(16'(4 * i), 32'hc0de_0000 + i, error);
@@ -229,8 +229,8 @@ module tb_bfm;
     if (seen != 1) fail($sformatf("irq pulse lasted %0d cycles", seen));
 
     $display("tb_bfm: reset in mid-traffic, then an access in the first cycle after reset");
-    u_mem.latency_min = 20;
-    u_mem.latency_max = 200;
+    u_dut.latency_min = 20;
+    u_dut.latency_max = 200;
     u_host.valid_gap_pct = 0;
     fork
       begin
@@ -250,10 +250,10 @@ module tb_bfm;
     u_host.read_bytes(32'h0003_1000, 64, back, resp);
     if (back != bytes[0:63]) fail("access after reset read back wrong data");
 
-    $display("tb_bfm: %0d write bursts, %0d read bursts, %0d protocol errors", u_mem.write_bursts,
-             u_mem.read_bursts,
-             u_mem.protocol_errors + u_host.protocol_errors + u_apb.protocol_errors);
-    errors += u_mem.protocol_errors + u_host.protocol_errors + u_apb.protocol_errors;
+    $display("tb_bfm: %0d write bursts, %0d read bursts, %0d protocol errors", u_dut.write_bursts,
+             u_dut.read_bursts,
+             u_dut.protocol_errors + u_host.protocol_errors + u_apb.protocol_errors);
+    errors += u_dut.protocol_errors + u_host.protocol_errors + u_apb.protocol_errors;
     if (errors != 0) begin
       $error("%0d errors", errors);
       $fatal(1, "TEST FAILED");

@@ -1,0 +1,317 @@
+// Gwangju-DSP top-level testbench
+
+module tb_top;
+  import gj_pkg::*;
+  import gj_asm_pkg::*;
+  import gj_ref_pkg::*;
+  import gj_tests_pkg::*;
+
+`ifdef GJ_SMALL
+  localparam gj_cfg_t Cfg = GjSmallCfg;
+  typedef gj_dma_req_small_t dma_req_t;
+  typedef gj_dma_rsp_small_t dma_rsp_t;
+`else
+  localparam gj_cfg_t Cfg = GjLargeCfg;
+  typedef gj_dma_req_large_t dma_req_t;
+  typedef gj_dma_rsp_large_t dma_rsp_t;
+`endif
+
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned VecBytes = Cfg.vec_bits / 8;
+
+  // Host windows
+  localparam logic [31:0] PmemWindow = 32'h0000_0000;
+  localparam logic [31:0] DmemWindow = 32'h0010_0000;
+
+  // APB register map
+  localparam logic [15:0] RegThreadStride = 16'h0100;
+  localparam logic [15:0] RegStartPc = 16'h0000;
+  localparam logic [15:0] RegRunCtrl = 16'h0004;
+  localparam logic [15:0] RegStatus = 16'h0008;
+  localparam logic [15:0] RegFaultPc = 16'h000c;
+  localparam logic [15:0] RegImask = 16'h0010;
+  localparam logic [15:0] RegVector = 16'h0014;
+  localparam logic [15:0] RegEventCause = 16'h0018;
+  localparam logic [15:0] RegRegionBase = 16'h0040;
+  localparam logic [15:0] RegPerfStall = 16'h0020;
+  localparam logic [31:0] RunStart = 32'h1;
+  localparam logic [31:0] RunHalt = 32'h2;
+  localparam int unsigned StatusHaltedBit = 0;
+  localparam int unsigned StatusCauseLsb = 8;
+
+  logic                          clk;
+  logic                          rst_n;
+
+  dma_req_t                      dma_req;
+  dma_rsp_t                      dma_rsp;
+  gj_host_req_t                  host_req;
+  gj_host_rsp_t                  host_rsp;
+  gj_apb_req_t                   apb_req;
+  gj_apb_rsp_t                   apb_rsp;
+  logic            [NumIrqs-1:0] irq;
+  logic            [Threads-1:0] events;
+
+  longint unsigned               cycle = 0;
+  longint unsigned               watchdog_limit = 2_000_000;
+  int unsigned                   errors = 0;
+
+  // Clock at 400 MHz
+  initial clk = 1'b0;
+  always #1250ps clk = ~clk;
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit) begin
+      $error("watchdog: no end after %0d cycles", cycle);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  gj_dsp #(
+      .Cfg      (Cfg),
+      .dma_req_t(dma_req_t),
+      .dma_rsp_t(dma_rsp_t)
+  ) u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .dma_req_o (dma_req),
+      .dma_rsp_i (dma_rsp),
+      .host_req_i(host_req),
+      .host_rsp_o(host_rsp),
+      .apb_req_i (apb_req),
+      .apb_rsp_o (apb_rsp),
+      .irq_i     (irq),
+      .event_o   (events)
+  );
+
+  gj_axi_mem_bfm #(
+      .DataBits(Cfg.axi_data_bits),
+      .req_t   (dma_req_t),
+      .rsp_t   (dma_rsp_t)
+  ) u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (dma_req),
+      .rsp_o (dma_rsp)
+  );
+
+  gj_axi_host_bfm u_host (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (host_req),
+      .rsp_i (host_rsp)
+  );
+
+  gj_apb_bfm u_apb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (apb_req),
+      .rsp_i (apb_rsp)
+  );
+
+  gj_irq_bfm u_irq (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .irq_o (irq)
+  );
+
+  gj_trace_mon #(
+      .Threads(Threads),
+      .VecBits(Cfg.vec_bits)
+  ) u_trace (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
+  function automatic void fail(string what);
+    errors++;
+    $error("%s", what);
+  endfunction
+
+  // Reset
+  task automatic apply_reset(int unsigned cycles = 8);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Program and data memory through the host port
+  task automatic load_program(gj_program prog);
+    packet_t            packets[$];
+    byte unsigned       bytes  [$];
+    logic         [1:0] resp;
+    prog.pack(packets);
+    foreach (packets[p])
+      for (int unsigned k = 0; k < PacketBits / 8; k++) bytes.push_back(packets[p][8*k+:8]);
+    u_host.write_bytes(PmemWindow + (prog.base / 32) * 32, bytes, resp);
+    if (resp != AxiOkay) fail($sformatf("program load at %h answered %0d", prog.base, resp));
+  endtask
+
+  task automatic load_data(logic [31:0] addr, byte unsigned bytes[$]);
+    logic [1:0] resp;
+    u_host.write_bytes(DmemWindow + addr, bytes, resp);
+    if (resp != AxiOkay) fail($sformatf("data load at %h answered %0d", addr, resp));
+  endtask
+
+  task automatic read_data(logic [31:0] addr, int unsigned count, output byte unsigned bytes[$]);
+    logic [1:0] resp;
+    u_host.read_bytes(DmemWindow + addr, count, bytes, resp);
+    if (resp != AxiOkay) fail($sformatf("data read at %h answered %0d", addr, resp));
+  endtask
+
+  // Thread control through APB
+  task automatic reg_write(logic [15:0] addr, logic [31:0] value);
+    logic error;
+    u_apb.write(addr, value, error);
+    if (error) fail($sformatf("APB write %h answered PSLVERR", addr));
+  endtask
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] value);
+    logic error;
+    u_apb.read(addr, value, error);
+    if (error) fail($sformatf("APB read %h answered PSLVERR", addr));
+  endtask
+
+  task automatic start_thread(int unsigned thread, logic [15:0] pc);
+    reg_write(RegThreadStride * thread + RegStartPc, 32'(pc));
+    reg_write(RegThreadStride * thread + RegRunCtrl, RunStart);
+  endtask
+
+  // Poll until every thread in the mask has halted
+  task automatic wait_halted(logic [MaxThreads-1:0] mask, longint unsigned max_cycles,
+                             output logic [31:0] status[MaxThreads]);
+    longint unsigned start = cycle;
+    logic [MaxThreads-1:0] done = '0;
+    while ((done & mask) != mask) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        if (mask[t] && !done[t]) begin
+          reg_read(RegThreadStride * t + RegStatus, status[t]);
+          done[t] = status[t][StatusHaltedBit];
+        end
+      end
+      if (cycle - start > max_cycles) begin
+        fail($sformatf("threads %b did not halt within %0d cycles", mask & ~done, max_cycles));
+        return;
+      end
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
+  // Run a test case and compare every thread with the reference model
+  task automatic run_case(gj_test_case tc);
+    gj_ref_thread                  models    [MaxThreads];
+    logic         [          31:0] status    [MaxThreads];
+    logic         [MaxThreads-1:0] mask = '0;
+    byte unsigned                  image     [        ];
+    bit                            loaded    [        ];
+    byte unsigned                  back      [         $];
+
+    $display("tb_top: case %s, %0d threads", tc.name, tc.thread_count());
+
+    // Build the expected run of every thread alone
+    image  = new[Cfg.dmem_bytes];
+    loaded = new[Cfg.dmem_bytes];
+    foreach (tc.data_addr[i])
+      for (int unsigned k = 0; k < tc.data[i].size(); k++) begin
+        image[(tc.data_addr[i]+k)%Cfg.dmem_bytes]  = tc.data[i][k];
+        loaded[(tc.data_addr[i]+k)%Cfg.dmem_bytes] = 1'b1;
+      end
+    for (int unsigned t = 0; t < Threads; t++) begin
+      if (tc.progs[t] == null) continue;
+      mask[t] = 1'b1;
+      models[t] = new(Cfg, t);
+      models[t].mem = image;
+      models[t].load_program(tc.progs[t].base, tc.progs[t].words);
+      void'(models[t].run(tc.max_bundles));
+      $display("tb_top: model thread %0d ran %0d bundles, state %0d", t, models[t].bundles,
+               models[t].state);
+      if (models[t].state inside {RunLimit, RunWaiting})
+        fail($sformatf("model thread %0d did not halt", t));
+      if (models[t].unmodeled)
+        $display("tb_top: thread %0d reads state the model does not predict", t);
+    end
+
+    // Load, start and wait
+    for (int unsigned t = 0; t < Threads; t++) if (mask[t]) load_program(tc.progs[t]);
+    foreach (tc.data_addr[i]) load_data(tc.data_addr[i], tc.data[i]);
+    u_trace.clear();
+    for (int unsigned t = 0; t < Threads; t++) if (mask[t]) start_thread(t, 16'(tc.progs[t].base));
+    wait_halted(mask, tc.max_cycles, status);
+
+    // Compare halt causes and traces
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic [2:0] cause;
+      if (!mask[t]) continue;
+      cause = status[t][StatusCauseLsb+:3];
+      if (models[t].state == RunFaulted && cause != models[t].fault)
+        fail($sformatf("thread %0d halted with cause %0d, model %0d", t, cause, models[t].fault));
+      if (models[t].state == RunHalted && cause != FaultNone)
+        fail($sformatf("thread %0d faulted with cause %0d, model halted", t, cause));
+      errors += u_trace.compare(t, models[t]);
+    end
+
+    // Compare every loaded or written byte of the data memory
+    for (int unsigned a = 0; a < Cfg.dmem_bytes; a += 4096) begin
+      bit touched = 1'b0;
+      for (int unsigned k = a; k < a + 4096; k++) begin
+        if (loaded[k]) touched = 1'b1;
+        for (int unsigned t = 0; t < Threads; t++)
+        if (mask[t] && models[t].mem_written[k]) touched = 1'b1;
+      end
+      if (!touched) continue;
+      read_data(a, 4096, back);
+      for (int unsigned k = 0; k < 4096; k++) begin
+        byte unsigned expected = image[a+k];
+        bit           known = loaded[a+k];
+        for (int unsigned t = 0; t < Threads; t++)
+        if (mask[t] && models[t].mem_written[a+k]) begin
+          expected = models[t].mem[a+k];
+          known    = 1'b1;
+        end
+        if (known && back[k] !== expected) begin
+          fail($sformatf("data memory %h: %h, expected %h", a + k, back[k], expected));
+          if (errors > 20) return;
+        end
+      end
+    end
+    $display("tb_top: case %s compared, %0d errors", tc.name, errors);
+  endtask
+
+  // Scoreboard stall cycles of a thread from the performance counter
+  task automatic stall_cycles(int unsigned thread, output logic [31:0] value);
+    reg_read(RegThreadStride * thread + RegPerfStall, value);
+  endtask
+
+  initial begin
+    string       name;
+    int          seed;
+    gj_test_case tc;
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", watchdog_limit)) watchdog_limit = 2_000_000;
+    $display("tb_top: test %s, seed %0d, %0d threads, %0d-bit vectors", name, seed, Threads,
+             Cfg.vec_bits);
+    rst_n = 1'b0;
+    apply_reset();
+    tc = build_case(name, Cfg, seed);
+    if (tc == null) begin
+      $error("no test named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    if (tc.dma_errors) begin
+      u_mem.error_en = 1'b1;
+      u_mem.error_lo = 40'h0000_8000;
+      u_mem.error_hi = 40'h0000_8fff;
+    end
+    run_case(tc);
+    if (errors != 0) begin
+      $error("%0d errors", errors);
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
