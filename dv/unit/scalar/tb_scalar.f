@@ -1,0 +1,5 @@
+rtl/gj_pkg.sv
+rtl/scalar/gj_scalar_alu.sv
+rtl/scalar/gj_scalar_ctl.sv
+rtl/scalar/gj_scalar.sv
+dv/unit/scalar/tb_scalar.sv
