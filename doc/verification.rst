@@ -172,9 +172,23 @@ Cover points
    write-after-write of latencies 3 and 1              dr8_mac_move_waw
    replay buffer full for one thread                   dr7_replay_fill
    replayed store then same-line load                  cc_replay_store_load
-   DMA error response                                  random regression with DMA errors
+   DMA error response                                  not reached yet
    reset in mid-traffic, access in the first cycle     bfm_selftest (bus models only)
    ================================================== ============================================
+
+Status
+------
+
+The design does not yet elaborate, because several units have no RTL, so no
+case of ``tb_top`` has run and none is registered in ``dv/tests/top.list``.
+The APB register offsets and host windows in ``tb_top`` are placeholders
+until the interface chapter gives them. The zero-stall checks read a
+per-thread stall counter at a placeholder offset for the same reason. These
+are not written yet: a DMA case with error injection, the interrupt on the
+last bundle of a buffered loop, the protection fault with MACs in flight and
+other threads replaying, reset of the whole block in mid-traffic with an
+access in the first cycle after it, and a checker that the generated
+programs honor the latencies on every executed path.
 
 Model and bus-model checks
 --------------------------

@@ -252,6 +252,18 @@ module tb_top;
       errors += u_trace.compare(t, models[t]);
     end
 
+    // Latency-honoring code alone must not stall on the scoreboard
+    if (tc.zero_stall) begin
+      for (int unsigned t = 0; t < Threads; t++) begin
+        logic [31:0] stalls;
+        if (!mask[t]) continue;
+        stall_cycles(t, stalls);
+        $display("tb_top: thread %0d scoreboard stall cycles %0d", t, stalls);
+        if (stalls != 0)
+          fail($sformatf("thread %0d stalled %0d cycles on the scoreboard", t, stalls));
+      end
+    end
+
     // Compare every loaded or written byte of the data memory
     for (int unsigned a = 0; a < Cfg.dmem_bytes; a += 4096) begin
       bit touched = 1'b0;
