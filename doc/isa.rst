@@ -27,6 +27,8 @@ when it reaches its commit point:
 * every operation is defined, and every register field of it is in range
   (vector register fields below 16, accumulator, address and modifier fields
   below 8, predicate destinations below 8),
+* predicate source fields (``a`` and ``b`` of PAND to PNOT) are below 8,
+  and VRD's shift is 39 or less,
 * it holds no more than eight operations. A ninth word without an earlier
   stop bit makes the bundle illegal.
 
@@ -142,8 +144,8 @@ ordinary register. Shifts use the low 5 bits of the amount.
    0x2b   CMPGTI   I      Pd = (Ra > imm8), signed                 1
    ====== ======== ====== ======================================== ===
 
-A compare names its destination predicate in ``d`` (bits 15:13 must be 0
-above it). A write to P0 is discarded. Any 32-bit constant takes three
+A compare names its destination predicate in ``d[2:0]`` (bits 15:13), and
+``d[4:3]`` (bits 17:16) must be 0. A write to P0 is discarded. Any 32-bit constant takes three
 operations in three bundles, MOVI for the top bits then two MOVSH. MOVSH
 reads Rd, so it counts as a read for the latency rule.
 
@@ -252,7 +254,10 @@ k with ``ar, ai`` from Va and ``br, bi`` from Vb, the real lane receives
 Accumulation wraps at 40 bits. VRD shifts arithmetically right by imm8, adds
 one half LSB before the shift when imm8 is above 0 (round half up), and
 saturates to the 16-bit range. A lane that saturates sets the thread's sticky
-saturation flag (CR STATUS bit 0), which is cleared only by MTCR.
+saturation flag (CR STATUS bit 0), which is cleared only by MTCR. The flag is
+written with the readout's latency of 3. MFCR of STATUS reads the flag as left
+by the readouts of bundles issued at least three bundles earlier, and
+schedules that honor the latencies place it so.
 
 Vector ALU and permute slot V2
 ------------------------------
@@ -368,7 +373,8 @@ increment must satisfy -L < I < L. The reverse-carry add works on bits 17:0
 and leaves bits 31:18 unchanged.
 
 Data addresses are byte addresses. They are taken modulo the data memory
-size, so an access that runs over the top wraps to address 0. A vector
+size, so an access that runs over the top wraps to address 0. Protection is
+checked on the wrapped addresses of the access's first and last bytes. A vector
 access must be 2-byte aligned and reads or writes a whole vector, which spans
 two lines when it is not line-aligned. Scalar accesses must be naturally
 aligned. A misaligned access raises the misaligned fault. Byte order is little
