@@ -1,0 +1,696 @@
+// Control unit
+
+module gj_ctrl
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg       = GjLargeCfg,
+    parameter type     apb_req_t = gj_apb_req_t,
+    parameter type     apb_rsp_t = gj_apb_rsp_t
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    // The protection type is not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  apb_req_t                                          apb_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t                                          apb_rsp_o,
+    input  logic           [    NumIrqs-1:0]                  irq_i,
+    output logic           [Cfg.threads-1:0]                  event_o,
+    input  gj_binfo_t      [Cfg.threads-1:0]                  is_info_i,
+    input  logic           [Cfg.threads-1:0]                  is_ready_i,
+    input  gj_binfo_t      [Cfg.threads-1:0]                  rd_info_i,
+    input  gj_ctl_t                                           ctl_i,
+    input  gj_mfault_t     [            1:0]                  mfault_i,
+    input  logic           [Cfg.threads-1:0]                  replay_empty_i,
+    output logic           [Cfg.threads-1:0]                  kill_o,
+    output gj_redirect_t   [Cfg.threads-1:0]                  redirect_o,
+    output logic           [Cfg.threads-1:0]                  run_o,
+    output logic           [Cfg.threads-1:0]                  ctl_release_o,
+    output gj_crw_t                                           crw_o,
+    input  logic           [ ThreadBits-1:0]                  cr_rd_thread_i,
+    input  logic           [            7:0]                  cr_rd_num_i,
+    output logic           [           31:0]                  cr_rdata_o,
+    input  logic           [Cfg.threads-1:0]                  sat_i,
+    input  logic           [Cfg.threads-1:0][           61:0] gold_i,
+    output gj_region_t     [Cfg.threads-1:0][ NumRegions-1:0] regions_o,
+    output logic           [Cfg.threads-1:0][            7:0] share_o,
+    output logic           [Cfg.threads-1:0][            7:0] wait_bound_o,
+    output gj_regbus_req_t                                    dma_reg_req_o,
+    input  gj_regbus_rsp_t                                    dma_reg_rsp_i,
+    input  logic           [Cfg.threads-1:0][DmaChannels-1:0] dma_evt_i,
+    input  logic           [            1:0]                  dma_beat_i,
+    input  gj_sched_perf_t                                    sched_perf_i,
+    input  gj_lsu_perf_t                                      lsu_perf_i,
+    output logic                                              perf_clear_o
+);
+
+  localparam int unsigned Threads = Cfg.threads;
+
+  // Address map
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrSemFlags = 16'h0004;
+  localparam logic [15:0] AddrPerfCtrl = 16'h0010;
+  localparam logic [15:0] AddrCycleLo = 16'h0014;
+  localparam logic [15:0] AddrCycleHi = 16'h0018;
+  localparam logic [15:0] AddrDmaBeats = 16'h001c;
+  localparam logic [15:0] AddrIssueStall = 16'h0020;
+  localparam logic [15:0] AddrReplays = 16'h0024;
+  localparam logic [15:0] AddrWaitShort = 16'h0028;
+  localparam logic [15:0] AddrWaitMid = 16'h002c;
+  localparam logic [15:0] AddrWaitLong = 16'h0030;
+  localparam logic [15:0] AddrWaitMax = 16'h0034;
+  localparam logic [15:0] AddrConflicts = 16'h0038;
+  localparam logic [15:0] AddrSemBase = 16'h0100;
+  localparam logic [15:0] AddrThreadBase = 16'h1000;
+  localparam int unsigned ThreadStride = 'h400;
+  localparam logic [15:0] AddrDmaBase = 16'h8000;
+
+  // Offsets in a thread block
+  localparam logic [9:0] OffStartPc = 10'h000;
+  localparam logic [9:0] OffRunCtrl = 10'h004;
+  localparam logic [9:0] OffStatus = 10'h008;
+  localparam logic [9:0] OffFaultPc = 10'h00c;
+  localparam logic [9:0] OffPc = 10'h010;
+  localparam logic [9:0] OffIrqEnable = 10'h014;
+  localparam logic [9:0] OffIrqPending = 10'h018;
+  localparam logic [9:0] OffVectorBase = 10'h01c;
+  localparam logic [9:0] OffEventCause = 10'h020;
+  localparam logic [9:0] OffEventEnable = 10'h024;
+  localparam logic [9:0] OffSysCause = 10'h028;
+  localparam logic [9:0] OffSysEnable = 10'h02c;
+  localparam logic [9:0] OffShare = 10'h030;
+  localparam logic [9:0] OffWaitBound = 10'h034;
+  localparam logic [9:0] OffPerfBundles = 10'h040;
+  localparam logic [9:0] OffPerfOps = 10'h044;
+  localparam logic [9:0] OffPerfSbStall = 10'h048;
+  localparam logic [9:0] OffPerfCreditStall = 10'h04c;
+  localparam logic [9:0] OffRegionBase = 10'h080;
+  localparam logic [9:0] OffBreakBase = 10'h100;
+
+  localparam logic [7:0] ShareReset = 8'd0;
+  localparam logic [7:0] WaitBoundReset = 8'd16;
+
+  // Run control bits
+  localparam int unsigned RunStart = 0;
+  localparam int unsigned RunHalt = 1;
+  localparam int unsigned RunResume = 2;
+  localparam int unsigned RunStep = 3;
+  localparam int unsigned RunReset = 4;
+
+  // APB access, answered one cycle after the access phase starts
+  logic        access;
+  logic        respond_q;
+  logic [31:0] prdata_q;
+  logic        pslverr_q;
+  logic        write;
+  logic [15:0] address;
+  logic [31:0] read_data;
+  logic        decode_error;
+
+  // Registers are written whole, so a partial write is refused
+  logic        partial_write;
+
+  assign access        = apb_req_i.psel && apb_req_i.penable && !respond_q;
+  assign partial_write = apb_req_i.pwrite && apb_req_i.pstrb != 4'hf;
+  assign write         = access && apb_req_i.pwrite && !partial_write;
+  assign address       = {apb_req_i.paddr[15:2], 2'b00};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      respond_q <= 1'b0;
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      respond_q <= access;
+      if (access) begin
+        prdata_q  <= apb_req_i.pwrite ? '0 : read_data;
+        pslverr_q <= decode_error || partial_write;
+      end
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = respond_q;
+    apb_rsp_o.prdata  = respond_q ? prdata_q : '0;
+    apb_rsp_o.pslverr = respond_q && pslverr_q;
+  end
+
+  // Decode the thread block
+  logic                  thread_hit;
+  logic [ThreadBits-1:0] thread_sel;
+  logic [           9:0] offset;
+  logic                  dma_hit;
+
+  assign thread_hit = address >= AddrThreadBase
+                   && address < AddrThreadBase + 16'(ThreadStride * Threads);
+  assign thread_sel = ThreadBits'((address - AddrThreadBase) >> $clog2(ThreadStride));
+  assign offset = address[9:0];
+  assign dma_hit = address[15:12] == AddrDmaBase[15:12];
+
+  // DMA window on the register bus
+  assign dma_reg_req_o = '{
+          valid: access && dma_hit && !partial_write,
+          write: apb_req_i.pwrite,
+          addr: apb_req_i.paddr[11:0],
+          wdata: apb_req_i.pwdata
+      };
+
+  // Per-thread registers
+  logic       [   Threads-1:0][        PcBits-1:0]             start_pc_q;
+  logic       [   Threads-1:0][        PcBits-1:0]             vector_base_q;
+  logic       [   Threads-1:0][              31:0]             event_cause_q;
+  logic       [   Threads-1:0][              31:0]             event_enable_q;
+  logic       [   Threads-1:0][              15:0]             sys_cause_q;
+  logic       [   Threads-1:0][              15:0]             sys_enable_q;
+  logic       [   Threads-1:0][               7:0]             share_q;
+  logic       [   Threads-1:0][               7:0]             wait_bound_q;
+  gj_region_t [   Threads-1:0][    NumRegions-1:0]             regions_q;
+  logic       [   Threads-1:0][NumBreakpoints-1:0]             bp_enable_q;
+  logic       [   Threads-1:0][NumBreakpoints-1:0][PcBits-1:0] bp_pc_q;
+  logic       [   Threads-1:0][              31:0]             perf_bundles_q;
+  logic       [   Threads-1:0][              31:0]             perf_ops_q;
+  logic       [   Threads-1:0][              31:0]             perf_sb_stall_q;
+  logic       [   Threads-1:0][              31:0]             perf_credit_stall_q;
+
+  // Thread outputs
+  logic       [   Threads-1:0]                                 ctl_commit;
+  logic       [   Threads-1:0]                                 ctl_withdraw;
+  logic       [   Threads-1:0]                                 halt_event;
+  logic       [   Threads-1:0][               1:0]             state;
+  logic       [   Threads-1:0][               2:0]             halt_reason;
+  gj_fault_e  [   Threads-1:0]                                 fault_cause;
+  logic       [   Threads-1:0][        PcBits-1:0]             fault_pc;
+  logic       [   Threads-1:0][        PcBits-1:0]             pc;
+  logic       [   Threads-1:0]                                 ie;
+  logic       [   Threads-1:0][        PcBits-1:0]             epc;
+  logic       [   Threads-1:0][               4:0]             cause;
+  logic       [   Threads-1:0][       NumIrqs-1:0]             imask;
+  logic       [   Threads-1:0][       NumIrqs-1:0]             pending;
+  gj_loop_t   [   Threads-1:0][    LoopLevels-1:0]             loops;
+  // Commit trace, read by the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [   Threads-1:0]                                 trace_commit;
+  logic       [   Threads-1:0][        PcBits-1:0]             trace_pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Global state
+  logic       [   NumSems-1:0]                                 sem_q;
+  logic       [MaxThreads-1:0]                                 arrived_q;
+  logic       [MaxThreads-1:0]                                 pass_q;
+  logic       [   NumIrqs-1:0]                                 irq_q;
+  logic       [   NumIrqs-1:0]                                 irq_edge;
+  logic       [          63:0]                                 cycle_q;
+  logic       [          31:0]                                 dma_beats_q;
+  logic       [          31:0]                                 issue_stall_q;
+  logic                                                        perf_clear_q;
+
+  typedef enum logic [1:0] {
+    SleepNone  = 2'd0,
+    SleepSem   = 2'd1,
+    SleepDrain = 2'd2,
+    SleepPass  = 2'd3
+  } sleep_e;
+
+  sleep_e [Threads-1:0]      sleep_kind_q;
+  logic   [Threads-1:0][3:0] sleep_num_q;
+
+  // Edge detection on the interrupt lines
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= '0;
+    end else begin
+      irq_q <= irq_i;
+    end
+  end
+
+  assign irq_edge = irq_i & ~irq_q;
+
+  // Semaphores and barrier for the control operation in EX2
+  logic   [ThreadBits-1:0] ctl_thread;
+  logic   [MaxThreads-1:0] ctl_self;
+  logic   [MaxThreads-1:0] barrier_mask;
+  logic   [MaxThreads-1:0] barrier_all;
+  logic                    sync_withdraw;
+  sleep_e                  sync_sleep;
+
+  assign ctl_thread   = ctl_i.thread;
+  assign ctl_self     = MaxThreads'(1) << ctl_thread;
+  assign barrier_mask = (MaxThreads'(ctl_i.num[3:0]) & MaxThreads'((1 << Threads) - 1)) | ctl_self;
+  assign barrier_all  = arrived_q | ctl_self;
+
+  always_comb begin
+    sync_withdraw = 1'b0;
+    sync_sleep    = SleepNone;
+    unique case (ctl_i.kind)
+      CtlSemTake: begin
+        sync_withdraw = sem_q[ctl_i.num[3:0]];
+        sync_sleep    = SleepSem;
+      end
+      CtlSemGive: begin
+        sync_withdraw = !replay_empty_i[ctl_thread];
+        sync_sleep    = SleepDrain;
+      end
+      CtlBarrier: begin
+        if (!replay_empty_i[ctl_thread]) begin
+          sync_withdraw = 1'b1;
+          sync_sleep    = SleepDrain;
+        end else begin
+          sync_withdraw = !pass_q[ctl_thread] && (barrier_all & barrier_mask) != barrier_mask;
+          sync_sleep    = SleepPass;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Threads
+  for (genvar t = 0; t < Threads; t++) begin : g_thread
+    logic            mfault_hit;
+    gj_fault_e       mfault_cause;
+    logic            wake;
+    logic      [4:0] run_bits;
+
+    always_comb begin
+      mfault_hit   = 1'b0;
+      mfault_cause = FaultNone;
+      for (int slot = 1; slot >= 0; slot--) begin
+        if (mfault_i[slot].valid && mfault_i[slot].thread == ThreadBits'(t)) begin
+          mfault_hit   = 1'b1;
+          mfault_cause = mfault_i[slot].cause;
+        end
+      end
+    end
+
+    always_comb begin
+      unique case (sleep_kind_q[t])
+        SleepSem:   wake = !sem_q[sleep_num_q[t]];
+        SleepDrain: wake = replay_empty_i[t];
+        SleepPass:  wake = pass_q[t];
+        default:    wake = 1'b0;
+      endcase
+    end
+
+    assign run_bits = (write && thread_hit && thread_sel == ThreadBits'(t) && offset == OffRunCtrl)
+                    ? apb_req_i.pwdata[4:0] : '0;
+
+    gj_ctrl_thread #(
+        .Cfg   (Cfg),
+        .Thread(t)
+    ) u_thread (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .rd_info_i(rd_info_i[t]),
+        .mfault_i(mfault_hit),
+        .mfault_cause_i(mfault_cause),
+        .ctl_i(ctl_i),
+        .sync_withdraw_i(sync_withdraw),
+        .wake_i(wake),
+        .replay_empty_i(replay_empty_i[t]),
+        .cmd_start_i(run_bits[RunStart]),
+        .cmd_halt_i(run_bits[RunHalt]),
+        .cmd_resume_i(run_bits[RunResume]),
+        .cmd_step_i(run_bits[RunStep]),
+        .cmd_reset_i(run_bits[RunReset]),
+        .start_pc_i(start_pc_q[t]),
+        .vector_base_i(vector_base_q[t]),
+        .irq_edge_i(irq_edge),
+        .imask_we_i(write && thread_hit && thread_sel == ThreadBits'(t) && offset == OffIrqEnable),
+        .imask_wdata_i(apb_req_i.pwdata),
+        .pending_clear_i((write && thread_hit && thread_sel == ThreadBits'(t)
+                        && offset == OffIrqPending) ? apb_req_i.pwdata : '0),
+        .bp_enable_i(bp_enable_q[t]),
+        .bp_pc_i(bp_pc_q[t]),
+        .kill_o(kill_o[t]),
+        .run_o(run_o[t]),
+        .redirect_o(redirect_o[t]),
+        .ctl_release_o(ctl_release_o[t]),
+        .ctl_commit_o(ctl_commit[t]),
+        .ctl_withdraw_o(ctl_withdraw[t]),
+        .halt_event_o(halt_event[t]),
+        .state_o(state[t]),
+        .halt_reason_o(halt_reason[t]),
+        .fault_cause_o(fault_cause[t]),
+        .fault_pc_o(fault_pc[t]),
+        .pc_o(pc[t]),
+        .ie_o(ie[t]),
+        .epc_o(epc[t]),
+        .cause_o(cause[t]),
+        .imask_o(imask[t]),
+        .pending_o(pending[t]),
+        .loops_o(loops[t]),
+        .trace_commit_o(trace_commit[t]),
+        .trace_pc_o(trace_pc[t])
+    );
+
+    // Writable registers of the thread
+    logic thread_write;
+
+    assign thread_write = write && thread_hit && thread_sel == ThreadBits'(t);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_pc_q[t]     <= '0;
+        vector_base_q[t]  <= '0;
+        event_cause_q[t]  <= '0;
+        event_enable_q[t] <= '0;
+        sys_cause_q[t]    <= '0;
+        sys_enable_q[t]   <= '0;
+        share_q[t]        <= ShareReset;
+        wait_bound_q[t]   <= WaitBoundReset;
+        bp_enable_q[t]    <= '0;
+        bp_pc_q[t]        <= '0;
+        sleep_kind_q[t]   <= SleepNone;
+        sleep_num_q[t]    <= '0;
+      end else begin
+        // Causes set by EVENT, halts and the DMA, cleared by writing ones
+        if (ctl_commit[t] && ctl_i.kind == CtlEvent) begin
+          event_cause_q[t][ctl_i.num[4:0]] <= 1'b1;
+        end
+        sys_cause_q[t] <= sys_cause_q[t] | {DmaChannels'(dma_evt_i[t]), 7'b0, halt_event[t]};
+        if (thread_write) begin
+          unique case (offset)
+            OffStartPc:     start_pc_q[t] <= apb_req_i.pwdata[PcBits-1:0];
+            OffVectorBase:  vector_base_q[t] <= apb_req_i.pwdata[PcBits-1:0];
+            OffEventCause:  event_cause_q[t] <= event_cause_q[t] & ~apb_req_i.pwdata;
+            OffEventEnable: event_enable_q[t] <= apb_req_i.pwdata;
+            OffSysCause:    sys_cause_q[t] <= sys_cause_q[t] & ~apb_req_i.pwdata[15:0];
+            OffSysEnable:   sys_enable_q[t] <= apb_req_i.pwdata[15:0];
+            OffShare:       share_q[t] <= apb_req_i.pwdata[7:0];
+            OffWaitBound:   wait_bound_q[t] <= apb_req_i.pwdata[7:0];
+            default:        ;
+          endcase
+          for (int b = 0; b < NumBreakpoints; b++) begin
+            if (offset == OffBreakBase + 10'(8 * b)) begin
+              bp_pc_q[t][b] <= apb_req_i.pwdata[PcBits-1:0];
+            end
+            if (offset == OffBreakBase + 10'(8 * b + 4)) begin
+              bp_enable_q[t][b] <= apb_req_i.pwdata[0];
+            end
+          end
+        end
+
+        // Remember why a withdrawn bundle sleeps
+        if (ctl_withdraw[t]) begin
+          sleep_kind_q[t] <= (ctl_i.kind == CtlWait) ? SleepNone : sync_sleep;
+          sleep_num_q[t]  <= ctl_i.num[3:0];
+        end
+      end
+    end
+
+    // Protection regions, region 0 open out of reset
+    for (genvar r = 0; r < NumRegions; r++) begin : g_region
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          regions_q[t][r] <= (r == 0) ?
+          '{
+              enable: 1'b1,
+              read: 1'b1,
+              write: 1'b1,
+              exec: 1'b1,
+              base: 32'h0,
+              limit: 32'hffff_ffff
+          }
+          : '0;
+        end else if (thread_write) begin
+          if (offset == OffRegionBase + 10'(16 * r)) begin
+            regions_q[t][r].base <= apb_req_i.pwdata;
+          end
+          if (offset == OffRegionBase + 10'(16 * r + 4)) begin
+            regions_q[t][r].limit <= apb_req_i.pwdata;
+          end
+          if (offset == OffRegionBase + 10'(16 * r + 8)) begin
+            regions_q[t][r].enable <= apb_req_i.pwdata[0];
+            regions_q[t][r].read   <= apb_req_i.pwdata[1];
+            regions_q[t][r].write  <= apb_req_i.pwdata[2];
+            regions_q[t][r].exec   <= apb_req_i.pwdata[3];
+          end
+        end
+      end
+    end
+
+    // Per-thread counters
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        perf_bundles_q[t]      <= '0;
+        perf_ops_q[t]          <= '0;
+        perf_sb_stall_q[t]     <= '0;
+        perf_credit_stall_q[t] <= '0;
+      end else if (perf_clear_q) begin
+        perf_bundles_q[t]      <= '0;
+        perf_ops_q[t]          <= '0;
+        perf_sb_stall_q[t]     <= '0;
+        perf_credit_stall_q[t] <= '0;
+      end else begin
+        perf_bundles_q[t]      <= perf_bundles_q[t] + 32'(sched_perf_i.bundle[t]);
+        perf_ops_q[t]          <= perf_ops_q[t] + 32'(sched_perf_i.ops[t]);
+        perf_sb_stall_q[t]     <= perf_sb_stall_q[t] + 32'(sched_perf_i.sb_stall[t]);
+        perf_credit_stall_q[t] <= perf_credit_stall_q[t] + 32'(sched_perf_i.credit_stall[t]);
+      end
+    end
+
+    assign event_o[t] = |(event_cause_q[t] & event_enable_q[t])
+                     || |(sys_cause_q[t] & sys_enable_q[t]);
+    assign regions_o[t] = regions_q[t];
+    assign share_o[t] = share_q[t];
+    assign wait_bound_o[t] = wait_bound_q[t];
+  end
+
+  // Semaphores: a thread takes and gives at commit, the host by test-and-set reads
+  logic               sem_hit;
+  logic [        3:0] sem_index;
+  logic [NumSems-1:0] sem_thread;
+
+  assign sem_hit   = address >= AddrSemBase && address < AddrSemBase + 16'(4 * NumSems);
+  assign sem_index = address[5:2];
+
+  always_comb begin
+    sem_thread = sem_q;
+    if (|ctl_commit && ctl_i.kind == CtlSemTake) sem_thread[ctl_i.num[3:0]] = 1'b1;
+    if (|ctl_commit && ctl_i.kind == CtlSemGive) sem_thread[ctl_i.num[3:0]] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sem_q <= '0;
+    end else begin
+      sem_q <= sem_thread;
+      if (access && sem_hit && !partial_write) begin
+        sem_q[sem_index] <= apb_req_i.pwrite ? apb_req_i.pwdata[0] : 1'b1;
+      end
+    end
+  end
+
+  // Barrier arrivals and releases
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+      pass_q    <= '0;
+    end else if (ctl_i.kind == CtlBarrier && |(ctl_commit | ctl_withdraw)) begin
+      if (|ctl_commit) begin
+        if (pass_q[ctl_thread]) begin
+          pass_q[ctl_thread] <= 1'b0;
+        end else begin
+          pass_q    <= pass_q | (barrier_mask & ~ctl_self);
+          arrived_q <= arrived_q & ~barrier_mask;
+        end
+      end else if (sync_sleep == SleepPass) begin
+        arrived_q[ctl_thread] <= 1'b1;
+      end
+    end
+  end
+
+  // Global counters
+  logic any_ready;
+  logic any_issue;
+
+  always_comb begin
+    any_ready = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      if (is_ready_i[t] && is_info_i[t].valid && run_o[t]) any_ready = 1'b1;
+    end
+  end
+
+  assign any_issue = |sched_perf_i.bundle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q       <= '0;
+      dma_beats_q   <= '0;
+      issue_stall_q <= '0;
+      perf_clear_q  <= 1'b0;
+    end else begin
+      perf_clear_q <= write && address == AddrPerfCtrl && apb_req_i.pwdata[0];
+      if (perf_clear_q) begin
+        cycle_q       <= '0;
+        dma_beats_q   <= '0;
+        issue_stall_q <= '0;
+      end else begin
+        cycle_q       <= cycle_q + 64'd1;
+        dma_beats_q   <= dma_beats_q + 32'(dma_beat_i[0]) + 32'(dma_beat_i[1]);
+        issue_stall_q <= issue_stall_q + 32'(any_ready && !any_issue);
+      end
+    end
+  end
+
+  assign perf_clear_o = perf_clear_q;
+
+  // Register reads
+  always_comb begin
+    read_data    = '0;
+    decode_error = 1'b0;
+    if (dma_hit) begin
+      read_data    = dma_reg_rsp_i.rdata;
+      decode_error = dma_reg_rsp_i.error;
+    end else if (sem_hit) begin
+      read_data = 32'(sem_thread[sem_index]);
+    end else if (thread_hit) begin
+      decode_error = 1'b0;
+      unique case (offset)
+        OffStartPc: read_data = 32'(start_pc_q[thread_sel]);
+        OffRunCtrl: read_data = '0;
+        OffStatus:
+        read_data = {
+          21'b0,
+          halt_reason[thread_sel],
+          1'b0,
+          fault_cause[thread_sel],
+          ie[thread_sel],
+          1'b0,
+          state[thread_sel]
+        };
+        OffFaultPc: read_data = 32'(fault_pc[thread_sel]);
+        OffPc: read_data = 32'(pc[thread_sel]);
+        OffIrqEnable: read_data = imask[thread_sel];
+        OffIrqPending: read_data = pending[thread_sel];
+        OffVectorBase: read_data = 32'(vector_base_q[thread_sel]);
+        OffEventCause: read_data = event_cause_q[thread_sel];
+        OffEventEnable: read_data = event_enable_q[thread_sel];
+        OffSysCause: read_data = 32'(sys_cause_q[thread_sel]);
+        OffSysEnable: read_data = 32'(sys_enable_q[thread_sel]);
+        OffShare: read_data = 32'(share_q[thread_sel]);
+        OffWaitBound: read_data = 32'(wait_bound_q[thread_sel]);
+        OffPerfBundles: read_data = perf_bundles_q[thread_sel];
+        OffPerfOps: read_data = perf_ops_q[thread_sel];
+        OffPerfSbStall: read_data = perf_sb_stall_q[thread_sel];
+        OffPerfCreditStall: read_data = perf_credit_stall_q[thread_sel];
+        default: begin
+          decode_error = 1'b1;
+          for (int r = 0; r < NumRegions; r++) begin
+            if (offset == OffRegionBase + 10'(16 * r)) begin
+              read_data    = regions_q[thread_sel][r].base;
+              decode_error = 1'b0;
+            end
+            if (offset == OffRegionBase + 10'(16 * r + 4)) begin
+              read_data    = regions_q[thread_sel][r].limit;
+              decode_error = 1'b0;
+            end
+            if (offset == OffRegionBase + 10'(16 * r + 8)) begin
+              read_data = {
+                28'b0,
+                regions_q[thread_sel][r].exec,
+                regions_q[thread_sel][r].write,
+                regions_q[thread_sel][r].read,
+                regions_q[thread_sel][r].enable
+              };
+              decode_error = 1'b0;
+            end
+          end
+          for (int b = 0; b < NumBreakpoints; b++) begin
+            if (offset == OffBreakBase + 10'(8 * b)) begin
+              read_data    = 32'(bp_pc_q[thread_sel][b]);
+              decode_error = 1'b0;
+            end
+            if (offset == OffBreakBase + 10'(8 * b + 4)) begin
+              read_data    = 32'(bp_enable_q[thread_sel][b]);
+              decode_error = 1'b0;
+            end
+          end
+        end
+      endcase
+    end else begin
+      unique case (address)
+        AddrId:         read_data = {8'h47, 8'h4a, 8'(Cfg.vec_bits / 64), 8'(Threads)};
+        AddrSemFlags:   read_data = 32'(sem_q);
+        AddrPerfCtrl:   read_data = '0;
+        AddrCycleLo:    read_data = cycle_q[31:0];
+        AddrCycleHi:    read_data = cycle_q[63:32];
+        AddrDmaBeats:   read_data = dma_beats_q;
+        AddrIssueStall: read_data = issue_stall_q;
+        AddrReplays:    read_data = lsu_perf_i.replays;
+        AddrWaitShort:  read_data = lsu_perf_i.wait_short;
+        AddrWaitMid:    read_data = lsu_perf_i.wait_mid;
+        AddrWaitLong:   read_data = lsu_perf_i.wait_long;
+        AddrWaitMax:    read_data = 32'(lsu_perf_i.wait_max);
+        AddrConflicts:  read_data = lsu_perf_i.bank_conflicts;
+        default:        decode_error = 1'b1;
+      endcase
+    end
+  end
+
+  // Control register broadcast after an MTCR commits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crw_o <= '0;
+    end else begin
+      crw_o.valid <= |ctl_commit && ctl_i.kind == CtlMtcr;
+      crw_o.thread <= ctl_thread;
+      crw_o.crn <= ctl_i.num;
+      crw_o.data <= ctl_i.data;
+    end
+  end
+
+  // Control register reads for MFCR
+  logic [ThreadBits-1:0] cr_thread;
+
+  // The range check is constant in the large build
+  /* verilator lint_off UNSIGNED */
+  assign cr_thread = (cr_rd_thread_i < ThreadBits'(Threads)) ? cr_rd_thread_i : '0;
+  /* verilator lint_on UNSIGNED */
+
+  always_comb begin
+    cr_rdata_o = '0;
+    unique case (cr_rd_num_i)
+      CrStatus:   cr_rdata_o = {30'b0, ie[cr_thread], sat_i[cr_thread]};
+      CrEpc:      cr_rdata_o = 32'(epc[cr_thread]);
+      CrCause:    cr_rdata_o = 32'(cause[cr_thread]);
+      CrImask:    cr_rdata_o = imask[cr_thread];
+      CrThreadId: cr_rdata_o = 32'(cr_rd_thread_i);
+      CrCycle:    cr_rdata_o = cycle_q[31:0];
+      CrGoldX1:   cr_rdata_o = {1'b0, gold_i[cr_thread][30:0]};
+      CrGoldX2:   cr_rdata_o = {1'b0, gold_i[cr_thread][61:31]};
+      default: begin
+        for (int l = 0; l < LoopLevels; l++) begin
+          if (cr_rd_num_i == CrLoopBase + 8'(3 * l)) cr_rdata_o = 32'(loops[cr_thread][l].start);
+          if (cr_rd_num_i == CrLoopBase + 8'(3 * l + 1)) begin
+            cr_rdata_o = 32'(loops[cr_thread][l].end_pc);
+          end
+          if (cr_rd_num_i == CrLoopBase + 8'(3 * l + 2))
+            cr_rdata_o = 32'(loops[cr_thread][l].count);
+        end
+      end
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  // APB handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=> apb_req_i.psel && apb_req_i.penable
+      && $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ));
+
+  // At most one control outcome commits a cycle, from the thread it names
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ctl_commit | ctl_withdraw));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |(ctl_commit | ctl_withdraw) |-> ((ctl_commit | ctl_withdraw) >> ctl_thread) == 1);
+
+  // A taken semaphore is not taken again by a thread
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |ctl_commit && ctl_i.kind == CtlSemTake |-> !sem_q[ctl_i.num[3:0]]);
+`endif
+
+endmodule
