@@ -92,6 +92,7 @@ module gj_agu_addr
       is_post = 1'b1;
       default: ;
     endcase
+    sign = sign && !store;
   end
 
   // Effective address

@@ -1,0 +1,4 @@
+rtl/gj_pkg.sv
+rtl/agu/gj_agu_addr.sv
+rtl/agu/gj_agu.sv
+dv/unit/agu/tb_agu.sv
