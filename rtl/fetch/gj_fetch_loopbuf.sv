@@ -17,6 +17,7 @@ module gj_fetch_loopbuf
     input  logic                play_i,
     input  logic                pop_i,
     output logic                head_valid_o,
+    output logic                head_last_o,
     output gj_fe_bundle_t       head_o
 );
 
@@ -49,6 +50,7 @@ module gj_fetch_loopbuf
   logic                   read_pending_q;
   logic   [IndexBits-1:0] read_index_q;
   logic   [IndexBits-1:0] last_index_q;
+  logic   [IndexBits-1:0] head_index_q;
 
   assign write_entry = '{
           pc: write_bundle_i.pc,
@@ -114,6 +116,18 @@ module gj_fetch_loopbuf
     end
   end
 
+  // Track the entry at the head, so the loop end needs no compare on read data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_index_q <= '0;
+    end else if (start_i) begin
+      head_index_q <= '0;
+    end else if (pop_i) begin
+      head_index_q <= (head_index_q == last_index_q) ? '0 : head_index_q + 1'b1;
+    end
+  end
+
+  assign head_last_o = head_index_q == last_index_q;
   assign head_valid_o = !fifo_empty || read_pending_q;
   assign head_entry = bypass ? read_entry : fifo_head;
   assign head_o = '{

@@ -67,9 +67,11 @@ module gj_fetch_thread
   // Candidate bundle
   gj_fe_bundle_t                                      play_head;
   logic                                               play_valid;
+  logic                                               play_last;
+  logic          [     PacketOps-1:0]                 end_match;
+  logic                                               queue_end;
   gj_fe_bundle_t                                      candidate;
   logic                                               candidate_valid;
-  logic          [        PcBits-1:0]                 candidate_pc;
   logic                                               exec_ok;
   logic                                               take;
   logic                                               faulted;
@@ -111,37 +113,37 @@ module gj_fetch_thread
 
   assign queue_next_pc = align_pc_q + AlignPcBits'({num_ops, 2'b00});
 
-  // Check execute permission on the candidate PC
-  assign candidate_pc  = playing_q ? play_head.pc : queue_pc;
-
+  // Check execute permission on the queue PC, buffered bundles were checked when filled
   always_comb begin
     exec_ok = 1'b0;
     for (int r = 0; r < NumRegions; r++) begin
-      if (regions_i[r].enable && regions_i[r].exec
-          && regions_i[r].base <= {16'd0, candidate_pc}
-          && {16'd0, candidate_pc} <= regions_i[r].limit) begin
+      if (regions_i[r].enable && regions_i[r].exec && regions_i[r].base <= {16'd0, queue_pc}
+          && {16'd0, queue_pc} <= regions_i[r].limit) begin
         exec_ok = 1'b1;
       end
     end
   end
 
+  // Compare every possible bundle end with the loop end while align runs
+  for (genvar k = 0; k < PacketOps; k++) begin : g_end
+    assign end_match[k] = queue_pc + PcBits'(4 * (k + 1)) == inner_end;
+  end
+
+  assign queue_end = num_ops != 4'd0 && end_match[num_ops[2:0]-3'd1];
+
   // Pick the next bundle from the buffer or the queue
   always_comb begin
     candidate         = '0;
     candidate.valid   = 1'b1;
-    candidate.pc      = candidate_pc;
-    candidate.next_pc = candidate_pc;
+    candidate.pc      = queue_pc;
+    candidate.next_pc = queue_pc;
     candidate.fault   = FaultNone;
     candidate_valid   = 1'b0;
     if (stopped_q) begin
       candidate_valid = 1'b0;
     end else if (playing_q) begin
       candidate_valid = play_valid;
-      if (exec_ok) begin
-        candidate = play_head;
-      end else begin
-        candidate.fault = FaultExec;
-      end
+      candidate       = play_head;
     end else if (wrapped) begin
       candidate_valid = 1'b1;
       candidate.fault = FaultFetch;
@@ -177,11 +179,11 @@ module gj_fetch_thread
   assign inner_start = loops_q[inner_level].start;
   assign inner_end = loops_q[inner_level].end_pc;
   assign inner_count = loops_q[inner_level].count;
-  assign loop_end = inner_active && !faulted && candidate.next_pc == inner_end;
+  assign loop_end = inner_active && !faulted && (playing_q ? play_last : queue_end);
   assign loop_again = loop_end && inner_count > 16'd1;
 
   // Fill the buffer on the first pass over the innermost body
-  assign at_start = inner_active && !playing_q && !faulted && candidate.pc == inner_start;
+  assign at_start = inner_active && !playing_q && !faulted && queue_pc == inner_start;
   assign fill_write = take && !playing_q && !faulted && (filling_q || at_start);
   assign fill_index = filling_q ? fill_index_q : '0;
   assign fill_done = fill_write && loop_end;
@@ -205,6 +207,7 @@ module gj_fetch_thread
       .play_i        (playing_q),
       .pop_i         (take && playing_q),
       .head_valid_o  (play_valid),
+      .head_last_o   (play_last),
       .head_o        (play_head)
   );
 
