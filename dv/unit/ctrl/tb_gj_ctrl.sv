@@ -1,0 +1,501 @@
+// Control unit testbench
+
+module tb_gj_ctrl;
+  import gj_pkg::*;
+
+  localparam gj_cfg_t Cfg = GjLargeCfg;
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned WatchdogCycles = 20000;
+
+  logic                                             clk_i;
+  logic                                             rst_ni;
+  gj_apb_req_t                                      apb_req;
+  gj_apb_rsp_t                                      apb_rsp;
+  logic           [   NumIrqs-1:0]                  irq;
+  logic           [   Threads-1:0]                  event_out;
+  gj_binfo_t      [   Threads-1:0]                  is_info;
+  logic           [   Threads-1:0]                  is_ready;
+  gj_binfo_t      [   Threads-1:0]                  rd_info;
+  gj_ctl_t                                          ctl;
+  gj_mfault_t     [           1:0]                  mfault;
+  logic           [   Threads-1:0]                  replay_empty;
+  logic           [   Threads-1:0]                  kill;
+  gj_redirect_t   [   Threads-1:0]                  redirect;
+  logic           [   Threads-1:0]                  run;
+  logic           [   Threads-1:0]                  ctl_release;
+  gj_crw_t                                          crw;
+  logic           [ThreadBits-1:0]                  cr_rd_thread;
+  logic           [           7:0]                  cr_rd_num;
+  logic           [          31:0]                  cr_rdata;
+  logic           [   Threads-1:0]                  sat;
+  logic           [   Threads-1:0][           61:0] gold;
+  gj_region_t     [   Threads-1:0][ NumRegions-1:0] regions;
+  logic           [   Threads-1:0][            7:0] share;
+  logic           [   Threads-1:0][            7:0] wait_bound;
+  gj_regbus_req_t                                   dma_reg_req;
+  gj_regbus_rsp_t                                   dma_reg_rsp;
+  logic           [   Threads-1:0][DmaChannels-1:0] dma_evt;
+  logic           [           1:0]                  dma_beat;
+  gj_sched_perf_t                                   sched_perf;
+  gj_lsu_perf_t                                     lsu_perf;
+  logic                                             perf_clear;
+
+  int unsigned                                      cycles;
+  int unsigned                                      errors;
+  int unsigned                                      header       [string];
+
+  gj_ctrl #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .apb_req_i     (apb_req),
+      .apb_rsp_o     (apb_rsp),
+      .irq_i         (irq),
+      .event_o       (event_out),
+      .is_info_i     (is_info),
+      .is_ready_i    (is_ready),
+      .rd_info_i     (rd_info),
+      .ctl_i         (ctl),
+      .mfault_i      (mfault),
+      .replay_empty_i(replay_empty),
+      .kill_o        (kill),
+      .redirect_o    (redirect),
+      .run_o         (run),
+      .ctl_release_o (ctl_release),
+      .crw_o         (crw),
+      .cr_rd_thread_i(cr_rd_thread),
+      .cr_rd_num_i   (cr_rd_num),
+      .cr_rdata_o    (cr_rdata),
+      .sat_i         (sat),
+      .gold_i        (gold),
+      .regions_o     (regions),
+      .share_o       (share),
+      .wait_bound_o  (wait_bound),
+      .dma_reg_req_o (dma_reg_req),
+      .dma_reg_rsp_i (dma_reg_rsp),
+      .dma_evt_i     (dma_evt),
+      .dma_beat_i    (dma_beat),
+      .sched_perf_i  (sched_perf),
+      .lsu_perf_i    (lsu_perf),
+      .perf_clear_o  (perf_clear)
+  );
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  // Stop a hung run
+  always @(posedge clk_i) begin
+    cycles++;
+    if (cycles > WatchdogCycles) begin
+      $error("watchdog: %0d cycles", cycles);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  // DMA register stub: window offset 0x000-0x0ff exists
+  assign dma_reg_rsp = '{
+          rdata: {20'h0d0a, dma_reg_req.addr},
+          error: dma_reg_req.addr[11:8] != 4'h0
+      };
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $error("%s", what);
+      if (errors > 20) $fatal(1, "TEST FAILED");
+    end
+  endtask
+
+  // Read the register header that software uses
+  task automatic read_header();
+    int    file;
+    string line;
+    string name;
+    string value;
+    int    number;
+    file = $fopen("sw/gj_dsp_regs.h", "r");
+    if (file == 0) $fatal(1, "cannot open the register header");
+    while (!$feof(
+        file
+    )) begin
+      void'($fgets(line, file));
+      if ($sscanf(line, "#define %s %s", name, value) == 2 && value.len() > 1) begin
+        if (value.substr(0, 1) == "0x") begin
+          if ($sscanf(value.substr(2, value.len() - 1), "%h", number) == 1) header[name] = number;
+        end else if (value[0] >= "0" && value[0] <= "9") begin
+          if ($sscanf(value, "%d", number) == 1) header[name] = number;
+        end
+      end
+    end
+    $fclose(file);
+    $display("header: %0d register values", header.size());
+    check(header.size() > 80, "too few values read from the header");
+  endtask
+
+  function automatic int unsigned reg_of(string name);
+    if (!header.exists(name)) begin
+      $error("header lacks %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    return header[name];
+  endfunction
+
+  function automatic int unsigned thread_reg(int unsigned thread, string name);
+    return reg_of("GJ_THREAD_BASE") + reg_of("GJ_THREAD_STRIDE") * thread + reg_of(name);
+  endfunction
+
+  // APB manager
+  task automatic apb_access(input bit write, input int unsigned address, input logic [31:0] wdata,
+                            input logic [3:0] strobe, output logic [31:0] rdata,
+                            output logic error);
+    int unsigned waits;
+    @(posedge clk_i);
+    #1;
+    apb_req.paddr   = ApbAddrBits'(address);
+    apb_req.pwrite  = write;
+    apb_req.pwdata  = wdata;
+    apb_req.pstrb   = strobe;
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    @(posedge clk_i);
+    #1;
+    apb_req.penable = 1'b1;
+    waits = 0;
+
+    // The transfer ends at the first rising edge with PREADY high
+    forever begin
+      @(negedge clk_i);
+      if (apb_rsp.pready) break;
+      waits++;
+      check(waits < 10, "PREADY never came");
+    end
+    rdata = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    @(posedge clk_i);
+    #1;
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input int unsigned address, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        error;
+    apb_access(1'b1, address, wdata, 4'hf, rdata, error);
+    check(!error, $sformatf("write to %h answered PSLVERR", address));
+  endtask
+
+  task automatic apb_expect(input int unsigned address, input logic [31:0] expected,
+                            input logic [31:0] mask = '1);
+    logic [31:0] rdata;
+    logic        error;
+    apb_access(1'b0, address, '0, '0, rdata, error);
+    check(!error, $sformatf("read of %h answered PSLVERR", address));
+    check((rdata & mask) == (expected & mask), $sformatf(
+          "read %h: %h, expected %h (mask %h)", address, rdata, expected, mask));
+  endtask
+
+  task automatic apb_expect_error(input bit write, input int unsigned address,
+                                  input logic [3:0] strobe = 4'hf);
+    logic [31:0] rdata;
+    logic        error;
+    apb_access(write, address, 32'h1234_5678, strobe, rdata, error);
+    check(error, $sformatf("%s of %h gave no PSLVERR", write ? "write" : "read", address));
+  endtask
+
+  function automatic logic [31:0] status_word(int unsigned state, int unsigned reason,
+                                              int unsigned fault);
+    return (state << reg_of("GJ_STATUS_STATE_SHIFT")) |
+        (reason << reg_of("GJ_STATUS_REASON_SHIFT")) | (fault << reg_of("GJ_STATUS_FAULT_SHIFT"));
+  endfunction
+
+  localparam logic [31:0] StatusFields = 32'h0000_0773;
+
+  // Present one bundle record in RD for a cycle
+  task automatic issue_bundle(input int unsigned thread, input logic [15:0] pc,
+                              input logic [15:0] next_pc, input gj_fault_e fault = FaultNone,
+                              input bit control = 1'b0);
+    @(posedge clk_i);
+    #1;
+    rd_info[thread] = '{
+        valid: 1'b1,
+        pc: pc,
+        next_pc: next_pc,
+        fault: fault,
+        ctl: control,
+        num_mem: '0,
+        num_ops: 4'd1
+    };
+    @(posedge clk_i);
+    #1;
+    rd_info[thread] = '0;
+  endtask
+
+  // Wait for the thread's EX2 cycle, two cycles after RD, and sample kill there
+  task automatic to_ex2(output logic killed, input int unsigned thread);
+    @(posedge clk_i);
+    #1;
+    killed = kill[thread];
+  endtask
+
+  // Record every redirect, because one can come while an APB write finishes
+  logic [Threads-1:0]       redirect_seen;
+  logic [Threads-1:0][15:0] redirect_pc;
+
+  always @(posedge clk_i) begin
+    for (int t = 0; t < Threads; t++) begin
+      if (redirect[t].valid) begin
+        redirect_seen[t] <= 1'b1;
+        redirect_pc[t]   <= redirect[t].pc;
+      end
+    end
+  end
+
+  task automatic wait_redirect(input int unsigned thread, input logic [15:0] pc);
+    int unsigned waits = 0;
+    while (!redirect_seen[thread] && waits < 20) begin
+      @(posedge clk_i);
+      #1;
+      waits++;
+    end
+    check(redirect_seen[thread], $sformatf("thread %0d: no redirect", thread));
+    check(redirect_pc[thread] == pc, $sformatf(
+          "thread %0d: redirect to %h, expected %h", thread, redirect_pc[thread], pc));
+    redirect_seen[thread] = 1'b0;
+  endtask
+
+  initial begin
+    logic [31:0] rdata;
+    logic        error;
+    logic        killed;
+
+    rst_ni        = 1'b0;
+    redirect_seen = '0;
+    apb_req       = '0;
+    irq           = '0;
+    is_info       = '0;
+    is_ready      = '0;
+    rd_info       = '0;
+    ctl           = '0;
+    mfault        = '0;
+    replay_empty  = '1;
+    cr_rd_thread  = '0;
+    cr_rd_num     = '0;
+    sat           = '0;
+    gold          = '0;
+    dma_evt       = '0;
+    dma_beat      = '0;
+    sched_perf    = '0;
+    lsu_perf      = '0;
+    read_header();
+    repeat (3) @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+
+    // Reset values
+    $display("reset values");
+    apb_expect(reg_of("GJ_ID"), Threads, 32'hff);
+    for (int unsigned t = 0; t < Threads; t++) begin
+      apb_expect(thread_reg(t, "GJ_STATUS"), status_word(0, 0, 0), StatusFields);
+      apb_expect(thread_reg(t, "GJ_REGION_BASE"), 32'h0);
+      apb_expect(thread_reg(t, "GJ_REGION_BASE") + 4, 32'hffff_ffff);
+      apb_expect(thread_reg(t, "GJ_REGION_BASE") + 8, 32'hf);
+      apb_expect(thread_reg(t, "GJ_REGION_BASE") + reg_of("GJ_REGION_STRIDE") + 8, 32'h0);
+      check(regions[t][0].enable && regions[t][0].exec && regions[t][0].limit == '1,
+            "region 0 is not open out of reset");
+      check(run[t] == 1'b0, "thread runs out of reset");
+    end
+
+    // Undefined addresses and partial writes
+    $display("PSLVERR");
+    apb_expect_error(1'b0, 16'h0040);
+    apb_expect_error(1'b1, 16'h0800);
+    apb_expect_error(1'b0, thread_reg(0, "GJ_BREAK_BASE") + 16'h0f0);
+    apb_expect_error(1'b0, reg_of("GJ_THREAD_BASE") + reg_of("GJ_THREAD_STRIDE") * Threads);
+    apb_expect_error(1'b1, thread_reg(1, "GJ_START_PC"), 4'h3);
+    apb_expect_error(1'b0, reg_of("GJ_DMA_BASE") + 16'h0400);
+
+    // DMA window forwards the low address bits
+    $display("DMA window");
+    apb_expect(reg_of("GJ_DMA_BASE") + 16'h0024, {20'h0d0a, 12'h024});
+
+    // Writable registers read back and drive their outputs
+    $display("register read-back");
+    for (int unsigned t = 0; t < Threads; t++) begin
+      apb_write(thread_reg(t, "GJ_START_PC"), 32'h0100 + 32'h40 * t);
+      apb_expect(thread_reg(t, "GJ_START_PC"), 32'h0100 + 32'h40 * t);
+      apb_write(thread_reg(t, "GJ_ISSUE_SHARE"), 32'd10 + t);
+      apb_write(thread_reg(t, "GJ_WAIT_BOUND"), 32'd20 + t);
+      apb_write(thread_reg(t, "GJ_REGION_BASE") + reg_of("GJ_REGION_STRIDE") * 3, 32'h2000);
+      apb_write(thread_reg(t, "GJ_REGION_BASE") + reg_of("GJ_REGION_STRIDE") * 3 + 4, 32'h2fff);
+      apb_write(thread_reg(t, "GJ_REGION_BASE") + reg_of("GJ_REGION_STRIDE") * 3 + 8, 32'h3);
+      apb_write(thread_reg(t, "GJ_BREAK_BASE") + reg_of("GJ_BREAK_STRIDE") * 2, 32'h0abc);
+      apb_expect(thread_reg(t, "GJ_BREAK_BASE") + reg_of("GJ_BREAK_STRIDE") * 2, 32'h0abc);
+      check(share[t] == 8'(10 + t) && wait_bound[t] == 8'(20 + t), "share or wait bound output");
+      check(regions[t][3] ==
+            '{
+                enable: 1'b1,
+                read: 1'b1,
+                write: 1'b0,
+                exec: 1'b0,
+                base: 32'h2000,
+                limit: 32'h2fff
+            },
+            $sformatf("thread %0d region 3 output", t));
+    end
+
+    // Host semaphores are test-and-set
+    $display("semaphores");
+    apb_expect(reg_of("GJ_SEM_BASE") + 4 * 5, 32'h0);
+    apb_expect(reg_of("GJ_SEM_BASE") + 4 * 5, 32'h1);
+    apb_expect(reg_of("GJ_SEM_FLAGS"), 32'h20);
+    apb_write(reg_of("GJ_SEM_BASE") + 4 * 5, 32'h0);
+    apb_expect(reg_of("GJ_SEM_FLAGS"), 32'h0);
+
+    // Start thread 1 at its start PC
+    $display("start and commit");
+    apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START"));
+    wait_redirect(1, 16'h0140);
+    check(run[1], "thread 1 not running after start");
+    check(!run[0], "thread 0 running without start");
+    apb_expect(thread_reg(1, "GJ_STATUS"), status_word(1, 0, 0), StatusFields);
+
+    // Plain bundles commit and move the PC
+    issue_bundle(1, 16'h0140, 16'h0148);
+    to_ex2(killed, 1);
+    check(!killed, "plain bundle killed");
+    check(u_dut.trace_commit[1] && u_dut.trace_pc[1] == 16'h0140, "plain bundle not traced");
+    @(posedge clk_i);
+    apb_expect(thread_reg(1, "GJ_PC"), 32'h0148);
+
+    // A faulting bundle is killed and halts its thread with cause and PC
+    $display("fault");
+    apb_write(thread_reg(1, "GJ_SYS_ENABLE"), reg_of("GJ_SYS_HALTED"));
+    issue_bundle(1, 16'h0148, 16'h014c, FaultIllegal);
+    to_ex2(killed, 1);
+    check(killed, "faulting bundle not killed");
+    repeat (2) @(posedge clk_i);
+    #1;
+    check(!run[1], "thread still runs after a fault");
+    check(event_out[1], "no event after a fault");
+    apb_expect(thread_reg(1, "GJ_STATUS"), status_word(0, 2, 1), StatusFields);
+    apb_expect(thread_reg(1, "GJ_FAULT_PC"), 32'h0148);
+    apb_expect(thread_reg(1, "GJ_PC"), 32'h0148);
+    apb_write(thread_reg(1, "GJ_SYS_CAUSE"), reg_of("GJ_SYS_HALTED"));
+    #1;
+    check(!event_out[1], "event stays after its cause is cleared");
+
+    // Memory faults come from the LSU in EX2
+    $display("memory fault");
+    apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START"));
+    wait_redirect(2, 16'h0180);
+    issue_bundle(2, 16'h0180, 16'h0184);
+    @(posedge clk_i);
+    #1;
+    mfault[1] = '{valid: 1'b1, thread: 2'd2, cause: FaultData};
+    #1;
+    check(kill[2], "memory fault did not kill");
+    @(posedge clk_i);
+    #1;
+    mfault = '0;
+    apb_expect(thread_reg(2, "GJ_STATUS"), status_word(0, 2, 4), StatusFields);
+    apb_expect(thread_reg(2, "GJ_FAULT_PC"), 32'h0180);
+
+    // Resume restarts at the faulting bundle
+    $display("resume and host halt");
+    apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_RESUME"));
+    wait_redirect(2, 16'h0180);
+    apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT"));
+    repeat (3) @(posedge clk_i);
+    apb_expect(thread_reg(2, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
+
+    // Branch taken at commit redirects the thread
+    $display("branch");
+    apb_write(thread_reg(0, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START"));
+    wait_redirect(0, 16'h0100);
+    issue_bundle(0, 16'h0100, 16'h0104, FaultNone, 1'b1);
+    @(posedge clk_i);
+    #1;
+    ctl = '{
+        valid: 1'b1,
+        thread: 2'd0,
+        kind: CtlBranch,
+        taken: 1'b1,
+        target: 16'h0400,
+        loop_level: '0,
+        loop_end: '0,
+        loop_count: '0,
+        num: '0,
+        data: '0
+    };
+    #1;
+    check(!kill[0] && !ctl_release[0], "taken branch killed or released");
+    @(posedge clk_i);
+    #1;
+    ctl = '0;
+    wait_redirect(0, 16'h0400);
+
+    // MTCR to STATUS enables interrupts and is broadcast
+    $display("MTCR and interrupt");
+    issue_bundle(0, 16'h0400, 16'h0404, FaultNone, 1'b1);
+    @(posedge clk_i);
+    #1;
+    ctl = '{
+        valid: 1'b1,
+        thread: 2'd0,
+        kind: CtlMtcr,
+        taken: 1'b1,
+        target: '0,
+        loop_level: '0,
+        loop_end: '0,
+        loop_count: '0,
+        num: CrStatus,
+        data: 32'h2
+    };
+    #1;
+    check(ctl_release[0], "MTCR STATUS did not release");
+    @(posedge clk_i);
+    #1;
+    ctl = '0;
+    check(crw.valid && crw.crn == CrStatus && crw.data == 32'h2, "MTCR not broadcast");
+    cr_rd_thread = 2'd0;
+    cr_rd_num    = CrStatus;
+    #1;
+    check(cr_rdata == 32'h2, $sformatf("MFCR STATUS %h", cr_rdata));
+
+    // An interrupt edge is taken once the thread drains
+    apb_write(thread_reg(0, "GJ_VECTOR_BASE"), 32'h0800);
+    apb_write(thread_reg(0, "GJ_IRQ_ENABLE"), 32'h0000_0030);
+    @(posedge clk_i);
+    #1;
+    irq[5] = 1'b1;
+    irq[4] = 1'b1;
+    wait_redirect(0, 16'h0800 + 16'(4 * reg_of("GJ_VECTOR_STRIDE")));
+    cr_rd_num = CrEpc;
+    #1;
+    check(cr_rdata == 32'h0404, $sformatf("EPC %h, expected 0404", cr_rdata));
+    cr_rd_num = CrCause;
+    #1;
+    check(cr_rdata == 32'd4, $sformatf("CAUSE %0d, expected 4", cr_rdata));
+    apb_expect(thread_reg(0, "GJ_IRQ_PENDING"), 32'h0000_0020);
+    apb_expect(thread_reg(0, "GJ_STATUS"), status_word(1, 0, 0), 32'h0000_000b);
+
+    // Reset ends every thread's run
+    $display("reset in mid-run");
+    rst_ni = 1'b0;
+    #1;
+    check(run == '0, "threads run in reset");
+    @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+    apb_expect(thread_reg(0, "GJ_STATUS"), status_word(0, 0, 0), StatusFields);
+
+    $display("%0d errors", errors);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

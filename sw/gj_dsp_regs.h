@@ -1,0 +1,118 @@
+/* Gwangju-DSP APB registers */
+
+#ifndef GJ_DSP_REGS_H
+#define GJ_DSP_REGS_H
+
+/* Global registers */
+#define GJ_ID                0x0000u
+#define GJ_SEM_FLAGS         0x0004u
+#define GJ_PERF_CTRL         0x0010u
+#define GJ_PERF_CTRL_CLEAR   0x00000001u
+#define GJ_CYCLE_LO          0x0014u
+#define GJ_CYCLE_HI          0x0018u
+#define GJ_DMA_BEATS         0x001cu
+#define GJ_ISSUE_STALL       0x0020u
+#define GJ_REPLAYS           0x0024u
+#define GJ_WAIT_SHORT        0x0028u
+#define GJ_WAIT_MID          0x002cu
+#define GJ_WAIT_LONG         0x0030u
+#define GJ_WAIT_MAX          0x0034u
+#define GJ_BANK_CONFLICTS    0x0038u
+
+/* Semaphores: a read takes the flag and returns its old value, a write sets it */
+#define GJ_SEM_BASE          0x0100u
+#define GJ_SEM_STRIDE        0x0004u
+#define GJ_SEM_COUNT         16u
+#define GJ_SEM(n)            (GJ_SEM_BASE + GJ_SEM_STRIDE * (n))
+
+/* Thread blocks */
+#define GJ_THREAD_BASE       0x1000u
+#define GJ_THREAD_STRIDE     0x0400u
+#define GJ_THREAD(t)         (GJ_THREAD_BASE + GJ_THREAD_STRIDE * (t))
+
+#define GJ_START_PC          0x000u
+#define GJ_RUN_CTRL          0x004u
+#define GJ_STATUS            0x008u
+#define GJ_FAULT_PC          0x00cu
+#define GJ_PC                0x010u
+#define GJ_IRQ_ENABLE        0x014u
+#define GJ_IRQ_PENDING       0x018u
+#define GJ_VECTOR_BASE       0x01cu
+#define GJ_EVENT_CAUSE       0x020u
+#define GJ_EVENT_ENABLE      0x024u
+#define GJ_SYS_CAUSE         0x028u
+#define GJ_SYS_ENABLE        0x02cu
+#define GJ_ISSUE_SHARE       0x030u
+#define GJ_WAIT_BOUND        0x034u
+#define GJ_PERF_BUNDLES      0x040u
+#define GJ_PERF_OPS          0x044u
+#define GJ_PERF_SB_STALL     0x048u
+#define GJ_PERF_CREDIT_STALL 0x04cu
+
+#define GJ_REGION_BASE       0x080u
+#define GJ_REGION_STRIDE     0x010u
+#define GJ_REGION_COUNT      8u
+#define GJ_REGION_START(r)   (GJ_REGION_BASE + GJ_REGION_STRIDE * (r))
+#define GJ_REGION_LIMIT(r)   (GJ_REGION_BASE + GJ_REGION_STRIDE * (r) + 0x4u)
+#define GJ_REGION_CTRL(r)    (GJ_REGION_BASE + GJ_REGION_STRIDE * (r) + 0x8u)
+
+#define GJ_BREAK_BASE        0x100u
+#define GJ_BREAK_STRIDE      0x008u
+#define GJ_BREAK_COUNT       4u
+#define GJ_BREAK_PC(b)       (GJ_BREAK_BASE + GJ_BREAK_STRIDE * (b))
+#define GJ_BREAK_CTRL(b)     (GJ_BREAK_BASE + GJ_BREAK_STRIDE * (b) + 0x4u)
+
+/* DMA window, forwarded to the DMA channel registers */
+#define GJ_DMA_BASE          0x8000u
+#define GJ_DMA_SIZE          0x1000u
+
+/* RUN_CTRL bits, write one at a time */
+#define GJ_RUN_START         0x00000001u
+#define GJ_RUN_HALT          0x00000002u
+#define GJ_RUN_RESUME        0x00000004u
+#define GJ_RUN_STEP          0x00000008u
+#define GJ_RUN_SOFT_RESET    0x00000010u
+
+/* STATUS fields */
+#define GJ_STATUS_STATE_MASK    0x00000003u
+#define GJ_STATUS_STATE_SHIFT   0u
+#define GJ_STATUS_IE            0x00000008u
+#define GJ_STATUS_FAULT_MASK    0x00000070u
+#define GJ_STATUS_FAULT_SHIFT   4u
+#define GJ_STATUS_REASON_MASK   0x00000700u
+#define GJ_STATUS_REASON_SHIFT  8u
+
+#define GJ_STATE_HALTED      0u
+#define GJ_STATE_RUNNING     1u
+#define GJ_STATE_STOPPING    2u
+#define GJ_STATE_SLEEPING    3u
+
+#define GJ_REASON_RESET      0u
+#define GJ_REASON_HOST       1u
+#define GJ_REASON_FAULT      2u
+#define GJ_REASON_BREAK      3u
+#define GJ_REASON_STEP       4u
+#define GJ_REASON_HALT_OP    5u
+#define GJ_REASON_SOFT_RESET 6u
+
+#define GJ_FAULT_NONE        0u
+#define GJ_FAULT_ILLEGAL     1u
+#define GJ_FAULT_FETCH       2u
+#define GJ_FAULT_EXEC        3u
+#define GJ_FAULT_DATA        4u
+#define GJ_FAULT_MISALIGN    5u
+
+/* SYS_CAUSE and SYS_ENABLE bits */
+#define GJ_SYS_HALTED        0x00000001u
+#define GJ_SYS_DMA_SHIFT     8u
+
+/* REGION_CTRL bits */
+#define GJ_REGION_ENABLE     0x00000001u
+#define GJ_REGION_READ       0x00000002u
+#define GJ_REGION_WRITE      0x00000004u
+#define GJ_REGION_EXEC       0x00000008u
+
+/* Interrupt vectors are one 32-byte fetch packet apart */
+#define GJ_VECTOR_STRIDE     0x20u
+
+#endif
