@@ -1,0 +1,1 @@
+rtl/host/gj_host.sv
