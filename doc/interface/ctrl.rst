@@ -1,0 +1,205 @@
+Control unit
+============
+
+The control unit (``gj_ctrl``) holds the APB4 register map, decides at EX2
+whether each thread's bundle commits, keeps every thread's architectural PC
+and committed loop copy, and runs the threads: start, halt, resume,
+single-step, soft reset, interrupts, semaphores and the barrier. The C header
+``sw/gj_dsp_regs.h`` gives every address and field below, and the unit
+testbench reads its values from the header, so a mismatch fails ``make test``.
+
+APB access
+----------
+
+Every access takes one wait state: ``PREADY`` is asserted in the second cycle
+of the access phase, with ``PRDATA`` and ``PSLVERR``. ``PSLVERR`` is asserted
+for an undefined address, for a write whose ``PSTRB`` is not all ones (the
+write is then dropped), and for a DMA window access that the DMA refuses.
+Writes to read-only registers are ignored without an error. ``PPROT`` is not
+checked.
+
+Global registers
+----------------
+
+============ ================ ====== =============================================================
+Address      Name             Access Contents
+============ ================ ====== =============================================================
+0x0000       ID               R      bits 7:0 threads, 15:8 vector bits / 64, 31:16 0x474a
+0x0004       SEM_FLAGS        R      one bit per semaphore, 1 = taken
+0x0010       PERF_CTRL        W      bit 0 writes 1 to clear every counter
+0x0014       CYCLE_LO         R      cycle counter, bits 31:0
+0x0018       CYCLE_HI         R      cycle counter, bits 63:32
+0x001c       DMA_BEATS        R      AXI read and write data beats of the DMA
+0x0020       ISSUE_STALL      R      cycles in which a running thread had a ready bundle and no thread issued
+0x0024       REPLAYS          R      replayed accesses (kept in the LSU)
+0x0028       WAIT_SHORT       R      replays in the short wait bin (LSU)
+0x002c       WAIT_MID         R      replays in the middle wait bin (LSU)
+0x0030       WAIT_LONG        R      replays in the long wait bin (LSU)
+0x0034       WAIT_MAX         R      longest replay wait (LSU)
+0x0038       BANK_CONFLICTS   R      bank conflicts (LSU)
+0x0100 + 4n  SEMn (n 0-15)    R/W    read returns the flag and then takes it, write sets it to bit 0
+0x1000 + 0x400 t              thread t block, below
+0x8000       DMA window       R/W    forwarded to the DMA with address bits 11:0
+============ ================ ====== =============================================================
+
+The LSU counts the replay figures and sets the bounds of the wait bins. The unit only maps them into the register space.
+
+Thread registers
+----------------
+
+Offsets are from ``0x1000 + 0x400 * t``. A thread block past the build's
+thread count is undefined.
+
+============== ================ ====== =========== ========================================================
+Offset         Name             Access Reset       Contents
+============== ================ ====== =========== ========================================================
+0x000          START_PC         R/W    0           PC used by the start command and by soft reset
+0x004          RUN_CTRL         W      \-          bit 0 start, 1 halt, 2 resume, 3 step, 4 soft reset
+0x008          STATUS           R      0           bits 1:0 state, 3 interrupts enabled, 6:4 fault cause, 10:8 halt reason
+0x00c          FAULT_PC         R      0           PC of the bundle that faulted or hit a breakpoint
+0x010          PC               R      0           architectural PC, the next bundle to commit
+0x014          IRQ_ENABLE       R/W    0           one enable per interrupt line (IMASK)
+0x018          IRQ_PENDING      R/W1C  0           pending lines of the thread
+0x01c          VECTOR_BASE      R/W    0           interrupt vector base
+0x020          EVENT_CAUSE      R/W1C  0           bits set by EVENT
+0x024          EVENT_ENABLE     R/W    0           enables of EVENT_CAUSE onto ``event_o``
+0x028          SYS_CAUSE        R/W1C  0           bit 0 thread halted by itself, bits 15:8 DMA channel events
+0x02c          SYS_ENABLE       R/W    0           enables of SYS_CAUSE onto ``event_o``
+0x030          ISSUE_SHARE      R/W    0           minimum bundles per 256-cycle window
+0x034          WAIT_BOUND       R/W    16          wait bound in cycles
+0x040          PERF_BUNDLES     R      0           issued bundles
+0x044          PERF_OPS         R      0           issued operations
+0x048          PERF_SB_STALL    R      0           scoreboard stall cycles
+0x04c          PERF_CREDIT      R      0           replay credit stall cycles
+0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r
+0x084 + 16 r   REGIONr_LIMIT    R/W    see below   last byte of region r
+0x088 + 16 r   REGIONr_CTRL     R/W    see below   bit 0 enable, 1 read, 2 write, 3 execute
+0x100 + 8 b    BREAKb_PC        R/W    0           breakpoint PC
+0x104 + 8 b    BREAKb_CTRL      R/W    0           bit 0 enable
+============== ================ ====== =========== ========================================================
+
+Region 0 resets to base 0, limit 0xffffffff and control 0xf, so programs run
+out of reset. Regions 1 to 7 reset to 0 (disabled).
+
+================ ===== ============================================
+STATUS.state     Value Meaning
+================ ===== ============================================
+Halted           0     the thread issues nothing
+Running          1     the thread fetches and issues
+Stopping         2     the thread issues nothing and drains
+Sleeping         3     a SEMTAKE, BARRIER, SEMGIVE or WAIT waits
+================ ===== ============================================
+
+================ ===== ============================================
+Halt reason      Value Cause of the last halt
+================ ===== ============================================
+Reset            0     out of reset
+Host             1     RUN_CTRL halt
+Fault            2     a fault, cause in STATUS bits 6:4
+Breakpoint       3     a breakpoint
+Step             4     a single step ended
+Halt operation   5     HALT
+Soft reset       6     RUN_CTRL soft reset
+================ ===== ============================================
+
+Commit
+------
+
+The unit keeps a record of each thread's bundle in RD, EX1 and EX2, taken
+from ``rd_info``. In EX2 the bundle is killed (``kill[t]``) when decode or
+fetch attached a fault, when the LSU reports a memory fault for the thread
+(``mfault``), when its PC matches an enabled breakpoint, or when its control
+operation is withdrawn. A killed bundle writes nothing, and the thread's
+records in RD and EX1 are dropped with it. While a thread is halted or
+sleeping, ``kill[t]`` is also asserted for any record of it.
+
+At commit the PC becomes the taken branch target, the RTI return PC (EPC),
+the start of the innermost active loop (when the bundle's next PC equals the
+loop's end PC and its count is above 1, and the count is decremented), or
+the next sequential PC. A loop set-up makes its level active with the count
+given, and a count of 0 continues at the end PC. Writing LCl by MTCR makes
+the level active when the value is above zero.
+
+A committed bundle with a control operation either asserts
+``ctl_release[t]`` in its EX2 cycle or asserts ``redirect[t]`` in the next
+cycle. Taken branches, RTI, LOOP and LOOPI, and MTCR to a loop register
+redirect. HALT halts the thread and does neither, because every restart
+redirects. ``run[t]`` is low in a redirect cycle.
+
+MTCR is broadcast on ``crw`` in the cycle after it commits. STATUS bit 1,
+EPC, CAUSE and IMASK are also kept here. MFCR reads ``cr_rdata`` for
+``cr_rd_thread`` and ``cr_rd_num`` without a clock: STATUS (bit 0 is the
+saturation flag of the vector MAC), EPC, CAUSE, IMASK, THREADID, CYCLE, the
+committed loop registers and the Gold registers (x1 is ``gold[30:0]`` and x2
+is ``gold[61:31]``).
+
+Run control
+-----------
+
+============ ===================================================================================
+Command      Effect
+============ ===================================================================================
+start        from Halted: PC = START_PC, loops cleared, redirect, Running
+halt         from Running: stop issue, drain RD to EX2, Halted (reason host); from Sleeping: Halted
+resume       from Halted: redirect to PC, Running; a breakpoint at that PC is passed once
+step         as resume, then exactly one bundle is issued and the thread halts (reason step)
+soft reset   stop issue, drain RD to EX2 and the replay buffer, then PC = START_PC, loops,
+             pending interrupts and interrupt enable cleared, Halted (reason soft reset)
+============ ===================================================================================
+
+A command is acted on only in the states named. A fault, a breakpoint, a
+withdrawn control operation or HALT takes effect even while the thread
+drains. When the thread halts by itself (fault, breakpoint, step end or
+HALT), SYS_CAUSE bit 0 is set.
+
+Interrupts
+----------
+
+A rising edge on ``irq_i[n]`` sets IRQ_PENDING bit n in every thread whose
+IRQ_ENABLE bit n is set. A running thread with interrupts enabled (STATUS bit
+3) and an enabled pending line stops issue and drains. If it then still has
+interrupts enabled and a line pending, the lowest such line n is taken:
+EPC = PC, CAUSE = n, interrupts are disabled, the pending bit is cleared and
+the thread is redirected to ``VECTOR_BASE + 32 * n``. A sleeping thread takes
+an interrupt at once with the withdrawn bundle's PC as EPC. RTI returns to
+EPC and enables interrupts.
+
+Semaphores and barrier
+----------------------
+
+SEMTAKE takes a free semaphore at commit or is withdrawn, and the thread
+sleeps until the semaphore is free and then runs the bundle again. SEMGIVE
+and BARRIER are withdrawn while the thread's replay buffer holds entries, so
+older memory accesses take effect first. A BARRIER with thread mask m (its own
+thread always included) completes when every thread in m has arrived. The
+thread that completes it releases the others in m, which then run their
+BARRIER again and complete. A host SEMn read and a thread's SEMTAKE in the
+same cycle see each other, so only one of them takes the flag.
+
+Events
+------
+
+``event_o[t]`` is high while any bit of EVENT_CAUSE and EVENT_ENABLE, or of
+SYS_CAUSE and SYS_ENABLE, is set in both. The host clears a cause by writing
+one to it.
+
+Verification
+------------
+
+``dv/unit/ctrl/tb_gj_ctrl.sv`` (tests ``ctrl_unit`` and ``ctrl_unit_seed2``
+in ``dv/tests/ctrl.list``) drives the unit alone with an APB manager task. It
+checks the reset values, PSLVERR cases, the DMA window, register read-back and
+the outputs they drive, host semaphores, start, commit and the commit trace, a
+decode fault and a memory fault with their status and event, resume and host
+halt, a taken branch, MTCR broadcast and MFCR, and an interrupt taken at the
+right vector with EPC and CAUSE. These items are not yet checked by any
+test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
+BARRIER and WAIT, RTI, loop stepping at commit and the performance counters.
+
+Limitations
+-----------
+
+Register access to a halted thread through APB is not implemented, because
+``gj_ctrl`` has no path to the register files in the top level. MFCR of a DMA
+control register (0x40 to 0x7f) reads 0, because the DMA's registers reach
+the unit only through the APB window. No test covers either gap yet.
