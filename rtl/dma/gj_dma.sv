@@ -45,9 +45,6 @@ module gj_dma
   logic                                                              crw_hit;
   logic       [          ChanBits-1:0]                               crw_chan;
   logic       [                   2:0]                               crw_idx;
-  logic       [       DmaChannels-1:0]                               chan_wr;
-  logic       [       DmaChannels-1:0][                   2:0]       chan_wr_idx;
-  logic       [       DmaChannels-1:0][                  31:0]       chan_wr_data;
 
   // Channels
   logic       [       DmaChannels-1:0][                   7:0][31:0] chan_regs;
@@ -113,22 +110,7 @@ module gj_dma
   assign crw_chan = crw_i.crn[5:3];
   assign crw_idx  = crw_i.crn[2:0];
 
-  always_comb begin
-    for (int c = 0; c < DmaChannels; c++) begin
-      chan_wr[c] = 1'b0;
-      chan_wr_idx[c] = reg_idx;
-      chan_wr_data[c] = reg_req_i.wdata;
-      if (crw_hit && crw_chan == ChanBits'(c)) begin
-        chan_wr[c] = 1'b1;
-        chan_wr_idx[c] = crw_idx;
-        chan_wr_data[c] = crw_i.data;
-      end else if (reg_hit && reg_req_i.write && reg_chan == ChanBits'(c)) begin
-        chan_wr[c] = 1'b1;
-      end
-    end
-  end
-
-  // A write loses to a thread's move on the same channel, or finds the channel busy
+  // Refuse writes to the status register and to a busy channel's descriptor
   always_comb begin
     reg_rsp_o.rdata = '0;
     reg_rsp_o.error = 1'b0;
@@ -137,8 +119,7 @@ module gj_dma
     end else if (reg_hit) begin
       reg_rsp_o.rdata = chan_regs[reg_chan][reg_idx];
       if (reg_req_i.write) begin
-        reg_rsp_o.error = (crw_hit && crw_chan == reg_chan) || reg_idx == 3'd1 ||
-            (reg_idx != 3'd0 && chan_busy[reg_chan]);
+        reg_rsp_o.error = reg_idx == 3'd1 || (reg_idx != 3'd0 && chan_busy[reg_chan]);
       end
     end
   end
@@ -150,9 +131,12 @@ module gj_dma
     ) u_chan (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .wr_en_i      (chan_wr[c]),
-        .wr_idx_i     (chan_wr_idx[c]),
-        .wr_data_i    (chan_wr_data[c]),
+        .wr_en_i      (reg_hit && reg_req_i.write && reg_chan == ChanBits'(c)),
+        .wr_idx_i     (reg_idx),
+        .wr_data_i    (reg_req_i.wdata),
+        .move_en_i    (crw_hit && crw_chan == ChanBits'(c)),
+        .move_idx_i   (crw_idx),
+        .move_data_i  (crw_i.data),
         .regs_o       (chan_regs[c]),
         .busy_o       (chan_busy[c]),
         .outbound_o   (chan_out[c]),

@@ -10,6 +10,9 @@ module gj_dma_chan
     input  logic                                          wr_en_i,
     input  logic [                             2:0]       wr_idx_i,
     input  logic [                            31:0]       wr_data_i,
+    input  logic                                          move_en_i,
+    input  logic [                             2:0]       move_idx_i,
+    input  logic [                            31:0]       move_data_i,
     output logic [                             7:0][31:0] regs_o,
     output logic                                          busy_o,
     output logic                                          outbound_o,
@@ -88,6 +91,7 @@ module gj_dma_chan
   logic                      start;
   logic                      abort;
   logic                      desc_write;
+  logic                      desc_move;
   logic                      bad_desc;
   logic   [LocalBits+17-1:0] local_end;
 
@@ -112,10 +116,13 @@ module gj_dma_chan
   assign evt_thread_o = evt_thread_q;
   assign stop = error_q || aborted_q;
 
-  // Decode register writes
+  // Decode register writes, the APB write first and the thread's move second
   assign desc_write = wr_en_i && !busy_o;
-  assign start = desc_write && wr_idx_i == RegCtrl && wr_data_i[0];
-  assign abort = wr_en_i && busy_o && wr_idx_i == RegCtrl && wr_data_i[1];
+  assign desc_move = move_en_i && !busy_o;
+  assign start = (desc_write && wr_idx_i == RegCtrl && wr_data_i[0]) ||
+      (desc_move && move_idx_i == RegCtrl && move_data_i[0]);
+  assign abort = busy_o && ((wr_en_i && wr_idx_i == RegCtrl && wr_data_i[1]) ||
+      (move_en_i && move_idx_i == RegCtrl && move_data_i[1]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,25 +136,35 @@ module gj_dma_chan
       row_count_q    <= '0;
       sys_stride_q   <= '0;
       local_stride_q <= '0;
-    end else if (desc_write) begin
-      case (wr_idx_i)
-        RegCtrl: begin
-          outbound_q   <= wr_data_i[2];
-          evt_en_q     <= wr_data_i[3];
-          evt_thread_q <= wr_data_i[4+:ThreadBits];
-          max_len_q    <= wr_data_i[15:8];
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        logic        enable;
+        logic [ 2:0] idx;
+        logic [31:0] data;
+        enable = port == 0 ? desc_write : desc_move;
+        idx    = port == 0 ? wr_idx_i : move_idx_i;
+        data   = port == 0 ? wr_data_i : move_data_i;
+        if (enable) begin
+          case (idx)
+            RegCtrl: begin
+              outbound_q   <= data[2];
+              evt_en_q     <= data[3];
+              evt_thread_q <= data[4+:ThreadBits];
+              max_len_q    <= data[15:8];
+            end
+            RegSysLo: sys_addr_q[31:0] <= data;
+            RegSysHi: sys_addr_q[DmaAddrBits-1:32] <= data[DmaAddrBits-33:0];
+            RegLocal: local_addr_q <= data[LocalBits-1:0];
+            RegSize: begin
+              row_len_q   <= data[15:0];
+              row_count_q <= data[31:16];
+            end
+            RegSysStride: sys_stride_q <= data;
+            RegLocalStride: local_stride_q <= data[LocalBits-1:0];
+            default: ;
+          endcase
         end
-        RegSysLo: sys_addr_q[31:0] <= wr_data_i;
-        RegSysHi: sys_addr_q[DmaAddrBits-1:32] <= wr_data_i[DmaAddrBits-33:0];
-        RegLocal: local_addr_q <= wr_data_i[LocalBits-1:0];
-        RegSize: begin
-          row_len_q   <= wr_data_i[15:0];
-          row_count_q <= wr_data_i[31:16];
-        end
-        RegSysStride: sys_stride_q <= wr_data_i;
-        RegLocalStride: local_stride_q <= wr_data_i[LocalBits-1:0];
-        default: ;
-      endcase
+      end
     end
   end
 

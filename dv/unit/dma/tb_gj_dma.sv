@@ -791,24 +791,28 @@ module tb_gj_dma
     if (!error) fail("descriptor write to a busy channel accepted");
     reg_read(1, 4, data);
     if (data != d.local_addr) fail("descriptor of a busy channel changed");
-    // A thread's move and an APB write to one channel in the same cycle
-    @(negedge clk);
-    crw.valid = 1'b1;
-    crw.crn = CrDmaBase + 8'(7 * 8 + 6);
-    crw.data = 32'h1234;
-    reg_req.valid = 1'b1;
-    reg_req.write = 1'b1;
-    reg_req.addr = 12'(7 * 32 + 7 * 4);
-    reg_req.wdata = 32'h5678;
-    #1;
-    if (!reg_rsp.error) fail("APB write beside a thread move on one channel accepted");
-    @(negedge clk);
-    crw = '0;
-    reg_req = '0;
-    reg_read(7, 6, data);
-    if (data != 32'h1234) fail("thread move lost");
-    reg_read(7, 7, data);
-    if (data != 32'h000f_ffff) fail("dropped APB write took effect");
+    // A thread's move and an APB write to one channel in the same cycle are both applied
+    for (int same = 0; same < 2; same++) begin
+      @(negedge clk);
+      crw.valid = 1'b1;
+      crw.crn = CrDmaBase + 8'(7 * 8 + 6);
+      crw.data = 32'h1234;
+      reg_req.valid = 1'b1;
+      reg_req.write = 1'b1;
+      reg_req.addr = 12'(7 * 32 + (same ? 6 : 7) * 4);
+      reg_req.wdata = 32'h5678;
+      #1;
+      if (reg_rsp.error) fail("APB write beside a thread move on one channel refused");
+      @(negedge clk);
+      crw = '0;
+      reg_req = '0;
+      reg_read(7, 6, data);
+      if (data != 32'h1234)
+        fail("thread move lost, or overwritten by the APB write of the same cycle");
+      reg_read(7, 7, data);
+      if (data != (same ? 32'h000f_ffff : 32'h5678)) fail("APB write beside a thread move lost");
+      reg_write(7, 7, 32'h000f_ffff);
+    end
     wait_idle(1, data);
     apply_expected(d);
     check_memories("registers");
