@@ -73,6 +73,9 @@ module gj_fetch_thread
   gj_fe_bundle_t                                      candidate;
   logic                                               candidate_valid;
   logic                                               exec_ok;
+  logic          [    NumRegions-1:0]                 exec_region_q;
+  logic          [    NumRegions-1:0][    PcBits-1:0] exec_base_q;
+  logic          [    NumRegions-1:0][    PcBits-1:0] exec_limit_q;
   logic                                               take;
   logic                                               faulted;
 
@@ -113,12 +116,31 @@ module gj_fetch_thread
 
   assign queue_next_pc = align_pc_q + AlignPcBits'({num_ops, 2'b00});
 
+  // Register the execute view of the regions, cut to the 16-bit PC space
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exec_region_q <= '0;
+    end else begin
+      for (int r = 0; r < NumRegions; r++) begin
+        exec_region_q[r] <= regions_i[r].enable && regions_i[r].exec
+                         && regions_i[r].base[31:PcBits] == '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < NumRegions; r++) begin
+      exec_base_q[r] <= regions_i[r].base[PcBits-1:0];
+      exec_limit_q[r] <= (regions_i[r].limit[31:PcBits] != '0) ? '1
+                       : regions_i[r].limit[PcBits-1:0];
+    end
+  end
+
   // Check execute permission on the queue PC, buffered bundles were checked when filled
   always_comb begin
     exec_ok = 1'b0;
     for (int r = 0; r < NumRegions; r++) begin
-      if (regions_i[r].enable && regions_i[r].exec && regions_i[r].base <= {16'd0, queue_pc}
-          && {16'd0, queue_pc} <= regions_i[r].limit) begin
+      if (exec_region_q[r] && exec_base_q[r] <= queue_pc && queue_pc <= exec_limit_q[r]) begin
         exec_ok = 1'b1;
       end
     end
