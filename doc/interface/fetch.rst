@@ -153,9 +153,11 @@ Each aligned bundle is checked in this order:
 #. A bundle that would need a word past the end of program memory gives
    ``FaultFetch``.
 
-Bundles played from the loop buffer are not checked again, because they were
-checked when the buffer was filled. A change of ``regions_i`` reaches a
-buffered body when playback ends or at the next redirect.
+The front end registers ``regions_i``, so a change of a region applies to
+bundles aligned from the second cycle after it. Bundles played from the loop
+buffer are not checked again, because they were checked when the buffer was
+filled. A change of ``regions_i`` reaches a buffered body when playback ends or
+at the next redirect.
 
 A faulted bundle has ``num_ops`` equal to 0, ``next_pc`` equal to ``pc`` and
 all words zero. After it the thread aligns and fetches nothing more until
