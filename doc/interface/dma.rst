@@ -1,0 +1,217 @@
+DMA
+===
+
+The DMA engine (``gj_dma``) moves two-dimensional blocks between system memory
+and the data memory. It has eight channels, and each holds one descriptor: a
+block of rows, each row a run of bytes, with its own stride on each side. You
+program a channel through APB or with a thread's MTCR, start it, and get an
+event when it has finished. Inbound transfers read system memory over the AXI4
+manager port and write the data memory through the inbound bank stream.
+Outbound transfers read the data memory through the outbound bank stream and
+write system memory. The AXI data width equals the line width of the build
+(512 bits in the large build, 256 in the small one).
+
+Ports
+-----
+
+.. table:: Ports of ``gj_dma``
+
+   ================ ====== ================================= ======================================================
+   Port             Dir    Type                              Use
+   ================ ====== ================================= ======================================================
+   ``clk_i``        in     ``logic``                         clock
+   ``rst_ni``       in     ``logic``                         active-low reset, asynchronous assertion
+   ``axi_req_o``    out    ``axi_req_t``                     AXI4 manager requests
+   ``axi_rsp_i``    in     ``axi_rsp_t``                     AXI4 manager responses
+   ``reg_req_i``    in     ``gj_regbus_req_t``               register access from the APB block, one cycle each
+   ``reg_rsp_o``    out    ``gj_regbus_rsp_t``               read data and error, combinational in the same cycle
+   ``crw_i``        in     ``gj_crw_t``                      control register write of a thread's MTCR
+   ``wr_req_o``     out    ``gj_bank_req_t``                 inbound stream, one line write
+   ``wr_mask_o``    out    ``logic [line bytes]``            byte mask of the line write
+   ``wr_data_o``    out    ``logic [line bits]``             line write data
+   ``wr_gnt_i``     in     ``logic``                         the line write is performed at the end of this cycle
+   ``rd_req_o``     out    ``gj_bank_req_t``                 outbound stream, one line read
+   ``rd_gnt_i``     in     ``logic``                         the line read is granted in this cycle
+   ``rd_valid_i``   in     ``logic``                         read data, two cycles after the grant, in order
+   ``rd_data_i``    in     ``logic [line bits]``             line read data
+   ``evt_o``        out    ``logic [threads][8]``            one-cycle event of channel ``c`` to thread ``t``
+   ``beat_o``       out    ``logic [2]``                     bit 0 for each R beat taken, bit 1 for each W beat
+   ================ ====== ================================= ======================================================
+
+``axi_req_t`` and ``axi_rsp_t`` are ``gj_dma_req_large_t`` and
+``gj_dma_rsp_large_t`` in the large build and the ``_small_t`` types in the
+small one.
+
+Registers
+---------
+
+Each channel has eight 32-bit registers. Channel ``c`` starts at offset
+``0x20 * c`` of the DMA window of the APB map, and register ``i`` of it is at
+``0x20 * c + 4 * i``. A thread writes the same register with MTCR to control
+register ``0x40 + 8 * c + i``. Offsets from ``0x100`` to the end of the window
+return an error.
+
+.. table:: Registers of one channel
+
+   ===== ============== ====== =========== ===========================================================
+   Index Name           Access Reset       Contents
+   ===== ============== ====== =========== ===========================================================
+   0     CTRL           RW     0x0000_0F00 control fields, start and abort
+   1     STATUS         RO     0           busy and the outcome of the last transfer
+   2     SYS_ADDR_LO    RW     0           system byte address, bits 31 to 0
+   3     SYS_ADDR_HI    RW     0           system byte address, bits 39 to 32 in bits 7 to 0
+   4     LOCAL_ADDR     RW     0           data memory byte address, bits 19 to 0
+   5     SIZE           RW     0           row length in bytes (bits 15 to 0), row count (bits 31 to 16)
+   6     SYS_STRIDE     RW     0           bytes between the starts of two rows in system memory
+   7     LOCAL_STRIDE   RW     0           bytes between the starts of two rows in data memory, bits 19 to 0
+   ===== ============== ====== =========== ===========================================================
+
+.. table:: CTRL fields
+
+   ======= ========== ========================================================================
+   Bits    Name       Meaning
+   ======= ========== ========================================================================
+   0       START      write 1 to start the channel, reads 0
+   1       ABORT      write 1 to abort a busy channel, reads 0
+   2       DIR        0 inbound (system to data memory), 1 outbound (data memory to system)
+   3       EVT_EN     raise the event when the transfer ends
+   5:4     EVT_THREAD thread that receives the event
+   15:8    MAX_LEN    longest burst in beats, minus one (AXI4 AxLEN), reset value 15
+   ======= ========== ========================================================================
+
+.. table:: STATUS bits
+
+   ===== ========== ===========================================================
+   Bit   Name       Meaning
+   ===== ========== ===========================================================
+   0     BUSY       the channel is checking, transferring or draining
+   1     DONE       the last transfer completed without error or abort
+   2     ERROR      an AXI error response was received
+   3     CFG_ERROR  the descriptor was refused and nothing was transferred
+   4     ABORTED    the last transfer was aborted
+   ===== ========== ===========================================================
+
+Bits of a register above the listed fields are ignored on write and read as
+zero. DONE, ERROR, CFG_ERROR and ABORTED keep their values until the next
+start clears them.
+
+Writes to a busy channel
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a channel is busy, its descriptor is frozen. An APB write to registers 2
+to 7 is ignored and returns an error. A write to CTRL only acts on ABORT, and
+its other bits are ignored without an error. A write to STATUS always returns
+an error. An MTCR has no error path, so it is ignored in the same cases.
+
+If an APB write and an MTCR reach one channel in the same cycle, both are
+applied, the APB write first. When they write the same register, the MTCR
+value remains. When either write sets START, the transfer uses the
+descriptor with both writes applied.
+
+Descriptors
+-----------
+
+The channel moves ``row count`` rows. Row ``r`` copies ``row length`` bytes
+between system address ``SYS_ADDR + r * SYS_STRIDE`` and data memory address
+``LOCAL_ADDR + r * LOCAL_STRIDE``. System addresses wrap at 2\ :sup:`40`.
+Strides are unsigned, and rows may overlap. Overlapping rows are written in row
+order, so the later row's bytes remain.
+
+When you start a channel, it checks the descriptor for two cycles and refuses
+it with CFG_ERROR if any of these holds:
+
+- SYS_ADDR, LOCAL_ADDR, the row length or either stride is not a multiple of 4,
+- the row length or the row count is zero,
+- ``LOCAL_ADDR + (row count - 1) * LOCAL_STRIDE + row length`` is larger than
+  the data memory (256 KiB in the large build, 128 KiB in the small one).
+
+A refused channel issues no AXI or bank request and raises its event like
+any other ending.
+
+Transfers
+---------
+
+Each row is cut into INCR bursts of full bus width. A burst ends at the end of
+the row, at a 4 KiB boundary of the system address, or after ``MAX_LEN + 1``
+beats, whichever comes first. The first beat of a burst may start inside a
+bus word, and its WSTRB (outbound) or its unused bytes (inbound) cover only the
+row. The AXI ID is the channel number. Up to 16 read bursts and 8 write bursts
+are in flight over all channels. Among channels that have a burst ready, the
+AR and AW channels each take them in round-robin order, one burst per cycle.
+
+Inbound data is rotated by 32-bit words into line alignment and written
+straight to its line as the R beats arrive, with no reorder buffer. A beat
+that straddles two lines is merged with the next beat of the same burst, so a
+burst of ``n`` beats takes ``n`` line writes, plus one when the row's local
+and system offsets in the line differ. Lines at the row edges are written
+with a partial mask. R beats of different channels may interleave.
+
+Outbound data is read line by line in AW order, up to 8 lines ahead of the W
+channel, rotated the other way and sent with WSTRB covering the row bytes.
+A burst reads one line more than it has beats when the offsets differ.
+
+Both bank streams hold a request unchanged until it is granted.
+
+End of a transfer
+-----------------
+
+A transfer ends in one of three ways:
+
+- It completes. The last inbound line has been written to the data memory,
+  or the last outbound B response has arrived. DONE is set.
+- An R or B response is SLVERR or DECERR. ERROR is set and the channel
+  issues no new bursts. Beats with an error response are not written to the
+  data memory, and other beats of the transfer are. The channel waits for
+  every burst it has issued to finish.
+- ABORT is written. ABORTED is set and the channel stops in the same way as
+  after an error.
+
+After an error or an abort, the bursts issued before the channel stopped
+have all completed when BUSY falls, and the data they moved is in place. At
+most two bursts are issued after the error response or the abort write,
+because one can sit in the address register and one can be taken in the same
+cycle. When the transfer ends, and when a descriptor is refused, the channel
+raises ``evt_o[EVT_THREAD][c]`` for one cycle if EVT_EN is set. An
+EVT_THREAD at or above the build's thread count raises no event.
+
+``beat_o`` counts for the AXI busy measurement in the control unit. Bit 0 is
+high in every cycle in which an R beat is taken, and bit 1 in every cycle in
+which a W beat is taken.
+
+Reset
+-----
+
+Reset clears every register to its reset value and drops every burst in
+flight. RREADY and BREADY stay low while the DMA is in reset and in the first
+cycle after its reset ends, and AWVALID, ARVALID, WVALID and both bank
+requests are low. A register access in the first cycle after reset is taken.
+
+Throughput
+----------
+
+The target is at least 90% of AXI beats busy on 2D transfers, with the
+system memory adding 20 to 200 cycles of random latency to each burst. The
+``dma_perf`` and ``dma_perf_small`` tests of ``make test`` measure it on one
+channel. The transfer fills the whole data memory with 4 KiB rows, and its
+system rows start 4 bytes past a bus word, so every burst is rotated. The AXI
+port has no backpressure, the bank streams are granted every cycle, and the
+busy share is the number of beats over the cycles from the first beat to the
+last.
+
+.. table:: Busy share of AXI beats, measured by ``make test``
+
+   ======== =============== ======== ========
+   Build    Longest burst   R busy   W busy
+   ======== =============== ======== ========
+   large    16 beats        94.0%    57.0%
+   large    64 beats        100.0%   99.2%
+   small    16 beats        93.8%    63.0%
+   small    128 beats       100.0%   100.0%
+   ======== =============== ======== ========
+
+With the reset value of MAX_LEN, outbound transfers miss the target. Eight
+write bursts of 16 beats hold 128 beats, and B responses of one ID return in
+order, so each burst waits for the slowest response issued before it. Set
+MAX_LEN to 63 (large build) or 127 (small build) for outbound transfers, so
+that bursts run to the 4 KiB boundary. Inbound transfers meet the target
+with 16-beat bursts, because 16 reads in flight hold 256 beats.
