@@ -358,6 +358,16 @@ module gj_dma
       axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
       axi_req_o.w
   ));
+  a_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_rsp_i.r_valid && !axi_req_o.r_ready |=> axi_rsp_i.r_valid && $stable(
+      axi_rsp_i.r
+  ));
+  a_b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_rsp_i.b_valid && !axi_req_o.b_ready |=> axi_rsp_i.b_valid && $stable(
+      axi_rsp_i.b
+  ));
   a_reads_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slots_used <= ($clog2(
       DmaMaxReads

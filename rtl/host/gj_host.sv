@@ -410,6 +410,21 @@ module gj_host
       axi_rsp_o.r_valid && !axi_req_i.r_ready |=> axi_rsp_o.r_valid && $stable(
       axi_rsp_o.r
   ));
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable(
+      axi_req_i.aw
+  ));
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ));
+  a_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid && $stable(
+      axi_req_i.ar
+  ));
   a_bank_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_req_o.valid && !bank_gnt_i |=> bank_req_o.valid && $stable(
