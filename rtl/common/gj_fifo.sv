@@ -74,7 +74,10 @@ module gj_fifo #(
   else $error("gj_fifo: push while full");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> !empty_o)
   else $error("gj_fifo: pop while empty");
+  // Always true when Depth + 1 is a power of two, kept for the other depths
+  /* verilator lint_off CMPCONST */
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountBits'(Depth));
+  /* verilator lint_on CMPCONST */
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_i, pop_i, flush_i}));
 `endif
 
