@@ -213,7 +213,11 @@ module gj_vmac_slot
           mul_b[j] = ex1_sb_i;
         end
       end
-      MacClr:  mul_b = '0;
+      // Zero both inputs so that VACLR never depends on the register it does not read
+      MacClr: begin
+        mul_a = '0;
+        mul_b = '0;
+      end
       MacMov: begin
         for (int j = 0; j < Lanes; j++) begin
           mul_b[j] = 16'sd1;

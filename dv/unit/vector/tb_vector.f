@@ -1,0 +1,6 @@
+rtl/gj_pkg.sv
+-f rtl/vrf/vrf.f
+-f rtl/vmac/vmac.f
+-f rtl/valu/valu.f
+dv/unit/vector/tb_vector_dut.sv
+dv/unit/vector/tb_vector.sv

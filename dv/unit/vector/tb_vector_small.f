@@ -1,0 +1,2 @@
++define+GJ_SMALL
+-f dv/unit/vector/tb_vector.f
