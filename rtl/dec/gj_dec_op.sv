@@ -427,7 +427,7 @@ module gj_dec_op
           end
           MemAaddi, MemAadd: begin
             op_o.sb_en                       = insn.opc == MemAadd;
-            op_o.sb                          = insn.b;
+            op_o.sb                          = (insn.opc == MemAadd) ? insn.b : '0;
             op_o.imm                         = (insn.opc == MemAaddi) ? imm8_sext : '0;
             legal_o                          = d_is_small && a_is_small;
             src_o[AregBase+32'(insn.a[2:0])] = 1'b1;

@@ -46,9 +46,14 @@ module gj_sched
 
   logic   [   Threads-1:0]                 credit_ok;
   logic   [   Threads-1:0]                 eligible;
-  logic   [   Threads-1:0]                 urgent;
-  logic   [   Threads-1:0][    RankBits:0] key;
-  logic   [   Threads-1:0][  RankBits-1:0] rank;
+  logic   [   Threads-1:0]                 urgent_q;
+  logic   [   Threads-1:0][   Threads-1:0] order_q;
+  logic   [   Threads-1:0][WindowBits-1:0] issued_d;
+  logic   [   Threads-1:0][WindowBits-1:0] waited_d;
+  logic   [   Threads-1:0]                 urgent_d;
+  logic   [  RankBits-1:0]                 pointer_d;
+  logic   [   Threads-1:0][    RankBits:0] key_d;
+  logic   [   Threads-1:0][   Threads-1:0] order_d;
   logic   [   Threads-1:0][  NumSlots-1:0] need;
   logic   [   Threads-1:0]                 placed;
   logic   [   Threads-1:0][  NumSlots-1:0] phys;
@@ -101,18 +106,26 @@ module gj_sched
     assign credit_ok[t] = credits_q[t] >= CreditBits'(is_info_i[t].num_mem);
     assign eligible[t]  = is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t] &&
                           !redirect_i[t].valid;
-    assign urgent[t] = issued_q[t] < share_i[t] || waited_q[t] >= wait_bound_i[t];
+  end
 
-    // Urgent threads first, each group in rotating order from the pointer
-    assign key[t] = {!urgent[t], RankBits'(t) - pointer_q};
+  // Rank threads for the next cycle, urgent ones first, each group in rotating order.
+  // Urgency comes from this cycle's counters, not the next, to keep issue out of the path.
+  assign pointer_d = pointer_q + RankBits'(1);
+
+  for (genvar t = 0; t < Threads; t++) begin : g_rank
+    assign urgent_d[t] = issued_q[t] < share_i[t] || waited_q[t] >= wait_bound_i[t];
+    assign key_d[t]    = {!urgent_d[t], RankBits'(t) - pointer_d};
   end
 
   always_comb begin
+    order_d = '0;
     for (int t = 0; t < Threads; t++) begin
-      rank[t] = '0;
+      logic [RankBits-1:0] rank;
+      rank = '0;
       for (int u = 0; u < Threads; u++) begin
-        if (key[u] < key[t]) rank[t] += RankBits'(1);
+        if (key_d[u] < key_d[t]) rank += RankBits'(1);
       end
+      order_d[rank][t] = 1'b1;
     end
   end
 
@@ -130,7 +143,7 @@ module gj_sched
     swap   = '0;
     for (int k = 0; k < Threads; k++) begin
       for (int t = 0; t < Threads; t++) begin
-        if (32'(rank[t]) == k) begin
+        if (order_q[k][t]) begin
           fits = fit_bundle(need[t], ~used, take, swapped);
           if (eligible[t] && fits) begin
             placed[t] = 1'b1;
@@ -191,8 +204,12 @@ module gj_sched
     if (!rst_ni) begin
       pointer_q <= '0;
       window_q  <= '0;
+      urgent_q  <= '1;
+      for (int k = 0; k < Threads; k++) order_q[k] <= Threads'(1) << k;
     end else begin
-      pointer_q <= pointer_q + RankBits'(1);
+      urgent_q  <= urgent_d;
+      order_q   <= order_d;
+      pointer_q <= pointer_d;
       window_q  <= window_q + WindowBits'(1);
     end
   end
@@ -203,6 +220,25 @@ module gj_sched
 
     assign taken  = issue_o[t] ? CreditBits'(is_info_i[t].num_mem) : '0;
     assign refund = kill_i[t] ? CreditBits'(rd_mem_q[t]) + CreditBits'(ex1_mem_q[t]) : '0;
+
+    // Count bundles in this window and cycles spent issuable without issuing
+    always_comb begin
+      if (window_q == '1) begin
+        issued_d[t] = '0;
+      end else if (issue_o[t] && issued_q[t] != '1) begin
+        issued_d[t] = issued_q[t] + WindowBits'(1);
+      end else begin
+        issued_d[t] = issued_q[t];
+      end
+
+      if (issue_o[t] || !eligible[t]) begin
+        waited_d[t] = '0;
+      end else if (waited_q[t] != '1) begin
+        waited_d[t] = waited_q[t] + WindowBits'(1);
+      end else begin
+        waited_d[t] = waited_q[t];
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -225,31 +261,23 @@ module gj_sched
         rd_mem_q[t]  <= taken[1:0];
         ex1_mem_q[t] <= kill_i[t] ? 2'd0 : rd_mem_q[t];
 
-        // Count bundles in this window
-        if (window_q == '1) begin
-          issued_q[t] <= '0;
-        end else if (issue_o[t] && issued_q[t] != '1) begin
-          issued_q[t] <= issued_q[t] + WindowBits'(1);
-        end
-
-        // Count cycles spent issuable without issuing
-        if (issue_o[t] || !eligible[t]) begin
-          waited_q[t] <= '0;
-        end else if (waited_q[t] != '1) begin
-          waited_q[t] <= waited_q[t] + WindowBits'(1);
-        end
+        issued_q[t]  <= issued_d[t];
+        waited_q[t]  <= waited_d[t];
       end
     end
   end
 
-  // Report events
-  always_comb begin
-    perf_o = '0;
-    for (int t = 0; t < Threads; t++) begin
-      perf_o.bundle[t]       = issue_o[t];
-      perf_o.ops[t]          = issue_o[t] ? is_info_i[t].num_ops : '0;
-      perf_o.sb_stall[t]     = is_info_i[t].valid && run_i[t] && !blocked_q[t] && !is_ready_i[t];
-      perf_o.credit_stall[t] = is_ready_i[t] && run_i[t] && !blocked_q[t] && !credit_ok[t];
+  // Report events a cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_o <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        perf_o.bundle[t]       <= issue_o[t];
+        perf_o.ops[t]          <= issue_o[t] ? is_info_i[t].num_ops : '0;
+        perf_o.sb_stall[t]     <= is_info_i[t].valid && run_i[t] && !blocked_q[t] && !is_ready_i[t];
+        perf_o.credit_stall[t] <= is_ready_i[t] && run_i[t] && !blocked_q[t] && !credit_ok[t];
+      end
     end
   end
 
@@ -261,7 +289,7 @@ module gj_sched
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         urgent_wait <= 0;
-      end else if (eligible[t] && urgent[t] && !kill_i[t] && !issue_o[t]) begin
+      end else if (eligible[t] && urgent_q[t] && !kill_i[t] && !issue_o[t]) begin
         urgent_wait <= urgent_wait + 1;
       end else begin
         urgent_wait <= 0;
