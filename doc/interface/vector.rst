@@ -1,0 +1,202 @@
+Vector units
+============
+
+Three units carry the vector datapath. ``gj_vrf`` holds the vector registers
+and serves every slot's vector operands. ``gj_vmac`` runs V0 and V1 (physical
+slots 0 and 1) and holds the accumulators. ``gj_valu`` runs V2 (physical slot
+2) with the lane shuffle, the reductions and the Gold code generator. All
+three take the configuration struct ``Cfg``, so a build has
+``Cfg.vec_bits / 16`` lanes (32 in the large build, 16 in the small one) and
+``Cfg.threads`` copies of every register.
+
+Timing
+------
+
+An operation issued in cycle p is in RD in p+1 and in EX1 in p+2. Its results
+appear on the write ports below in the cycle shown, and they are written at
+the end of that cycle.
+
+.. table:: Result cycles of an operation issued in cycle p
+
+   =========================================== ========================= ======
+   Operation                                   Port                      Cycle
+   =========================================== ========================= ======
+   V2 latency 1, including GGEN                ``alu_wb[0]``             p+3
+   VSHUF, VROT                                 ``alu_wb[1]``             p+4
+   VRMAX, VRARGMAX, VEXT                       ``v2_swb``                p+4
+   VRD on V0 or V1                             ``mac_wb[slot]``          p+5
+   MAC into an accumulator                     internal                  p+4
+   GGEN update of the Gold state               internal                  p+3
+   GINIT, GJMP update of the Gold state        internal                  p+6
+   Sticky saturation set by VRD                ``sat[t]``                p+5
+   =========================================== ========================= ======
+
+``alu_wb[0]`` is gated by ``kill`` of its thread in its own cycle, because
+that cycle is the commit point. The other ports carry only committed work.
+``kill[t]`` drops thread t's operations in RD, EX1 and EX2, so a killed MAC,
+VRD or Gold jump never reaches EX3. An operation whose guard is false, or
+whose operation code the unit does not define, does nothing.
+
+Vector register file
+--------------------
+
+Each thread has 16 registers of ``Cfg.vec_bits`` bits, built from flip-flops
+with one enable per register. Read ports exist only where an operation can
+read a vector:
+
+.. table:: Read ports of ``gj_vrf``
+
+   ======= =============================== ==========================
+   Slot    ``ex1_va[slot]``                ``ex1_vb[slot]``
+   ======= =============================== ==========================
+   V0, V1  source A                        source B
+   V2      source A                        source B
+   M0, M1  store data                      tied to zero
+   S0, S1, tied to zero                    tied to zero
+   C
+   ======= =============================== ==========================
+
+An assertion fails when ``va_en`` or ``vb_en`` is set on a slot without the
+port. A port reads the file in RD, with write-through from every write port
+valid in that cycle, registers the value and then replaces it in EX1 with the
+data of any write port valid in the EX1 cycle for the same thread and
+register. A consumer issued L cycles after a producer of latency L takes the
+EX1 bypass, and one issued L+1 cycles after it takes the write-through.
+
+.. table:: Write ports of ``gj_vrf``, in commit-trace order
+
+   ===== ====================== ===============================================
+   Index Source                 Note
+   ===== ====================== ===============================================
+   0, 1  ``mac_wb[0]``, ``[1]`` VRD of V0 and V1
+   2     ``alu_wb[0]``          V2 latency 1
+   3     ``alu_wb[1]``          VSHUF, VROT
+   4-7   ``lane[0]`` to ``[3]`` only when ``vector`` is set, register ``idx[3:0]``
+   ===== ====================== ===============================================
+
+The commit trace is read at ``u_vrf.trace_vwb`` and ``u_vrf.trace_vdata`` with
+these eight entries. The scoreboard must keep two ports from writing one
+register in the same cycle, and an assertion checks it.
+
+Vector MAC
+----------
+
+Each MAC slot has one multiplier per lane, so 32 in the large build. A real
+operation uses multiplier i for lane i. A complex operation on half h feeds
+output lane m of the half from multipliers 2m and 2m+1, which form
+``ar*br`` and ``ai*bi`` for a real lane and ``ar*bi`` and ``ai*br`` for an
+imaginary lane. The EX3 adder adds or subtracts both products to the
+accumulator or to zero. VAMOV multiplies by 1 and VACLR multiplies zero by
+zero, so every V0 and V1 operation takes the same path.
+
+The multiplier inputs are registered at the end of EX1 and the products at the
+end of EX2. In EX3 a slot reads its accumulator, adds, and writes it at the
+end of the cycle. A MAC issued one cycle later into the same accumulator reads
+the new value in its own EX3 without a bypass. Two operations of one bundle
+read the accumulator before either writes it.
+
+VRD reads the accumulator in EX3. The value is shifted right arithmetically by
+``imm[5:0]`` and bit ``imm - 1`` of the accumulator is added as the rounding
+increment, which equals adding one half LSB before the shift. The result is
+saturated to 16 bits and registered for the write port. The ISA allows shifts
+of 0 to 39. Values of 40 to 63 give the correctly rounded quotient, and the
+upper two bits of the immediate are ignored.
+
+The sticky saturation flag of thread t (``sat[t]``, STATUS bit 0) is set at
+the end of the EX3 cycle of a VRD in which any lane saturates. An MTCR to
+STATUS (``crw`` with ``crn = 0x00``) loads bit 0 of its data into the flag,
+so writing 0 clears it and writing 1 sets it. When the MTCR and a saturating
+VRD meet in one cycle, the MTCR wins, because the VRD is the older
+operation. Accumulators are not reset, so software clears them with VACLR
+before use.
+
+Vector ALU and permute
+----------------------
+
+Latency-1 operations are computed in EX1 and held in the ``alu_wb[0]``
+register during EX2. Latency-2 operations use both EX1 and EX2. The shuffle
+network computes one source lane index per output lane in EX1 (the low bits
+of ``Vb[i]`` for VSHUF, ``i + imm8`` for VROT, ``imm8`` for VEXT) and selects
+the lanes in EX2. The maximum tree reduces groups of eight lanes in EX1 and
+finishes in EX2. A lane replaces the running maximum only when it is strictly
+greater, so VRARGMAX returns the lowest lane that holds the maximum.
+
+Gold code generator
+-------------------
+
+Each thread has its own state, x1 and x2 of 31 bits each, in which bit i of a
+register holds x(n+i). The state is not reset. You read it as
+``gold[t] = {x2, x1}`` and write it with MTCR to GOLDX1 (0x14) or GOLDX2
+(0x15).
+
+GGEN reads the state in EX1, produces 64 sequence bits and the state advanced
+by 64 steps in the same cycle, and writes the state at the end of EX2 unless
+the thread is killed. GINIT and GJMP go through a four-stage jump pipeline
+from EX1 to EX4. Stage k applies bits 5k to 5k+4 of the jump count, each set
+bit j by one multiplication with the matrix that advances a register by
+2\ :sup:`j` steps. GINIT starts from x1 = 1 and x2 = ``Ra[30:0]`` with a
+count of 1600, and GJMP starts from the current state with a count of
+``Ra[19:0]``. The result is written at the end of cycle p+6.
+
+A Gold operation reads the state with a bypass from the thread's pending GGEN
+update and from the jump result in its last cycle, so GGEN back to back and a
+jump four cycles after its producer both see the new state. At most one of
+the GGEN update and the jump result may land for a thread in one cycle, and an
+assertion checks it. An MTCR write wins over both.
+
+The matrices are generated constants in ``rtl/valu/gj_gold_pkg.sv``. You
+regenerate them with ``python3 rtl/valu/gen_gold_tables.py`` from the
+repository root.
+
+Rules for the scoreboard and control
+------------------------------------
+
+These units keep no interlocks of their own. The following orderings come
+from the timing above and must be enforced upstream:
+
+* MTCR to GOLDX1 or GOLDX2 is broadcast one cycle after its commit, at p+4.
+  A GINIT or GJMP issued one cycle before the MTCR lands at p+5 and would
+  overwrite the MTCR value, so the MTCR must count as a write of the Gold
+  state.
+* MFCR of GOLDX1 or GOLDX2 reads ``gold`` directly, without the bypass, so it
+  must count as a read of the Gold state that is ready only after the pending
+  write has been written.
+* MFCR of STATUS sees a saturation flag set by a VRD issued in cycle p only
+  from cycle p+5.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/vector/tb_vector.sv`` connects the three units as
+the top does. It issues operations on V0, V1, V2, M0 and M1 and load-lane
+writes from a schedule that honors the declared latencies, and it compares
+every write port, its cycle, the M-slot operands in EX1 and the sticky flags
+with a reference written from the instruction set. Gold words come from
+py3gpp, through ``dv/unit/vector/gold_ref.py``, which the testbench runs at
+start-up and which writes its files into ``build/``. The directed parts cover
+both bypass distances for latencies 1 to 4, back-to-back MACs into one
+accumulator, VRD at shifts 0 to 39, sticky saturation and its clear, ties in
+VRARGMAX, GINIT for several c_init values, GGEN in a row, GJMP by random
+counts (one of them above 2\ :sup:`19`), killed and guarded-off Gold
+operations, and a state restore through MTCR. A random part then
+mixes every V0, V1 and V2 operation except the Gold ones with guards, kills,
+STATUS writes and lane writes.
+
+.. table:: Tests in ``dv/tests/vector.list``
+
+   ==================== ======= ====== ====================================
+   Test                 Build   Seed   Random cycles
+   ==================== ======= ====== ====================================
+   vector_large         large   1      4000
+   vector_large_seed2   large   2      8000
+   vector_small         small   3      4000
+   ==================== ======= ====== ====================================
+
+Every test must end with ``TEST PASSED``. The testbench also fails when a
+required case (EX1 bypass, write-through, back-to-back accumulation,
+saturation, argmax ties, kill or guard) was never exercised.
+
+The testbench does not cover VSPLAT, VRMAX or VEXT in directed form, only in
+the random part, and it does not issue an operation in the same bundle as the
+producer of one of its sources. Timing of the three units has not been
+synthesized.
