@@ -45,6 +45,7 @@ module gj_ctrl
 );
 
   localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned IndexBits = (Cfg.threads > 1) ? $clog2(Cfg.threads) : 1;
 
   // Address map
   localparam logic [15:0] AddrId = 16'h0000;
@@ -139,12 +140,14 @@ module gj_ctrl
   // Decode the thread block
   logic                  thread_hit;
   logic [ThreadBits-1:0] thread_sel;
+  logic [ IndexBits-1:0] sel_index;
   logic [           9:0] offset;
   logic                  dma_hit;
 
   assign thread_hit = address >= AddrThreadBase
                    && address < AddrThreadBase + 16'(ThreadStride * Threads);
   assign thread_sel = ThreadBits'((address - AddrThreadBase) >> $clog2(ThreadStride));
+  assign sel_index = IndexBits'(thread_sel);
   assign offset = address[9:0];
   assign dma_hit = address[15:12] == AddrDmaBase[15:12];
 
@@ -228,6 +231,7 @@ module gj_ctrl
 
   // Semaphores and barrier for the control operation in EX2
   logic   [ThreadBits-1:0] ctl_thread;
+  logic   [ IndexBits-1:0] ctl_index;
   logic   [MaxThreads-1:0] ctl_self;
   logic   [MaxThreads-1:0] barrier_mask;
   logic   [MaxThreads-1:0] barrier_all;
@@ -235,6 +239,7 @@ module gj_ctrl
   sleep_e                  sync_sleep;
 
   assign ctl_thread   = ctl_i.thread;
+  assign ctl_index    = IndexBits'(ctl_thread);
   assign ctl_self     = MaxThreads'(1) << ctl_thread;
   assign barrier_mask = (MaxThreads'(ctl_i.num[3:0]) & MaxThreads'((1 << Threads) - 1)) | ctl_self;
   assign barrier_all  = arrived_q | ctl_self;
@@ -248,11 +253,11 @@ module gj_ctrl
         sync_sleep    = SleepSem;
       end
       CtlSemGive: begin
-        sync_withdraw = !replay_empty_i[ctl_thread];
+        sync_withdraw = !replay_empty_i[ctl_index];
         sync_sleep    = SleepDrain;
       end
       CtlBarrier: begin
-        if (!replay_empty_i[ctl_thread]) begin
+        if (!replay_empty_i[ctl_index]) begin
           sync_withdraw = 1'b1;
           sync_sleep    = SleepDrain;
         end else begin
@@ -547,62 +552,62 @@ module gj_ctrl
     end else if (thread_hit) begin
       decode_error = 1'b0;
       unique case (offset)
-        OffStartPc: read_data = 32'(start_pc_q[thread_sel]);
+        OffStartPc: read_data = 32'(start_pc_q[sel_index]);
         OffRunCtrl: read_data = '0;
         OffStatus:
         read_data = {
           21'b0,
-          halt_reason[thread_sel],
+          halt_reason[sel_index],
           1'b0,
-          fault_cause[thread_sel],
-          ie[thread_sel],
+          fault_cause[sel_index],
+          ie[sel_index],
           1'b0,
-          state[thread_sel]
+          state[sel_index]
         };
-        OffFaultPc: read_data = 32'(fault_pc[thread_sel]);
-        OffPc: read_data = 32'(pc[thread_sel]);
-        OffIrqEnable: read_data = imask[thread_sel];
-        OffIrqPending: read_data = pending[thread_sel];
-        OffVectorBase: read_data = 32'(vector_base_q[thread_sel]);
-        OffEventCause: read_data = event_cause_q[thread_sel];
-        OffEventEnable: read_data = event_enable_q[thread_sel];
-        OffSysCause: read_data = 32'(sys_cause_q[thread_sel]);
-        OffSysEnable: read_data = 32'(sys_enable_q[thread_sel]);
-        OffShare: read_data = 32'(share_q[thread_sel]);
-        OffWaitBound: read_data = 32'(wait_bound_q[thread_sel]);
-        OffPerfBundles: read_data = perf_bundles_q[thread_sel];
-        OffPerfOps: read_data = perf_ops_q[thread_sel];
-        OffPerfSbStall: read_data = perf_sb_stall_q[thread_sel];
-        OffPerfCreditStall: read_data = perf_credit_stall_q[thread_sel];
+        OffFaultPc: read_data = 32'(fault_pc[sel_index]);
+        OffPc: read_data = 32'(pc[sel_index]);
+        OffIrqEnable: read_data = imask[sel_index];
+        OffIrqPending: read_data = pending[sel_index];
+        OffVectorBase: read_data = 32'(vector_base_q[sel_index]);
+        OffEventCause: read_data = event_cause_q[sel_index];
+        OffEventEnable: read_data = event_enable_q[sel_index];
+        OffSysCause: read_data = 32'(sys_cause_q[sel_index]);
+        OffSysEnable: read_data = 32'(sys_enable_q[sel_index]);
+        OffShare: read_data = 32'(share_q[sel_index]);
+        OffWaitBound: read_data = 32'(wait_bound_q[sel_index]);
+        OffPerfBundles: read_data = perf_bundles_q[sel_index];
+        OffPerfOps: read_data = perf_ops_q[sel_index];
+        OffPerfSbStall: read_data = perf_sb_stall_q[sel_index];
+        OffPerfCreditStall: read_data = perf_credit_stall_q[sel_index];
         default: begin
           decode_error = 1'b1;
           for (int r = 0; r < NumRegions; r++) begin
             if (offset == OffRegionBase + 10'(16 * r)) begin
-              read_data    = regions_q[thread_sel][r].base;
+              read_data    = regions_q[sel_index][r].base;
               decode_error = 1'b0;
             end
             if (offset == OffRegionBase + 10'(16 * r + 4)) begin
-              read_data    = regions_q[thread_sel][r].limit;
+              read_data    = regions_q[sel_index][r].limit;
               decode_error = 1'b0;
             end
             if (offset == OffRegionBase + 10'(16 * r + 8)) begin
               read_data = {
                 28'b0,
-                regions_q[thread_sel][r].exec,
-                regions_q[thread_sel][r].write,
-                regions_q[thread_sel][r].read,
-                regions_q[thread_sel][r].enable
+                regions_q[sel_index][r].exec,
+                regions_q[sel_index][r].write,
+                regions_q[sel_index][r].read,
+                regions_q[sel_index][r].enable
               };
               decode_error = 1'b0;
             end
           end
           for (int b = 0; b < NumBreakpoints; b++) begin
             if (offset == OffBreakBase + 10'(8 * b)) begin
-              read_data    = 32'(bp_pc_q[thread_sel][b]);
+              read_data    = 32'(bp_pc_q[sel_index][b]);
               decode_error = 1'b0;
             end
             if (offset == OffBreakBase + 10'(8 * b + 4)) begin
-              read_data    = 32'(bp_enable_q[thread_sel][b]);
+              read_data    = 32'(bp_enable_q[sel_index][b]);
               decode_error = 1'b0;
             end
           end
@@ -641,32 +646,31 @@ module gj_ctrl
   end
 
   // Control register reads for MFCR
-  logic [ThreadBits-1:0] cr_thread;
+  logic [IndexBits-1:0] cr_index;
 
   // The range check is constant in the large build
   /* verilator lint_off UNSIGNED */
-  assign cr_thread = (cr_rd_thread_i < ThreadBits'(Threads)) ? cr_rd_thread_i : '0;
+  assign cr_index = (cr_rd_thread_i < ThreadBits'(Threads)) ? IndexBits'(cr_rd_thread_i) : '0;
   /* verilator lint_on UNSIGNED */
 
   always_comb begin
     cr_rdata_o = '0;
     unique case (cr_rd_num_i)
-      CrStatus:   cr_rdata_o = {30'b0, ie[cr_thread], sat_i[cr_thread]};
-      CrEpc:      cr_rdata_o = 32'(epc[cr_thread]);
-      CrCause:    cr_rdata_o = 32'(cause[cr_thread]);
-      CrImask:    cr_rdata_o = imask[cr_thread];
+      CrStatus:   cr_rdata_o = {30'b0, ie[cr_index], sat_i[cr_index]};
+      CrEpc:      cr_rdata_o = 32'(epc[cr_index]);
+      CrCause:    cr_rdata_o = 32'(cause[cr_index]);
+      CrImask:    cr_rdata_o = imask[cr_index];
       CrThreadId: cr_rdata_o = 32'(cr_rd_thread_i);
       CrCycle:    cr_rdata_o = cycle_q[31:0];
-      CrGoldX1:   cr_rdata_o = {1'b0, gold_i[cr_thread][30:0]};
-      CrGoldX2:   cr_rdata_o = {1'b0, gold_i[cr_thread][61:31]};
+      CrGoldX1:   cr_rdata_o = {1'b0, gold_i[cr_index][30:0]};
+      CrGoldX2:   cr_rdata_o = {1'b0, gold_i[cr_index][61:31]};
       default: begin
         for (int l = 0; l < LoopLevels; l++) begin
-          if (cr_rd_num_i == CrLoopBase + 8'(3 * l)) cr_rdata_o = 32'(loops[cr_thread][l].start);
+          if (cr_rd_num_i == CrLoopBase + 8'(3 * l)) cr_rdata_o = 32'(loops[cr_index][l].start);
           if (cr_rd_num_i == CrLoopBase + 8'(3 * l + 1)) begin
-            cr_rdata_o = 32'(loops[cr_thread][l].end_pc);
+            cr_rdata_o = 32'(loops[cr_index][l].end_pc);
           end
-          if (cr_rd_num_i == CrLoopBase + 8'(3 * l + 2))
-            cr_rdata_o = 32'(loops[cr_thread][l].count);
+          if (cr_rd_num_i == CrLoopBase + 8'(3 * l + 2)) cr_rdata_o = 32'(loops[cr_index][l].count);
         end
       end
     endcase
