@@ -58,43 +58,17 @@ module gj_sched
   logic   [   Threads-1:0]                 placed;
   logic   [   Threads-1:0][  NumSlots-1:0] phys;
   logic   [   Threads-1:0][  NumPairs-1:0] swap;
-  logic   [  NumSlots-1:0]                 used;
   gj_op_t [  NumSlots-1:0]                 rd_op_d;
 
-  // Fit a bundle onto the free slots, moving a lone twin to its partner
-  function automatic logic fit_bundle(
-      input logic [NumSlots-1:0] want, input logic [NumSlots-1:0] free,
-      output logic [NumSlots-1:0] take, output logic [NumPairs-1:0] swapped);
-    logic ok;
-    ok      = 1'b1;
-    take    = '0;
-    swapped = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      int unsigned first;
-      first = 32'(PairFirst[p]);
-      unique case (want[first+:2])
-        2'b11: begin
-          ok &= &free[first+:2];
-          take[first+:2] = 2'b11;
-        end
-        2'b01: begin
-          ok &= |free[first+:2];
-          take[first+:2] = free[first] ? 2'b01 : 2'b10;
-          swapped[p] = !free[first];
-        end
-        2'b10: begin
-          ok &= |free[first+:2];
-          take[first+:2] = free[first+1] ? 2'b10 : 2'b01;
-          swapped[p] = !free[first+1];
-        end
-        default: ;
-      endcase
-    end
-    ok &= !want[SlotV2] || free[SlotV2];
-    ok &= !want[SlotC] || free[SlotC];
-    take[SlotV2] = want[SlotV2];
-    take[SlotC]  = want[SlotC];
-    return ok;
+  // Users of each resource: three twin pairs of two slots, then V2 and C
+  localparam int NumRes = NumPairs + 2;
+
+  function automatic logic [NumRes-1:0][1:0] demand(input logic [NumSlots-1:0] want);
+    demand[0] = 2'(want[SlotV0]) + 2'(want[SlotV1]);
+    demand[1] = 2'(want[SlotM0]) + 2'(want[SlotM1]);
+    demand[2] = 2'(want[SlotS0]) + 2'(want[SlotS1]);
+    demand[3] = 2'(want[SlotV2]);
+    demand[4] = 2'(want[SlotC]);
   endfunction
 
   // Gate issue per thread
@@ -129,28 +103,85 @@ module gj_sched
     end
   end
 
-  // Place bundles in priority order
+  // Put each thread's bundle at its priority position
+  logic [Threads-1:0]                    pos_eligible;
+  logic [Threads-1:0][NumSlots-1:0]      pos_need;
+  logic [Threads-1:0][  NumRes-1:0][1:0] pos_demand;
+  logic [Threads-1:0]                    pos_placed;
+  logic [Threads-1:0][NumSlots-1:0]      pos_phys;
+  logic [Threads-1:0][NumPairs-1:0]      pos_swap;
+
   always_comb begin
-    logic [NumSlots-1:0] take;
-    logic [NumPairs-1:0] swapped;
-    logic                fits;
-    take    = '0;
-    swapped = '0;
-    fits    = 1'b0;
-    used    = '0;
-    placed = '0;
-    phys   = '0;
-    swap   = '0;
+    pos_eligible = '0;
+    pos_need     = '0;
     for (int k = 0; k < Threads; k++) begin
       for (int t = 0; t < Threads; t++) begin
         if (order_q[k][t]) begin
-          fits = fit_bundle(need[t], ~used, take, swapped);
-          if (eligible[t] && fits) begin
-            placed[t] = 1'b1;
-            phys[t]   = take;
-            swap[t]   = swapped;
-            used      = used | take;
+          pos_eligible[k] = eligible[t];
+          pos_need[k]     = need[t];
+        end
+      end
+      pos_demand[k] = demand(pos_need[k]);
+    end
+  end
+
+  // Place bundles in priority order. A lone twin can take either slot of its pair, so a
+  // bundle fits when every pair has room by count. Each position is evaluated for every
+  // outcome of the positions above it and the real outcome selects one, to keep the chain short.
+  always_comb begin
+    logic [(1 << (Threads - 1))-1:0] fits;
+    pos_placed = '0;
+    for (int k = 0; k < Threads; k++) begin
+      fits = '0;
+      for (int m = 0; m < (1 << k); m++) begin
+        logic [NumRes-1:0][2:0] total;
+        logic                   room;
+        for (int r = 0; r < NumRes; r++) begin
+          total[r] = 3'(pos_demand[k][r]);
+          for (int j = 0; j < k; j++) begin
+            if (m[j]) total[r] += 3'(pos_demand[j][r]);
           end
+        end
+        room = 1'b1;
+        for (int r = 0; r < NumRes; r++) begin
+          room &= total[r] <= ((r < NumPairs) ? 3'd2 : 3'd1);
+        end
+        fits[m] = room;
+      end
+      pos_placed[k] = pos_eligible[k] && fits[32'(pos_placed)&((1<<k)-1)];
+    end
+  end
+
+  // Steer a lone twin whose slot a bundle above it already holds
+  always_comb begin
+    for (int k = 0; k < Threads; k++) begin
+      logic [NumSlots-1:0] above;
+      above = '0;
+      for (int j = 0; j < k; j++) begin
+        if (pos_placed[j]) above |= pos_need[j];
+      end
+      pos_swap[k] = '0;
+      pos_phys[k] = pos_need[k];
+      for (int p = 0; p < NumPairs; p++) begin
+        if (^pos_need[k][PairFirst[p]+:2] && |(pos_need[k][PairFirst[p]+:2] & above[PairFirst[p]+:2])) begin
+          pos_swap[k][p]               = 1'b1;
+          pos_phys[k][PairFirst[p]+:2] = ~pos_need[k][PairFirst[p]+:2];
+        end
+      end
+    end
+  end
+
+  // Return to thread order
+  always_comb begin
+    placed = '0;
+    phys   = '0;
+    swap   = '0;
+    for (int t = 0; t < Threads; t++) begin
+      for (int k = 0; k < Threads; k++) begin
+        if (order_q[k][t]) begin
+          placed[t] = pos_placed[k];
+          phys[t]   = pos_phys[k];
+          swap[t]   = pos_swap[k];
         end
       end
     end
