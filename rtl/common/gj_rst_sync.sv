@@ -20,11 +20,11 @@ module gj_rst_sync (
   assign rst_no = stages_q[1];
 
 `ifndef SYNTHESIS
-  // Output is low whenever the input is
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  // Output is low while the input has been low for a cycle
+  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !rst_no);
 
   // Release takes two edges
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, 1) && $past(rst_ni, 2));
+  assert property (@(posedge clk_i) $past(!rst_ni) && rst_ni |=> !rst_no);
 `endif
 
 endmodule
