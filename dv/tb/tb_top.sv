@@ -24,20 +24,21 @@ module tb_top;
   localparam logic [31:0] DmemWindow = 32'h0010_0000;
 
   // APB register map
-  localparam logic [15:0] RegThreadStride = 16'h0100;
+  localparam logic [15:0] RegThreadBase = 16'h1000;
+  localparam logic [15:0] RegThreadStride = 16'h0400;
   localparam logic [15:0] RegStartPc = 16'h0000;
   localparam logic [15:0] RegRunCtrl = 16'h0004;
   localparam logic [15:0] RegStatus = 16'h0008;
   localparam logic [15:0] RegFaultPc = 16'h000c;
-  localparam logic [15:0] RegImask = 16'h0010;
-  localparam logic [15:0] RegVector = 16'h0014;
-  localparam logic [15:0] RegEventCause = 16'h0018;
-  localparam logic [15:0] RegRegionBase = 16'h0040;
-  localparam logic [15:0] RegPerfStall = 16'h0020;
+  localparam logic [15:0] RegImask = 16'h0014;
+  localparam logic [15:0] RegVector = 16'h001c;
+  localparam logic [15:0] RegEventCause = 16'h0020;
+  localparam logic [15:0] RegRegionBase = 16'h0080;
+  localparam logic [15:0] RegPerfStall = 16'h0048;
   localparam logic [31:0] RunStart = 32'h1;
   localparam logic [31:0] RunHalt = 32'h2;
-  localparam int unsigned StatusHaltedBit = 0;
-  localparam int unsigned StatusCauseLsb = 8;
+  localparam int unsigned StatusStateLsb = 0;
+  localparam int unsigned StatusCauseLsb = 4;
 
   logic                          clk;
   logic                          rst_n;
@@ -175,8 +176,8 @@ module tb_top;
   endtask
 
   task automatic start_thread(int unsigned thread, logic [15:0] pc);
-    reg_write(RegThreadStride * thread + RegStartPc, 32'(pc));
-    reg_write(RegThreadStride * thread + RegRunCtrl, RunStart);
+    reg_write(RegThreadBase + RegThreadStride * thread + RegStartPc, 32'(pc));
+    reg_write(RegThreadBase + RegThreadStride * thread + RegRunCtrl, RunStart);
   endtask
 
   // Poll until every thread in the mask has halted
@@ -187,8 +188,8 @@ module tb_top;
     while ((done & mask) != mask) begin
       for (int unsigned t = 0; t < Threads; t++) begin
         if (mask[t] && !done[t]) begin
-          reg_read(RegThreadStride * t + RegStatus, status[t]);
-          done[t] = status[t][StatusHaltedBit];
+          reg_read(RegThreadBase + RegThreadStride * t + RegStatus, status[t]);
+          done[t] = status[t][StatusStateLsb+:2] == 2'd0;
         end
       end
       if (cycle - start > max_cycles) begin
@@ -293,7 +294,7 @@ module tb_top;
 
   // Scoreboard stall cycles of a thread from the performance counter
   task automatic stall_cycles(int unsigned thread, output logic [31:0] value);
-    reg_read(RegThreadStride * thread + RegPerfStall, value);
+    reg_read(RegThreadBase + RegThreadStride * thread + RegPerfStall, value);
   endtask
 
   initial begin
