@@ -1,0 +1,262 @@
+Decode, scoreboard and scheduler
+================================
+
+Decode (``gj_dec``) turns each thread's aligned bundle into one ``gj_op_t``
+per encoded slot, checks the bundle's legality and holds it in the thread's IS
+register until it issues. Its scoreboard decides every cycle whether the IS
+bundle may issue. The scheduler (``gj_sched``) then merges the ready bundles
+of all threads onto the eight slots and registers them as the RD stage.
+
+Ports
+-----
+
+.. table:: Ports of ``gj_dec`` (T is ``Cfg.threads``)
+
+   ==================== ====== ================================ ==========================================================
+   Port                 Dir    Type                             Meaning
+   ==================== ====== ================================ ==========================================================
+   ``bundle_i``         in     ``gj_fe_bundle_t [T]``           aligned bundle per thread, held until taken
+   ``bundle_ready_o``   out    ``logic [T]``                    registered, high when the thread's DE entry is empty
+   ``redirect_i``       in     ``gj_redirect_t [T]``            flushes the thread's DE and IS entries
+   ``kill_i``           in     ``logic [T]``                    not used, a killed write simply lets its entry count out
+   ``is_ops_o``         out    ``gj_op_t [T][8]``               decoded IS bundle on its encoded slots
+   ``is_info_o``        out    ``gj_binfo_t [T]``               record of the IS bundle
+   ``is_ready_o``       out    ``logic [T]``                    IS bundle valid with every operand ready, from registers only
+   ``issue_i``          in     ``logic [T]``                    the IS bundle issues this cycle
+   ``mloss_i``          in     ``gj_mdest_t [2]``               new loads that lost in EX2, registered here
+   ``mland_i``          in     ``gj_mdest_t [4]``               replayed loads granted a lane this cycle
+   ==================== ====== ================================ ==========================================================
+
+.. table:: Ports of ``gj_sched``
+
+   ==================== ====== ================================ ==========================================================
+   Port                 Dir    Type                             Meaning
+   ==================== ====== ================================ ==========================================================
+   ``is_ops_i``         in     ``gj_op_t [T][8]``               IS bundles from decode
+   ``is_info_i``        in     ``gj_binfo_t [T]``               their records
+   ``is_ready_i``       in     ``logic [T]``                    their readiness
+   ``issue_o``          out    ``logic [T]``                    combinational, the thread's bundle issues this cycle
+   ``run_i``            in     ``logic [T]``                    the control unit lets the thread issue
+   ``redirect_i``       in     ``gj_redirect_t [T]``            clears the control block, no issue in that cycle
+   ``ctl_release_i``    in     ``logic [T]``                    clears the control block
+   ``kill_i``           in     ``logic [T]``                    no issue in that cycle, refunds credits of RD and EX1
+   ``credit_ret_i``     in     ``logic [T][4]``                 credits returned by the LSU this cycle
+   ``share_i``          in     ``logic [T][8]``                 minimum bundles per 256-cycle window
+   ``wait_bound_i``     in     ``logic [T][8]``                 cycles of waiting before the thread goes to the top
+   ``rd_op_o``          out    ``gj_op_t [8]``                  registered operations in RD on physical slots
+   ``rd_info_o``        out    ``gj_binfo_t [T]``               registered record of each thread's issued bundle
+   ``perf_o``           out    ``gj_sched_perf_t``              registered events, one cycle after the cycle they count
+   ==================== ====== ================================ ==========================================================
+
+Hand-over from the front end
+----------------------------
+
+Each thread has two entries, DE and IS. A bundle that arrives while IS is
+empty or issuing is decoded straight into IS, so a thread that issues every
+cycle takes one bundle every cycle. Otherwise the raw bundle waits in DE and
+is decoded when IS frees. ``bundle_ready_o`` is high exactly when DE is empty,
+so it never depends on ``issue_i`` in the same cycle. A bundle offered in a
+redirect cycle is not taken.
+
+Decoded operations
+------------------
+
+Every operation of a legal bundle appears on ``is_ops_o[t][slot]`` for its
+encoded slot, with ``valid`` high and the raw ``d``, ``a``, ``b`` and ``c``
+fields of the word. ``thread``, ``pc`` and ``next_pc`` come from the bundle.
+The source fields follow the architecture's operand ownership. A source field
+whose enable is low reads 0, and so does ``imm`` for a format without an
+immediate.
+
+.. table:: Immediates in ``imm``
+
+   ======================================== ==========================================
+   Operations                               ``imm``
+   ======================================== ==========================================
+   S I-format, V2 shifts, VROT, VEXT,       bits 7:0, sign-extended
+   M I-format loads and stores, AADDI
+   MOVI                                     bits 12:0, sign-extended
+   MOVSH                                    bits 12:0, zero-extended
+   BR, BRL                                  bits 17:0, sign-extended
+   MFCR, MTCR, SEMTAKE, SEMGIVE, BARRIER,   bits 7:0, zero-extended
+   EVENT, VRD
+   LOOP                                     bits 10:0 (end offset), zero-extended
+   LOOPI                                    bits 15:0 (count and end offset), zero-extended
+   ======================================== ==========================================
+
+LOOP reads its count register ``{d[2:0], a[4:3]}`` as ``sa``.
+
+The bundle record sets ``ctl`` when any operation is a control operation of
+the C table. BRL is counted as one, although the ISA lists a latency for its
+link write, because it branches and younger bundles must not issue behind it.
+``num_mem`` counts the loads and stores of M0 and M1. A fault record has
+``num_ops``, ``num_mem`` and ``ctl`` at 0 and no valid operation, so it needs
+no slot and no credit.
+
+Illegal bundles
+---------------
+
+A bundle with any of these faults is turned into a record with
+``fault = FaultIllegal``. A fault from the front end is passed on unchanged
+and takes precedence.
+
+* two operations name one slot,
+* two operations write one register, counting post-updates, the Gold state
+  (GGEN, GINIT, GJMP and MTCR to GOLDX1 or GOLDX2) and writes to P0,
+* an undefined operation code of the slot's table,
+* a register field out of range: vector fields 16 or above, accumulator,
+  address, modifier and predicate fields (sources included) 8 or above,
+* a post-update mode of 3,
+* level 3 in LOOP or LOOPI,
+* eight words without a stop bit.
+
+A field that the operation does not use as a register is not checked.
+
+Scoreboard
+----------
+
+The scoreboard keeps, for each thread and each register the thread can write
+(32 scalar, predicates P1 to P7, 8 address, 8 modifier, 16 vector,
+8 accumulator and the Gold state), the number of cycles until the latest
+pending write lands, a load flag and a replay flag. A write of latency L
+issued in cycle p lands in cycle p+2+L. With R the remaining cycles in the
+cycle q of the check, the IS bundle is ready when every item below holds.
+
+.. table:: Readiness rules
+
+   ================================================ ==================================================
+   Item                                             Ready when
+   ================================================ ==================================================
+   source read in EX1                               R <= 2 and no replay pending
+   accumulator of VMAC, VMSU, VMACS, VMSUS,         R <= 4 and no replay pending
+   the complex accumulates, and VRD's source
+   destination written with latency L               R <= L + 1, no replay pending, and the
+                                                    pending write is not a load issued in q-3 or later
+   ================================================ ==================================================
+
+``mloss_i`` in a load's EX2 cycle (p+3) marks its destination as waiting for
+a replay from the next cycle on. ``mland_i`` in grant cycle g clears the mark
+and sets the landing to g+3, so a consumer can issue in g+1. Latency-honoring
+code therefore never waits, and a consumer of a lost load issues exactly one
+cycle after its replay's grant. MFCR of GOLDX1 or GOLDX2 reads the Gold state
+in EX1. A killed bundle's entries are left to count out.
+
+Control registers other than the Gold state are not tracked. An MFCR of
+STATUS can therefore miss a saturation flag that a VRD less than three
+bundles older has not yet set.
+
+Scheduler
+---------
+
+A thread's bundle is eligible when it is ready, ``run_i`` is high, the thread
+is not blocked by a control bundle, it holds at least ``num_mem`` credits and
+no redirect arrives in the same cycle. A bundle with ``ctl`` blocks its thread
+from the next cycle. ``ctl_release_i`` or ``redirect_i`` in cycle r clears the
+block, and the thread can issue again in r+1. When ``kill_i[t]`` is asserted
+the thread issues nothing in that cycle.
+
+Priority
+~~~~~~~~
+
+A thread is urgent when it has issued fewer than ``share_i[t]`` bundles in the
+current window, or when it has been eligible without issuing for at least
+``wait_bound_i[t]`` consecutive cycles. Windows are aligned 256-cycle periods
+counted from reset. Urgent threads come first and the others follow. Within
+each group the order rotates by one thread every cycle. Note that the
+architecture chapter asks for the lowest thread first among urgent threads.
+That order lets threads 0 and 1 take turns forever while threads 2 and 3 wait,
+so the rotating order is used instead. The order for a cycle is computed in
+the cycle before from that cycle's counters, so urgency reacts one cycle late.
+
+Bundles are placed in priority order and a bundle is placed when all its slots
+can be found. An operation whose slot of a twin pair (V0 and V1, M0 and M1,
+S0 and S1) is held by a bundle above it moves to the other slot of the pair.
+It keeps ``enc_slot``. A bundle is never split.
+
+.. table:: Guarantees
+
+   =========================================== ==============================================================
+   Condition                                   Guarantee
+   =========================================== ==============================================================
+   bundle eligible in every cycle from c       issued no later than cycle c + ``wait_bound`` + T
+   eligible in every cycle of a window         at least min(``share``, 256 / T) bundles in that window
+   every thread eligible in every cycle,       every thread issues at least its share in every window
+   shares adding up to at most 256
+   =========================================== ==============================================================
+
+Every test checks the first row. ``issue_share`` checks the third. The second
+row follows from the rotation and is not checked on its own.
+
+Credits
+~~~~~~~
+
+A thread starts with 16 credits. An issued bundle takes ``num_mem`` of them,
+``credit_ret_i`` adds its count at the clock edge, and ``kill_i[t]`` adds back
+the memory operations of the thread's bundles in RD and EX1. The LSU returns
+those of the killed bundle in EX2.
+
+Events
+~~~~~~
+
+``perf_o`` shows each event one cycle after the cycle in which it happened:
+``bundle[t]`` and ``ops[t]`` for an issue, ``sb_stall[t]`` for a valid IS
+bundle of a running, unblocked thread that is not ready, and
+``credit_stall[t]`` for a ready bundle of a running, unblocked thread that
+lacks credits.
+
+Assertions
+----------
+
+Both units check at run time that a thread issues only a ready, eligible
+bundle, that issued bundles use disjoint physical slots and keep their size,
+that every steered operation lands on its encoded slot or its twin, that the
+credits never exceed 16, that an urgent eligible thread issues within T
+cycles, and that loss and landing reports match a pending load.
+
+Verification
+------------
+
+The testbench in ``dv/unit/sched`` drives ``gj_dec`` and ``gj_sched``
+together. It builds bundles from its own table of the ISA, models the
+front end, the commit logic and the LSU (losses, replays, credits and kills),
+and keeps a reference scoreboard with absolute landing cycles written from the
+rules above. Every cycle it compares the decoded IS bundle field by field,
+``is_ready_o`` with the reference, every issue with the eligibility rules and
+the RD registers with the issued bundles, and it checks the wait bound. Each
+test is run by ``make test`` in both builds.
+
+.. table:: Tests in ``dv/tests/issue.list``
+
+   ======================= ======================================================================
+   Test                    Contents
+   ======================= ======================================================================
+   ``issue_directed``      DR-2 load loss with a consumer and a writer at latency 4, a multiply
+                           consumer one bundle later, DR-8 at distances 0 to 4 in both orders,
+                           two loads to one register with the first losing, every illegal kind,
+                           two stores a bundle until the credits run out (DR-7)
+   ``issue_random_1``,     30,000 cycles of random bundles on every thread with random ``run``,
+   ``issue_random_2``      control bundles, kills, fault records, losses and slow replays
+   ``issue_honor``         latency-honoring random code on each thread alone
+   ``issue_share``         full bundles on every thread, with shares and with rotation only
+   ``issue_small_*``       the same in the small build
+   ======================= ======================================================================
+
+.. table:: Results of ``make test``
+
+   ================================================ ==========================
+   Measure                                          Result
+   ================================================ ==========================
+   DR-8 stall cycles, readout then move, d = 1 to 4 2, 1, 0, 0
+   DR-8 stall cycles, move then readout             0 at every distance
+   Scoreboard stalls of latency-honoring code       0 in 3,000 cycles per thread
+   Issue of a lost load's consumer                  one cycle after the grant
+   ================================================ ==========================
+
+Timing
+------
+
+The IS stage was synthesized with ``gj_dec`` and ``gj_sched`` together at
+2.5 ns on ASAP7 (slow corner, RVT cells), from a script that is not yet a make
+target. The priority order, the urgency flags and the scheduler events were
+moved into registers, and placement evaluates every position for all outcomes
+of the positions above it. The remaining result is given in the known issues.
