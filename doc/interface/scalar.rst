@@ -277,9 +277,10 @@ Limits of these tests:
 * ``agu_random`` uses the linear and bit-reversed modes only, because random
   registers break the precondition of the circular mode. ``agu_modes`` covers
   the circular mode, including back-to-back steps.
-* The testbenches were run in the project's simulator only. They have not
-  been run under Verilator, so line and branch coverage of these units is
-  not measured yet.
+* The testbenches were run in the project's simulator only. A Verilator
+  build of ``tb_scalar`` did not finish within 400 seconds and was stopped,
+  so the tests have not run under Verilator and the line and branch coverage
+  of these units is not measured yet.
 * Neither unit has been synthesized or timed. The EX1 paths of the
   multiplier (bypass, then a 17 by 17 bit product) and of the circular mode
   are the ones to watch at 400 MHz.

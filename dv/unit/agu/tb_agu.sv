@@ -318,7 +318,8 @@ module tb_agu;
         actual.push_back('{u_dut.trace_awb[p].thread, u_dut.trace_awb[p].idx,
                          u_dut.trace_awb[p].data});
     end
-    expected = exp_awb.exists(cycle) ? exp_awb[cycle] : {};
+    expected = {};
+    if (exp_awb.exists(cycle)) expected = exp_awb[cycle];
     expected.sort() with (item.thread * 64 + item.idx);
     actual.sort() with (item.thread * 64 + item.idx);
     if (expected.size() != actual.size()) begin

@@ -540,7 +540,8 @@ module tb_scalar;
         actual.push_back('{u_dut.trace_swb[p].thread, u_dut.trace_swb[p].idx,
                          u_dut.trace_swb[p].data});
     end
-    expected = exp_swb.exists(cycle) ? exp_swb[cycle] : {};
+    expected = {};
+    if (exp_swb.exists(cycle)) expected = exp_swb[cycle];
     compare_writes("scalar", expected, actual);
     actual = {};
     foreach (u_dut.trace_pwb[p]) begin
@@ -548,7 +549,8 @@ module tb_scalar;
         actual.push_back('{u_dut.trace_pwb[p].thread, u_dut.trace_pwb[p].idx,
                          32'(u_dut.trace_pwb[p].data)});
     end
-    expected = exp_pwb.exists(cycle) ? exp_pwb[cycle] : {};
+    expected = {};
+    if (exp_pwb.exists(cycle)) expected = exp_pwb[cycle];
     compare_writes("predicate", expected, actual);
 
     // Operands and guards in EX1
