@@ -1,0 +1,24 @@
+[tasks]
+large prove
+small prove
+large_cover cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+large: read_slang -DSYNTHESIS -DFORMAL -G Small=0 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
+small: read_slang -DSYNTHESIS -DFORMAL -G Small=1 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
+large_cover: read_slang -DSYNTHESIS -DFORMAL -G Small=0 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
+prep -top gj_sched_props
+
+[files]
+rtl/gj_pkg.sv
+rtl/sched/gj_sched.sv
+dv/formal/gj_sched_props.sv

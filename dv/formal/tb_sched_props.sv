@@ -1,0 +1,179 @@
+// Thread scheduler property testbench
+
+module tb_sched_props;
+
+  import gj_pkg::*;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned WatchdogCycles = 30000;
+  localparam int unsigned MaxWaitBound = 16;
+  localparam int unsigned Threads = GjLargeCfg.threads;
+  localparam int unsigned ReturnDelay = 6;
+
+  logic                                     clk_i;
+  logic                                     rst_ni;
+  gj_op_t       [Threads-1:0][NumSlots-1:0] is_ops;
+  gj_binfo_t    [Threads-1:0]               is_info;
+  logic         [Threads-1:0]               is_ready;
+  logic         [Threads-1:0]               run;
+  gj_redirect_t [Threads-1:0]               redirect;
+  logic         [Threads-1:0]               ctl_release;
+  logic         [Threads-1:0]               kill;
+  logic         [Threads-1:0][         3:0] credit_ret;
+  logic         [Threads-1:0][         7:0] share;
+  logic         [Threads-1:0][         7:0] wait_bound;
+
+  int unsigned                              cycles;
+  int unsigned                              issued        [Threads];
+  int unsigned                              merged;
+  int unsigned                              steered;
+  int unsigned                              credit_stalls;
+  int unsigned                              longest;
+  int unsigned                              release_timer [Threads];
+
+  gj_sched_props #(
+      .Small       (1'b0),
+      .MaxWaitBound(MaxWaitBound)
+  ) u_props (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .is_ops_i     (is_ops),
+      .is_info_i    (is_info),
+      .is_ready_i   (is_ready),
+      .run_i        (run),
+      .redirect_i   (redirect),
+      .ctl_release_i(ctl_release),
+      .kill_i       (kill),
+      .credit_ret_i (credit_ret),
+      .share_i      (share),
+      .wait_bound_i (wait_bound)
+  );
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  // Stop a hung run
+  always @(posedge clk_i) begin
+    cycles++;
+    if (cycles > WatchdogCycles) begin
+      $error("watchdog: %0d cycles", cycles);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  // Build a random legal bundle for one thread
+  function automatic void new_bundle(int t);
+    logic [NumSlots-1:0] mask;
+    mask = NumSlots'($urandom);
+    if ($urandom_range(0, 3) != 0) mask &= NumSlots'($urandom);
+    is_info[t] = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      is_ops[t][s]          = '0;
+      is_ops[t][s].valid    = mask[s];
+      is_ops[t][s].thread   = ThreadBits'(t);
+      is_ops[t][s].enc_slot = gj_slot_e'(s);
+      is_ops[t][s].opc      = 6'($urandom);
+      is_ops[t][s].d        = 5'($urandom);
+      is_info[t].num_ops += 4'(mask[s]);
+    end
+    is_info[t].valid   = 1'b1;
+    is_info[t].pc      = PcBits'($urandom);
+    is_info[t].num_mem = 2'(mask[SlotM0]) + 2'(mask[SlotM1]);
+    is_info[t].ctl     = mask[SlotC] && $urandom_range(0, 3) == 0;
+  endfunction
+
+  // Drive each thread between clock edges
+  always @(negedge clk_i) begin
+    for (int t = 0; t < Threads; t++) begin
+      logic [3:0] held;
+      held = 4'(u_props.held[t]);
+
+      if (!rst_ni) begin
+        new_bundle(t);
+        release_timer[t] = 0;
+      end else if (u_props.issue[t] || $urandom_range(0, 9) == 0) begin
+        new_bundle(t);
+      end
+      is_ready[t]       = $urandom_range(0, 9) != 0;
+      run[t]            = $urandom_range(0, 199) != 0;
+      kill[t]           = $urandom_range(0, 499) == 0;
+      redirect[t]       = '0;
+      redirect[t].valid = kill[t] || $urandom_range(0, 299) == 0;
+
+      // Release a control bundle a few cycles after it issues
+      ctl_release[t]    = 1'b0;
+      if (u_props.blocked[t]) begin
+        release_timer[t]++;
+        if (release_timer[t] == 3) begin
+          ctl_release[t]   = 1'b1;
+          release_timer[t] = 0;
+        end
+      end
+
+      // Return credits slowly so that threads run short of them
+      if ((cycles / 2000) % 2 == 0) begin
+        credit_ret[t] = (held != 0 && cycles % ReturnDelay == 0) ? 4'd1 : 4'd0;
+      end else begin
+        credit_ret[t] = held != 0 ? 4'($urandom_range(0, held)) : 4'd0;
+      end
+    end
+  end
+
+  // Count merges, steering, credit stalls and waits
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int t = 0; t < Threads; t++) begin
+        if (u_props.issue[t]) issued[t]++;
+        if (is_ready[t] && !u_props.blocked[t] && u_props.free_credits[t] < 5'(is_info[t].num_mem))
+          credit_stalls++;
+        if (32'(u_props.waited[t]) > longest) longest = 32'(u_props.waited[t]);
+      end
+      if ($countones(u_props.issue) > 1) merged++;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (u_props.rd_op[s].valid && 32'(u_props.rd_op[s].enc_slot) != s) steered++;
+      end
+    end
+  end
+
+  initial begin
+    rst_ni = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      share[t]      = t == 0 ? 8'd40 : 8'd0;
+      wait_bound[t] = t == Threads - 1 ? 8'(MaxWaitBound) : 8'(t);
+    end
+    repeat (3) @(posedge clk_i);
+    rst_ni = 1'b1;
+
+    // Run with one reset in mid-traffic
+    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
+      @(posedge clk_i);
+      if (cycle == Cycles / 2) begin
+        $display("reset at cycle %0d", cycle);
+        #2 rst_ni = 1'b0;
+        @(posedge clk_i);
+        #2 rst_ni = 1'b1;
+      end
+      if (cycle % 5000 == 0) $display("cycle %0d", cycle);
+    end
+
+    // Require merging, steering and credit stalls
+    for (int t = 0; t < Threads; t++) $display("thread %0d: %0d bundles", t, issued[t]);
+    $display("%0d merged cycles, %0d steered operations, %0d credit stalls, longest wait %0d",
+             merged, steered, credit_stalls, longest);
+    if (merged < 100 || steered < 100 || credit_stalls < 100) begin
+      $error("traffic too thin to exercise the properties");
+      $fatal(1, "TEST FAILED");
+    end
+    for (int t = 0; t < Threads; t++) begin
+      if (issued[t] < 500) begin
+        $error("thread %0d issued only %0d bundles", t, issued[t]);
+        $fatal(1, "TEST FAILED");
+      end
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
