@@ -179,8 +179,9 @@ Control slot C
    0x13   HALT     R      halt this thread, cause "halt operation"                 \-
    ====== ======== ====== ======================================================== ===
 
-The PC of a branch is the PC of the bundle that holds it. Every operation in
-the C table without a latency is a control operation. A thread issues no
+The PC of a branch is the PC of the bundle that holds it. BRL and every
+operation in the C table without a latency are control operations (the link
+write of BRL has latency 1). A thread issues no
 bundle after a bundle with a control operation until that bundle has passed
 its commit point, whether or not the guard was true.
 
