@@ -228,9 +228,10 @@ Priority rotates by one thread every cycle. Each thread also has a minimum
 issue share (``share[t]``, bundles per 256-cycle window) and a wait bound
 (``wait_bound[t]``, cycles). A thread that is below its share for the window,
 or that has had an issuable bundle for ``wait_bound[t]`` cycles without
-issuing, takes the top priority, lowest thread number first. A thread whose
-bundle is issuable is therefore issued within ``wait_bound`` plus the number
-of threads cycles.
+issuing, is urgent. Urgent threads go ahead of the others, in the rotating
+order among themselves, because a fixed order among them would let two low
+threads take turns while a third waits. A bundle that is issuable from cycle c
+issues by cycle c + ``wait_bound`` + the number of threads.
 
 Replay credits: a thread holds 16 credits (8 replay entries and 8 holding
 entries). A bundle takes one per memory operation at issue and issues only if
