@@ -30,7 +30,7 @@ module gj_valu
   localparam int unsigned Lanes = VecBits / 16;
   localparam int unsigned IdxBits = $clog2(Lanes);
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
-  localparam int unsigned Ex1Levels = 3;
+  localparam int unsigned Ex1Levels = 2;
   localparam int unsigned Leaves = Lanes >> Ex1Levels;
 
   typedef logic signed [15:0] lane_t;
@@ -80,42 +80,45 @@ module gj_valu
     endcase
   endfunction
 
-  logic                                      ex1_valid_q;
-  ex1_op_t                                   ex1_q;
-  logic                                      ex1_fire;
-  lane_t      [      Lanes-1:0]              va;
-  lane_t      [      Lanes-1:0]              vb;
-  lane_t      [      Lanes-1:0]              lat1_lanes;
-  logic       [GoldGenBits-1:0]              gold_bits;
+  logic                                                   ex1_valid_q;
+  ex1_op_t                                                ex1_q;
+  logic                                                   ex1_fire;
+  lane_t      [      Lanes-1:0]                           va;
+  lane_t      [      Lanes-1:0]                           vb;
+  lane_t      [      Lanes-1:0]                           lat1_lanes;
+  logic       [GoldGenBits-1:0]                           gold_bits;
 
-  logic       [      Lanes-1:0][IdxBits-1:0] perm_index;
-  lane_t      [     Leaves-1:0]              leaf_value;
-  logic       [     Leaves-1:0][IdxBits-1:0] leaf_index;
-  lat2_kind_e                                ex1_kind;
+  logic       [      Lanes-1:0][IdxBits-1:0]              perm_index;
+  lane_t      [     Leaves-1:0]                           leaf_value;
+  logic       [     Leaves-1:0][IdxBits-1:0]              leaf_index;
+  lat2_kind_e                                             ex1_kind;
+  lane_t      [    Ex1Levels:0][  Lanes-1:0]              ex1_tree_value;
+  logic       [    Ex1Levels:0][  Lanes-1:0][IdxBits-1:0] ex1_tree_index;
 
-  logic                                      wb0_valid_q;
-  logic       [ ThreadBits-1:0]              wb0_thread_q;
-  logic       [            3:0]              wb0_idx_q;
-  logic       [    VecBits-1:0]              wb0_data_q;
+  logic                                                   wb0_valid_q;
+  logic       [ ThreadBits-1:0]                           wb0_thread_q;
+  logic       [            3:0]                           wb0_idx_q;
+  logic       [    VecBits-1:0]                           wb0_data_q;
 
-  logic                                      ex2_valid_q;
-  ex2_op_t                                   ex2_q;
-  lane_t      [      Lanes-1:0]              ex2_source_q;
-  logic       [      Lanes-1:0][IdxBits-1:0] ex2_index_q;
-  lane_t      [     Leaves-1:0]              ex2_leaf_value_q;
-  logic       [     Leaves-1:0][IdxBits-1:0] ex2_leaf_index_q;
-  logic                                      ex2_live;
-  lane_t      [      Lanes-1:0]              perm_lanes;
-  lane_t                                     max_value;
-  logic       [    IdxBits-1:0]              max_index;
-  logic       [           31:0]              scalar_result;
+  logic                                                   ex2_valid_q;
+  ex2_op_t                                                ex2_q;
+  lane_t      [      Lanes-1:0]                           ex2_source_q;
+  logic       [      Lanes-1:0][IdxBits-1:0]              ex2_index_q;
+  lane_t      [     Leaves-1:0]                           ex2_leaf_value_q;
+  logic       [     Leaves-1:0][IdxBits-1:0]              ex2_leaf_index_q;
+  logic                                                   ex2_live;
+  lane_t      [      Lanes-1:0]                           perm_lanes;
+  logic       [     Leaves-1:0]                           leaf_wins;
+  lane_t                                                  max_value;
+  logic       [    IdxBits-1:0]                           max_index;
+  logic       [           31:0]                           scalar_result;
 
-  logic                                      lat2_vector_q;
-  logic                                      lat2_scalar_q;
-  logic       [ ThreadBits-1:0]              lat2_thread_q;
-  logic       [            4:0]              lat2_d_q;
-  logic       [    VecBits-1:0]              wb1_data_q;
-  logic       [           31:0]              swb_data_q;
+  logic                                                   lat2_vector_q;
+  logic                                                   lat2_scalar_q;
+  logic       [ ThreadBits-1:0]                           lat2_thread_q;
+  logic       [            4:0]                           lat2_d_q;
+  logic       [    VecBits-1:0]                           wb1_data_q;
+  logic       [           31:0]                           swb_data_q;
 
   // Capture the RD operation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,21 +236,28 @@ module gj_valu
     end
   end
 
-  // Reduce the first levels of the maximum tree
+  // Reduce pairs over the first levels; the lower lane keeps a tie
   always_comb begin
-    for (int leaf = 0; leaf < Leaves; leaf++) begin
-      lane_t best;
-      logic [IdxBits-1:0] best_index;
-      best = va[leaf<<Ex1Levels];
-      best_index = IdxBits'(leaf << Ex1Levels);
-      for (int j = 1; j < (1 << Ex1Levels); j++) begin
-        if (va[(leaf<<Ex1Levels)+j] > best) begin
-          best = va[(leaf<<Ex1Levels)+j];
-          best_index = IdxBits'((leaf << Ex1Levels) + j);
+    ex1_tree_value = '0;
+    ex1_tree_index = '0;
+    for (int i = 0; i < Lanes; i++) begin
+      ex1_tree_value[0][i] = va[i];
+      ex1_tree_index[0][i] = IdxBits'(i);
+    end
+    for (int level = 0; level < Ex1Levels; level++) begin
+      for (int node = 0; node < (Lanes >> (level + 1)); node++) begin
+        if (ex1_tree_value[level][2*node+1] > ex1_tree_value[level][2*node]) begin
+          ex1_tree_value[level+1][node] = ex1_tree_value[level][2*node+1];
+          ex1_tree_index[level+1][node] = ex1_tree_index[level][2*node+1];
+        end else begin
+          ex1_tree_value[level+1][node] = ex1_tree_value[level][2*node];
+          ex1_tree_index[level+1][node] = ex1_tree_index[level][2*node];
         end
       end
-      leaf_value[leaf] = best;
-      leaf_index[leaf] = best_index;
+    end
+    for (int leaf = 0; leaf < Leaves; leaf++) begin
+      leaf_value[leaf] = ex1_tree_value[Ex1Levels][leaf];
+      leaf_index[leaf] = ex1_tree_index[Ex1Levels][leaf];
     end
   end
 
@@ -279,15 +289,24 @@ module gj_valu
     end
   end
 
-  // Finish the maximum tree
+  // Finish the maximum with one level of comparators; the lowest leaf holding it wins
   always_comb begin
-    max_value = ex2_leaf_value_q[0];
-    max_index = ex2_leaf_index_q[0];
-    for (int leaf = 1; leaf < Leaves; leaf++) begin
-      if (ex2_leaf_value_q[leaf] > max_value) begin
-        max_value = ex2_leaf_value_q[leaf];
-        max_index = ex2_leaf_index_q[leaf];
+    for (int i = 0; i < Leaves; i++) begin
+      leaf_wins[i] = 1'b1;
+      for (int j = 0; j < Leaves; j++) begin
+        if (j < i && !(ex2_leaf_value_q[i] > ex2_leaf_value_q[j])) begin
+          leaf_wins[i] = 1'b0;
+        end
+        if (j > i && ex2_leaf_value_q[j] > ex2_leaf_value_q[i]) begin
+          leaf_wins[i] = 1'b0;
+        end
       end
+    end
+    max_value = '0;
+    max_index = '0;
+    for (int i = 0; i < Leaves; i++) begin
+      max_value |= leaf_wins[i] ? ex2_leaf_value_q[i] : '0;
+      max_index |= leaf_wins[i] ? ex2_leaf_index_q[i] : '0;
     end
   end
 
