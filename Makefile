@@ -87,5 +87,20 @@ pnr:
 	@echo "pnr: place and route is not written yet" >&2
 	@exit 1
 
+# Coverage, proofs and mutants
+.PHONY: coverage formal mutants
+
+coverage:
+	$(call need,$(VERILATOR) verilator_coverage python3)
+	python3 dv/coverage/run.py $(BUILD)/coverage
+
+formal:
+	$(call need,sby yosys)
+	dv/formal/run.sh $(BUILD)/formal
+
+mutants:
+	$(call need,$(SIM_TOOLS) python3 git timeout)
+	dv/mutants/run.sh $(BUILD)/mutants
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,136 @@
+#!/usr/bin/env bash
+# Run the mutant table
+set -uo pipefail
+
+build_dir=${1:-build/mutants}
+shift || true
+only_rows=("$@")
+table=dv/mutants/table.rst
+waivers=dv/mutants/waivers.txt
+
+[ -f "$table" ] || { echo "mutants: no $table" >&2; exit 1; }
+command -v git >/dev/null || { echo "mutants: git not found" >&2; exit 1; }
+
+rm -rf "$build_dir"
+mkdir -p "$build_dir"
+results=$build_dir/results.txt
+: >"$results"
+
+# Read the rows: number, unit, file, line, class, operator, old, new, test
+python3 - "$table" >"$build_dir/rows.tsv" <<'PY' || exit 1
+import re, sys
+rows, row = [], None
+for text in open(sys.argv[1]).read().splitlines():
+    if text.startswith("   * - "):
+        row = [text[7:]]
+        rows.append(row)
+    elif text.startswith("     - ") and row is not None:
+        row.append(text[7:])
+for row in rows[1:]:
+    if len(row) != 9:
+        sys.exit(f"mutants: row {row[0]} has {len(row)} fields")
+    row[6] = re.sub(r"^``(.*)``$", r"\1", row[6])
+    row[7] = re.sub(r"^``(.*)``$", r"\1", row[7])
+    print("\t".join(row))
+PY
+
+# Take the product as committed, never the working tree
+clean=$build_dir/clean
+mkdir -p "$clean"
+git archive HEAD | tar -x -C "$clean"
+
+test_line() {
+  grep -h -E "^$1[[:space:]]" dv/tests/*.list | head -n 1
+}
+
+run_test() {
+  # run_test TREE TEST LOG_DIR: prints the classification
+  local tree=$1 name=$2 log_dir=$3 words status
+  read -r -a words <<<"$(test_line "$name")"
+  (cd "$tree" && GJ_SIM_TIMEOUT=$sim_timeout tools/sim.sh "${words[0]}" "${words[1]}" \
+    "${words[2]}" "${words[3]}" "$log_dir" "${words[@]:4}") >/dev/null 2>&1
+  status=$?
+  (cd "$tree" && tools/sim_result.sh "$log_dir/${words[0]}.log" "$status")
+}
+
+declare -A baseline
+sim_timeout=${GJ_MUTANT_TIMEOUT:-600}
+killed=0
+survived=0
+skipped=0
+broken=0
+
+while IFS=$'\t' read -r number unit file line kind operator old new test_name; do
+  if [ ${#only_rows[@]} -gt 0 ] && [[ ! " ${only_rows[*]} " =~ " $number " ]]; then
+    continue
+  fi
+
+  # Skip rows whose unit has no passing test yet
+  if [ "$test_name" = none ] || [ -z "$(test_line "$test_name")" ]; then
+    echo "row $number: skipped, no registered test for $unit"
+    printf '%s\t%s\t%s\tskipped (no unit test)\n' "$number" "$unit" "$test_name" >>"$results"
+    skipped=$((skipped + 1))
+    continue
+  fi
+  if [ -z "${baseline[$test_name]:-}" ]; then
+    echo "baseline $test_name"
+    baseline[$test_name]=$(run_test "$clean" "$test_name" "$(pwd)/$build_dir/baseline")
+  fi
+  if [ "${baseline[$test_name]}" != pass ]; then
+    echo "row $number: skipped, $test_name fails on the product (${baseline[$test_name]})"
+    printf '%s\t%s\t%s\tskipped (test fails unmutated)\n' "$number" "$unit" "$test_name" >>"$results"
+    skipped=$((skipped + 1))
+    continue
+  fi
+
+  # Apply the row to a copy
+  tree=$build_dir/row_$number
+  cp -a "$clean" "$tree"
+  target=$tree/rtl/$file
+  current=$(sed -n "${line}p" "$target" 2>/dev/null | sed -e 's://.*$::' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "row $number: line gone ($file:$line no longer reads as the table's old text)"
+    printf '%s\t%s\t%s\tline gone\n' "$number" "$unit" "$test_name" >>"$results"
+    broken=$((broken + 1))
+    rm -rf "$tree"
+    continue
+  fi
+  NEW_TEXT=$new python3 - "$target" "$line" <<'PY'
+import os, sys
+path, line = sys.argv[1], int(sys.argv[2])
+lines = open(path).read().split("\n")
+indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + os.environ["NEW_TEXT"]
+open(path, "w").write("\n".join(lines))
+PY
+
+  # Run the row's test on the copy
+  result=$(run_test "$tree" "$test_name" "$(pwd)/$tree/log")
+  case $result in
+    fail) verdict=killed; killed=$((killed + 1)) ;;
+    pass) verdict=survived; survived=$((survived + 1)) ;;
+    build-error) verdict="does not build"; broken=$((broken + 1)) ;;
+    *) verdict="no verdict ($result)"; broken=$((broken + 1)) ;;
+  esac
+  echo "row $number: $verdict by $test_name ($unit $kind $operator, $file:$line)"
+  printf '%s\t%s\t%s\t%s\n' "$number" "$unit" "$test_name" "$verdict" >>"$results"
+  [ "$verdict" = killed ] && rm -rf "$tree"
+done <"$build_dir/rows.tsv"
+
+# Waived survivors, each with its reason
+waived=0
+if [ -f "$waivers" ]; then
+  while IFS= read -r waiver; do
+    case "$waiver" in '' | '#'*) continue ;; esac
+    row=${waiver%%:*}
+    if grep -qP "^$row\t.*\tsurvived$" "$results"; then
+      echo "row $row: survivor waived: ${waiver#*:}"
+      waived=$((waived + 1))
+    fi
+  done <"$waivers"
+fi
+
+echo "$killed killed, $survived survived ($waived waived), $broken without a verdict, $skipped skipped"
+echo "$killed passed, $((survived - waived + broken)) failed"
+ran=$((killed + survived + broken))
+[ "$ran" -gt 0 ] && [ $((survived - waived + broken)) -eq 0 ] && [ "$waived" -le 2 ]
