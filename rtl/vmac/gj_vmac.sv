@@ -94,14 +94,14 @@ module gj_vmac
     end
   end
 
-  // Sticky saturation; an MTCR of STATUS is younger than any readout in EX3
+  // Sticky saturation, set with the VRD write; an MTCR of STATUS in the same cycle is younger
   for (genvar t = 0; t < Threads; t++) begin : g_sat
     logic set;
     logic cr_write;
 
     assign cr_write = crw_i.valid && crw_i.thread == ThreadBits'(t) && crw_i.crn == CrStatus;
-    assign set = (slot_sat[0] && rd_thread[0] == ThreadBits'(t))
-        || (slot_sat[1] && rd_thread[1] == ThreadBits'(t));
+    assign set = (slot_sat[0] && wb_o[0].thread == ThreadBits'(t))
+        || (slot_sat[1] && wb_o[1].thread == ThreadBits'(t));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -102,6 +102,7 @@ module gj_vmac_slot
   logic    [ThreadBits-1:0] ex4_thread_q;
   logic    [           3:0] ex4_vd_q;
   logic    [   VecBits-1:0] ex4_data_q;
+  logic    [     Lanes-1:0] ex4_sat_q;
 
   // Capture the RD operation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,8 +318,6 @@ module gj_vmac_slot
     end
   end
 
-  assign sat_o = ex3_valid_q && ex3_q.kind == KindRead && |lane_sat;
-
   // Vector write port in EX4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,8 +331,10 @@ module gj_vmac_slot
     ex4_thread_q <= ex3_q.thread;
     ex4_vd_q     <= ex3_q.vd;
     ex4_data_q   <= read_lanes;
+    ex4_sat_q    <= lane_sat;
   end
 
+  assign sat_o = ex4_valid_q && |ex4_sat_q;
   assign wb_o = '{valid: ex4_valid_q, thread: ex4_thread_q, idx: ex4_vd_q};
   assign wdata_o = ex4_data_q;
 

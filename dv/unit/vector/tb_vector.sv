@@ -593,7 +593,7 @@ module tb_vector;
     m_vreg[thread][d] = value;
     land_vreg[thread][d] = now + 5;
     if (saturated) begin
-      event_sat = '{cycle: now + 5, thread: thread, value: 1'b1, from_cr: 1'b0};
+      event_sat = '{cycle: now + 6, thread: thread, value: 1'b1, from_cr: 1'b0};
       sat_events.push_back(event_sat);
     end
     return 1;
