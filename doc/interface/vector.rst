@@ -28,7 +28,7 @@ the end of that cycle.
    MAC into an accumulator                     internal                  p+4
    GGEN update of the Gold state               internal                  p+3
    GINIT, GJMP update of the Gold state        internal                  p+6
-   Sticky saturation set by VRD                ``sat[t]``                p+5
+   Sticky saturation set by VRD                ``sat[t]``                p+6
    =========================================== ========================= ======
 
 ``alu_wb[0]`` is gated by ``kill`` of its thread in its own cycle, because
@@ -103,12 +103,14 @@ of 0 to 39. Values of 40 to 63 give the correctly rounded quotient, and the
 upper two bits of the immediate are ignored.
 
 The sticky saturation flag of thread t (``sat[t]``, STATUS bit 0) is set at
-the end of the EX3 cycle of a VRD in which any lane saturates. An MTCR to
-STATUS (``crw`` with ``crn = 0x00``) loads bit 0 of its data into the flag,
-so writing 0 clears it and writing 1 sets it. When the MTCR and a saturating
-VRD meet in one cycle, the MTCR wins, because the VRD is the older
-operation. Accumulators are not reset, so software clears them with VACLR
-before use.
+the end of the cycle in which a VRD with a saturated lane is on its write
+port (p+5). An MTCR to STATUS (``crw`` with ``crn = 0x00``) loads bit 0 of
+its data into the flag, so writing 0 clears it and writing 1 sets it. The
+broadcast comes one cycle after the MTCR commits, so a VRD issued one cycle
+before the MTCR sets the flag in the same cycle, and the MTCR wins because it
+is younger. A saturating VRD in the same bundle as an MTCR to STATUS sets the
+flag after the MTCR. Accumulators are not reset, so software clears them with
+VACLR before use.
 
 Vector ALU and permute
 ----------------------
@@ -162,7 +164,7 @@ from the timing above and must be enforced upstream:
   must count as a read of the Gold state that is ready only after the pending
   write has been written.
 * MFCR of STATUS sees a saturation flag set by a VRD issued in cycle p only
-  from cycle p+5.
+  from cycle p+6.
 
 Verification
 ------------
@@ -198,5 +200,6 @@ saturation, argmax ties, kill or guard) was never exercised.
 
 The testbench does not cover VSPLAT, VRMAX or VEXT in directed form, only in
 the random part, and it does not issue an operation in the same bundle as the
-producer of one of its sources. Timing of the three units has not been
-synthesized.
+producer of one of its sources. No make target synthesizes the three units on
+their own, so their timing is first measured by ``make synth`` on the whole
+block.
