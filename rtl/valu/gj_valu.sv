@@ -236,7 +236,7 @@ module gj_valu
     end
   end
 
-  // Reduce pairs over the first levels; the lower lane keeps a tie
+  // Reduce pairs over the first levels, keeping the lower lane on a tie
   always_comb begin
     ex1_tree_value = '0;
     ex1_tree_index = '0;
@@ -282,14 +282,14 @@ module gj_valu
 
   assign ex2_live = ex2_valid_q && !kill_i[TidBits'(ex2_q.thread)];
 
-  // Shuffle network
+  // Select lanes through the shuffle network
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
       perm_lanes[i] = ex2_source_q[ex2_index_q[i]];
     end
   end
 
-  // Finish the maximum with one level of comparators; the lowest leaf holding it wins
+  // Finish the maximum with one level of comparators. The lowest leaf holding it wins.
   always_comb begin
     for (int i = 0; i < Leaves; i++) begin
       leaf_wins[i] = 1'b1;
@@ -318,7 +318,7 @@ module gj_valu
     endcase
   end
 
-  // Write ports of latency 2
+  // Register the latency-2 results
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lat2_vector_q <= 1'b0;

@@ -67,7 +67,7 @@ module gj_vmac
     assign rd_data[s] = acc_q[TidBits'(rd_thread[s])][rd_acc[s]];
   end
 
-  // Accumulator entries, written at the end of EX3
+  // Write accumulator entries at the end of EX3
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     for (genvar a = 0; a < NumAccs; a++) begin : g_acc
       logic [MacSlots-1:0] hit;
@@ -94,7 +94,7 @@ module gj_vmac
     end
   end
 
-  // Sticky saturation, set with the VRD write; an MTCR of STATUS in the same cycle is younger
+  // Set sticky saturation with the VRD write. An MTCR of STATUS in the same cycle is younger and wins.
   for (genvar t = 0; t < Threads; t++) begin : g_sat
     logic set;
     logic cr_write;

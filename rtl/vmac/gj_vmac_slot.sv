@@ -47,7 +47,7 @@ module gj_vmac_slot
     KindRead
   } kind_e;
 
-  // Per-lane sign of the two products; a set bit subtracts
+  // Product signs per lane, set to subtract
   typedef struct packed {
     logic even_first;
     logic even_second;
@@ -188,7 +188,7 @@ module gj_vmac_slot
 
   assign ex1_fire = ex1_valid_q && ex1_guard_i && ex1_known && !kill_i[TidBits'(ex1_q.thread)];
 
-  // Pair complex operands; output lane m of the half uses multipliers 2m and 2m+1
+  // Pair complex operands so that output lane m of the half uses multipliers 2m and 2m+1
   always_comb begin
     for (int m = 0; m < HalfLanes; m++) begin
       lane_t real_b;
@@ -304,7 +304,7 @@ module gj_vmac_slot
       logic signed [   AccBits:0] shifted;
       logic                       round_bit;
       wide = WideBits'($signed(ex3_acc_i[lane]));
-      round_bit = (ex3_q.shift == '0) ? 1'b0 : wide[ex3_q.shift-1];
+      round_bit = (ex3_q.shift == '0) ? 1'b0 : wide[ShiftBits'(ex3_q.shift-1)];
       shifted = (AccBits + 1)'(wide >>> ex3_q.shift) + (AccBits + 1)'(round_bit);
       lane_sat[lane] = 1'b0;
       read_lanes[lane] = shifted[15:0];
@@ -318,7 +318,7 @@ module gj_vmac_slot
     end
   end
 
-  // Vector write port in EX4
+  // Drive the VRD write port in EX4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex4_valid_q <= 1'b0;

@@ -29,7 +29,7 @@ module gj_vrf
   localparam int unsigned Ports = 4 + ReturnLanes;
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
 
-  // Slots with a read port: va on V0, V1, V2, M0 and M1, vb on V0, V1 and V2
+  // Read ports exist for va on V0, V1, V2, M0 and M1 and for vb on V0, V1 and V2
   localparam logic [NumSlots-1:0] VaSlots = 8'b0001_1111;
   localparam logic [NumSlots-1:0] VbSlots = 8'b0000_0111;
 
@@ -66,7 +66,7 @@ module gj_vrf
     end
   end
 
-  // Register entries
+  // Write the register entries
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     for (genvar r = 0; r < NumVregs; r++) begin : g_reg
       logic [Ports-1:0] hit;
@@ -97,7 +97,7 @@ module gj_vrf
     end
   end
 
-  // Read ports
+  // Serve the read ports
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     for (genvar b = 0; b < 2; b++) begin : g_src
       if ((b == 0) ? VaSlots[s] : VbSlots[s]) begin : g_port
@@ -128,7 +128,7 @@ module gj_vrf
           ex1_data_q <= rd_data;
         end
 
-        // Bypass in EX1
+        // Apply the EX1 bypass
         always_comb begin
           ex1_data = ex1_data_q;
           for (int p = 0; p < Ports; p++) begin

@@ -146,7 +146,7 @@ module tb_vector;
     return value[15:0];
   endfunction
 
-  // Reference: latency-1 V2 operations
+  // Model latency-1 V2 operations
   function automatic vec_t ref_v2_simple(input gj_valop_e opc, input vec_t va, input vec_t vb,
                                          input logic [31:0] sa, input logic [7:0] imm);
     vec_t out;
@@ -184,7 +184,7 @@ module tb_vector;
     return out;
   endfunction
 
-  // Reference: latency-2 vector operations
+  // Model latency-2 vector operations
   function automatic vec_t ref_v2_permute(input gj_valop_e opc, input vec_t va, input vec_t vb,
                                           input logic [7:0] imm);
     vec_t out;
@@ -201,7 +201,7 @@ module tb_vector;
     return out;
   endfunction
 
-  // Reference: latency-2 scalar operations
+  // Model latency-2 scalar operations
   function automatic logic [31:0] ref_v2_scalar(input gj_valop_e opc, input vec_t va,
                                                 input logic [7:0] imm);
     longint best;
@@ -227,7 +227,7 @@ module tb_vector;
     endcase
   endfunction
 
-  // Reference: MAC operations, element by element
+  // Model MAC operations element by element
   function automatic acc_t ref_mac(input gj_macop_e opc, input acc_t acc, input vec_t va,
                                    input vec_t vb, input logic [15:0] sb, input bit half);
     acc_t out;
@@ -293,7 +293,7 @@ module tb_vector;
     return out;
   endfunction
 
-  // Reference: VRD readout
+  // Model VRD readout
   function automatic vec_t ref_vrd(input acc_t acc, input int shift, output bit saturated);
     vec_t out;
     saturated = 1'b0;
@@ -411,7 +411,7 @@ module tb_vector;
     return $sformatf("%08x_%06x", c_init, offset);
   endfunction
 
-  // V2 operation; returns 0 when the testbench schedule would break a latency
+  // Issue a V2 operation, or return 0 when the schedule would break a latency
   function automatic bit try_v2(input int thread, input gj_valop_e opc, input int d, input int a,
                                 input int b, input logic [7:0] imm, input logic [31:0] sa,
                                 input bit guard);
@@ -513,7 +513,7 @@ module tb_vector;
     return 1;
   endfunction
 
-  // V0 or V1 operation other than VRD
+  // Issue a V0 or V1 operation other than VRD
   function automatic bit try_mac(input int slot, input int thread, input gj_macop_e opc,
                                  input int acc, input int a, input int b, input bit half,
                                  input logic [15:0] sb, input bit guard);
@@ -559,7 +559,7 @@ module tb_vector;
     return 1;
   endfunction
 
-  // VRD on V0 or V1
+  // Issue VRD on V0 or V1
   function automatic bit try_vrd(input int slot, input int thread, input int d, input int acc,
                                  input int shift, input bit guard);
     gj_op_t op;
@@ -1089,7 +1089,7 @@ module tb_vector;
         default: c_init = 31'($urandom);
       endcase
       gold_plan[t] = {};
-      // Ordinary start: GINIT and several GGEN in a row
+      // Start with GINIT and several GGEN in a row
       s = '{opc: ValGinit, value: {1'b0, c_init}, guard: 1'b1, kill: 1'b0};
       gold_plan[t].push_back(s);
       offset = 0;
