@@ -121,6 +121,9 @@ module tb_vector;
   int unsigned                         n_killed;
   int unsigned                         n_guarded;
   int unsigned                         n_ops;
+  int unsigned                         mac_count          [int];
+  int unsigned                         v2_count           [int];
+  int unsigned                         complex_count      [      4];
   string                               gold_dir;
 
   // Report a failure
@@ -462,6 +465,7 @@ module tb_vector;
     end
     if (v2_reads_a(opc)) note_read(thread, a);
     if (v2_reads_b(opc)) note_read(thread, b);
+    v2_count[int'(opc)]++;
 
     case (opc)
       ValGgen: begin
@@ -553,6 +557,10 @@ module tb_vector;
     if (opc != MacClr) note_read(thread, a);
     if (reads_b) note_read(thread, b);
     if (land_acc[thread][acc] == int'(now) + 3) n_acc_back_to_back++;
+    mac_count[int'(opc)]++;
+    if (opc inside {MacCmul, MacCmac, MacCmsu, MacCmacj, MacCmulj}) begin
+      complex_count[{opc inside {MacCmacj, MacCmulj}, half}]++;
+    end
     m_acc[thread][acc] =
         ref_mac(opc, m_acc[thread][acc], m_vreg[thread][a], m_vreg[thread][b], sb, half);
     land_acc[thread][acc] = now + 4;
@@ -588,6 +596,7 @@ module tb_vector;
       return 1;
     end
     if (land_acc[thread][acc] == int'(now) + 3) n_acc_back_to_back++;
+    mac_count[int'(MacRd)]++;
     value = ref_vrd(m_acc[thread][acc], shift, saturated);
     expect_write(now + 5, slot, thread, d, value);
     m_vreg[thread][d] = value;
@@ -1248,6 +1257,7 @@ module tb_vector;
 
     now = 0;
     errors = 0;
+    foreach (complex_count[i]) complex_count[i] = 0;
     for (int w = 0; w < Window; w++) begin
       drv_op[w] = '0;
       drv_guard[w] = '0;
@@ -1318,6 +1328,30 @@ module tb_vector;
         || n_guarded == 0) begin
       fail("a required case was never exercised");
     end
+    // Require every operation of V0, V1 and V2 and every complex form
+    for (int opc = 1; opc < 64; opc++) begin
+      if (gj_macop_e'(opc) inside {MacMul, MacMac, MacMsu, MacMuls, MacMacs, MacMsus, MacCmul,
+                                   MacCmac, MacCmsu, MacCmacj, MacCmulj, MacRd, MacClr, MacMov}
+          && !mac_count.exists(
+              opc
+          )) begin
+        fail($sformatf("MAC operation 0x%02x never executed", opc));
+      end
+      if (gj_valop_e'(opc) inside {[ValAdd:ValSflip], [ValShuf:ValExt], [ValGgen:ValGjmp]}
+          && !v2_count.exists(
+              opc
+          )) begin
+        fail($sformatf("V2 operation 0x%02x never executed", opc));
+      end
+    end
+    foreach (complex_count[i]) begin
+      if (complex_count[i] == 0) begin
+        fail($sformatf("complex form %0d (conjugate %0d, half %0d) never executed", i, i / 2, i % 2
+             ));
+      end
+    end
+    $display("tb_vector: complex MACs by form (plain/conjugate, half 0/1): %0d %0d %0d %0d",
+             complex_count[0], complex_count[1], complex_count[2], complex_count[3]);
     if (errors != 0) $fatal(1, "tb_vector: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
