@@ -99,8 +99,9 @@ VRD reads the accumulator in EX3. The value is shifted right arithmetically by
 ``imm[5:0]`` and bit ``imm - 1`` of the accumulator is added as the rounding
 increment, which equals adding one half LSB before the shift. The result is
 saturated to 16 bits and registered for the write port. The ISA allows shifts
-of 0 to 39. Values of 40 to 63 give the correctly rounded quotient, and the
-upper two bits of the immediate are ignored.
+of 0 to 39. The hardware ignores the upper two bits of the immediate and
+rounds the same way for counts of 40 to 63, which the testbench does not
+issue.
 
 The sticky saturation flag of thread t (``sat[t]``, STATUS bit 0) is set at
 the end of the cycle in which a VRD with a saturated lane is on its write
