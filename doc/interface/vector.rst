@@ -28,7 +28,7 @@ the end of that cycle.
    MAC into an accumulator                     internal                  p+4
    GGEN update of the Gold state               internal                  p+3
    GINIT, GJMP update of the Gold state        internal                  p+6
-   Sticky saturation set by VRD                ``sat[t]``                p+6
+   Sticky saturation set by VRD                ``sat[t]``                p+5
    =========================================== ========================= ======
 
 ``alu_wb[0]`` is gated by ``kill`` of its thread in its own cycle, because
@@ -103,9 +103,11 @@ of 0 to 39. The hardware ignores the upper two bits of the immediate and
 rounds the same way for counts of 40 to 63, which the testbench does not
 issue.
 
-The sticky saturation flag of thread t (``sat[t]``, STATUS bit 0) is set at
-the end of the cycle in which a VRD with a saturated lane is on its write
-port (p+5). An MTCR to STATUS (``crw`` with ``crn = 0x00``) loads bit 0 of
+The sticky saturation flag of thread t (``sat[t]``, STATUS bit 0) is
+asserted from the cycle in which a VRD with a saturated lane is on its write
+port (p+5), and its register is set at the end of that cycle. An MFCR of
+STATUS issued three cycles after the VRD reads it in its EX1 cycle, p+5, as
+the latency rule requires. An MTCR to STATUS (``crw`` with ``crn = 0x00``) loads bit 0 of
 its data into the flag, so writing 0 clears it and writing 1 sets it. The
 broadcast comes one cycle after the MTCR commits, so a VRD issued one cycle
 before the MTCR sets the flag in the same cycle, and the MTCR wins because it
@@ -164,8 +166,6 @@ from the timing above and must be enforced upstream:
 * MFCR of GOLDX1 or GOLDX2 reads ``gold`` directly, without the bypass, so it
   must count as a read of the Gold state that is ready only after the pending
   write has been written.
-* MFCR of STATUS sees a saturation flag set by a VRD issued in cycle p only
-  from cycle p+6.
 
 Verification
 ------------

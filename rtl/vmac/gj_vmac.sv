@@ -112,8 +112,9 @@ module gj_vmac
         sat_q[t] <= 1'b1;
       end
     end
-  end
 
-  assign sat_o = sat_q;
+    // Show the flag in the cycle of the VRD write, so that MFCR three bundles later sees it
+    assign sat_o[t] = sat_q[t] || set;
+  end
 
 endmodule

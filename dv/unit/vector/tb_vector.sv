@@ -602,7 +602,7 @@ module tb_vector;
     m_vreg[thread][d] = value;
     land_vreg[thread][d] = now + 5;
     if (saturated) begin
-      event_sat = '{cycle: now + 6, thread: thread, value: 1'b1, from_cr: 1'b0};
+      event_sat = '{cycle: now + 5, thread: thread, value: 1'b1, from_cr: 1'b0};
       sat_events.push_back(event_sat);
     end
     return 1;
@@ -728,10 +728,11 @@ module tb_vector;
       end
     end
 
-    // Apply sticky-flag events visible from this cycle, MTCR last
+    // Apply sticky-flag events visible from this cycle. An MTCR event was written a cycle
+    // earlier than a VRD event of the same cycle, so it goes first.
     for (int pass = 0; pass < 2; pass++) begin
       foreach (sat_events[i]) begin
-        if (sat_events[i].cycle == now && sat_events[i].from_cr == bit'(pass)) begin
+        if (sat_events[i].cycle == now && sat_events[i].from_cr == (pass == 0)) begin
           m_sat_seen[sat_events[i].thread] = sat_events[i].value;
         end
       end
