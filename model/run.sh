@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Check the LSU protocol models
+set -u
+
+here="$(cd "$(dirname "$0")" && pwd)"
+out="${MODEL_BUILD:-$here/../build/model}"
+limit="${MODEL_TIME_LIMIT:-300}"
+threads="${MODEL_THREADS:-4}"
+mkdir -p "$out"
+
+for tool in rumur gcc timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "model: $tool not found" >&2
+    exit 1
+  fi
+done
+
+start=$(date +%s)
+status=0
+for name in lsu_msg lsu_pipe; do
+  left=$((limit - ($(date +%s) - start)))
+  if [ "$left" -le 0 ]; then
+    echo "model: out of time before $name" >&2
+    exit 1
+  fi
+
+  # Generate and build the verifier
+  echo "model: $name: generating verifier"
+  if ! rumur --threads "$threads" --pack-state off --output "$out/$name.c" "$here/$name.m"; then
+    echo "model: $name: rumur failed" >&2
+    exit 1
+  fi
+  if ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
+    echo "model: $name: compile failed" >&2
+    exit 1
+  fi
+
+  # Run it within what is left of the time limit
+  echo "model: $name: checking (${left}s left)"
+  timeout "$left" "$out/$name" > "$out/$name.log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "model: $name: FAIL, past the ${limit}s limit" >&2
+    exit 1
+  fi
+  grep -A2 "^State Space Explored" "$out/$name.log" | tail -1
+  if [ "$rc" -ne 0 ] || ! grep -q "No error found" "$out/$name.log"; then
+    echo "model: $name: FAIL (log in $out/$name.log)" >&2
+    grep -A3 "error trace for" "$out/$name.log" >&2
+    status=1
+  else
+    echo "model: $name: PASS"
+  fi
+done
+
+echo "model: done in $(($(date +%s) - start))s"
+exit $status
