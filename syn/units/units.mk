@@ -1,0 +1,26 @@
+# Synthesis of one unit with its own constraints
+#   make -f syn/units/units.mk UNIT=fetch
+#   make -f syn/units/units.mk UNIT=issue
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+UNIT ?= fetch
+
+include tools/tools.mk
+
+top_fetch := gj_fetch
+top_issue := gj_issue_unit
+TOP := $(top_$(UNIT))
+OUT := $(BUILD)/units/$(UNIT)
+
+.PHONY: synth-unit
+
+synth-unit:
+	$(if $(TOP),,$(error UNIT must be fetch or issue))
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts for the ASAP7 libraries))
+	@mkdir -p $(OUT)
+	@echo "synthesize $(TOP) into $(OUT)"
+	$(call synth_cmd,$(TOP),syn/units/$(UNIT).f,syn/units/$(UNIT).sdc,$(OUT)) > $(OUT)/$(TOP).log
+	@cat $(OUT)/$(TOP).area.rpt $(OUT)/$(TOP).slack.rpt
