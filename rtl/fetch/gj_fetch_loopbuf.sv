@@ -12,7 +12,6 @@ module gj_fetch_loopbuf
     /* verilator lint_off UNUSEDSIGNAL */
     input  gj_fe_bundle_t       write_bundle_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                start_i,
     input  logic          [5:0] length_i,
     input  logic                play_i,
     input  logic                pop_i,
@@ -46,6 +45,7 @@ module gj_fetch_loopbuf
   logic                   seed;
   logic                   bypass;
   entry_t                 head_entry;
+  logic                   read_room;
   logic                   read_issue;
   logic                   read_pending_q;
   logic   [IndexBits-1:0] read_index_q;
@@ -64,7 +64,7 @@ module gj_fetch_loopbuf
       .Width(EntryBits)
   ) u_ram (
       .clk_i  (clk_i),
-      .re_i   (read_issue),
+      .re_i   (read_room),
       .raddr_i(read_index_q),
       .rdata_o(read_entry),
       .we_i   (write_i),
@@ -97,9 +97,12 @@ module gj_fetch_loopbuf
   );
 
   // Read ahead while the prefetch queue has room
-  assign read_issue = play_i && !flush_i
-                   && ({1'b0, fifo_count} + {1'b0, read_pending_q} < 3'(PrefetchDepth));
+  assign read_room  = play_i && ({1'b0, fifo_count} + {1'b0, read_pending_q} < 3'(PrefetchDepth));
+  assign read_issue = read_room && !flush_i;
 
+  // Load the playback pointers in every idle cycle and step them without the flush, so the late
+  // start and end decisions reach none of them. A flush always ends playback, and the pointers are
+  // reloaded before the next one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_pending_q <= 1'b0;
@@ -107,10 +110,10 @@ module gj_fetch_loopbuf
       last_index_q   <= '0;
     end else begin
       read_pending_q <= read_issue;
-      if (start_i) begin
+      if (!play_i) begin
         last_index_q <= IndexBits'(length_i - 6'd1);
         read_index_q <= (length_i > 6'(SeedEntries)) ? IndexBits'(SeedEntries) : '0;
-      end else if (read_issue) begin
+      end else if (read_room) begin
         read_index_q <= (read_index_q == last_index_q) ? '0 : read_index_q + 1'b1;
       end
     end
@@ -120,7 +123,7 @@ module gj_fetch_loopbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_index_q <= '0;
-    end else if (start_i) begin
+    end else if (!play_i) begin
       head_index_q <= '0;
     end else if (pop_i) begin
       head_index_q <= (head_index_q == last_index_q) ? '0 : head_index_q + 1'b1;
@@ -144,7 +147,7 @@ module gj_fetch_loopbuf
   else $error("gj_fetch_loopbuf: seed and read return in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !fifo_full)
   else $error("gj_fetch_loopbuf: prefetch overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> length_i inside {[1 : Entries]});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) length_i inside {[1 : Entries]});
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
 `endif
 

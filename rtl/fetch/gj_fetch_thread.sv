@@ -97,6 +97,8 @@ module gj_fetch_thread
   logic                                               filling_next;
   logic                                               playing_next;
   logic                                               buffer_flush;
+  logic          [PacketAddrBits-1:0]                 packet_carry;
+  logic          [PacketAddrBits-1:0]                 packet_next;
 
   // Assemble the align window
   assign second   = (head_q == LastSlot) ? '0 : head_q + 1'b1;
@@ -224,7 +226,6 @@ module gj_fetch_thread
       .write_i       (fill_write && !redirect_i.valid),
       .write_index_i (fill_index),
       .write_bundle_i(candidate),
-      .start_i       (begin_play && !redirect_i.valid),
       .length_i      ({1'b0, fill_index} + 6'd1),
       .play_i        (playing_q),
       .pop_i         (take && playing_q),
@@ -293,6 +294,16 @@ module gj_fetch_thread
   assign fetch_urgent_o = redirect_i.valid || urgent_q;
   assign fetch_packet_o = redirect_i.valid ? redirect_i.pc[PcBits-1:5] : fetch_packet_q;
 
+  // Form the next packet as a toggle mask of the early address bits, so the late grant only
+  // selects. Written as an add, it became a carry chain fed by the grant.
+  assign packet_carry[0] = 1'b1;
+
+  for (genvar i = 1; i < PacketAddrBits; i++) begin : g_carry
+    assign packet_carry[i] = &fetch_packet_o[i-1:0];
+  end
+
+  assign packet_next = fetch_packet_o ^ packet_carry;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_packet_q <= '0;
@@ -303,7 +314,7 @@ module gj_fetch_thread
       pending_q <= fetch_gnt_i && (redirect_i.valid || !loop_back);
       if (redirect_i.valid || !loop_back) begin
         if (fetch_gnt_i) begin
-          fetch_packet_q <= fetch_packet_o + 1'b1;
+          fetch_packet_q <= packet_next;
           fetch_end_q    <= fetch_packet_o == LastPacket;
           urgent_q       <= 1'b0;
         end else if (redirect_i.valid) begin
