@@ -258,7 +258,9 @@ saturates to the 16-bit range. A lane that saturates sets the thread's sticky
 saturation flag (CR STATUS bit 0), which is cleared only by MTCR. The flag is
 written with the readout's latency of 3. MFCR of STATUS reads the flag as left
 by the readouts of bundles issued at least three bundles earlier, and
-schedules that honor the latencies place it so.
+schedules that honor the latencies place it so. When an MTCR of STATUS and a
+readout that saturates meet, the flag from the readout is applied after the
+MTCR, so it remains set.
 
 Vector ALU and permute slot V2
 ------------------------------
