@@ -1,0 +1,528 @@
+// LSU unit testbench
+
+module tb_lsu;
+  import gj_pkg::*;
+
+  localparam gj_cfg_t Cfg = GjLargeCfg;
+  localparam int unsigned Threads = Cfg.threads;
+  localparam int unsigned VecBits = Cfg.vec_bits;
+  localparam int unsigned VecBytes = VecBits / 8;
+  localparam int unsigned MemBytes = Cfg.dmem_bytes;
+  localparam int unsigned Lines = MemBytes / VecBytes;
+  localparam int unsigned ThreadSpan = 48 * 1024;
+  localparam int unsigned AgentBase = Threads * ThreadSpan;
+  localparam int unsigned IssueDelay = 3;
+  localparam int unsigned LaneDelay = 3;
+  localparam int unsigned WatchdogCycles = 200000;
+
+  logic                                           clk;
+  logic                                           rst_n;
+
+  gj_mreq_t     [            1:0]                 mreq;
+  logic         [            1:0][   VecBits-1:0] mreq_data;
+  logic         [    Threads-1:0]                 kill;
+  gj_region_t   [    Threads-1:0][NumRegions-1:0] regions;
+  gj_mfault_t   [            1:0]                 mfault;
+  gj_mdest_t    [            1:0]                 mloss;
+  gj_mdest_t    [ReturnLanes-1:0]                 mland;
+  gj_lane_t     [ReturnLanes-1:0]                 lane;
+  logic         [ReturnLanes-1:0][   VecBits-1:0] lane_data;
+  logic         [    Threads-1:0][           3:0] credit_ret;
+  logic         [    Threads-1:0]                 replay_empty;
+  gj_bank_req_t                                   dma_wr_req;
+  logic         [   VecBytes-1:0]                 dma_wr_mask;
+  logic         [    VecBits-1:0]                 dma_wr_data;
+  logic                                           dma_wr_gnt;
+  gj_bank_req_t                                   dma_rd_req;
+  logic                                           dma_rd_gnt;
+  logic                                           dma_rd_valid;
+  logic         [    VecBits-1:0]                 dma_rd_data;
+  gj_bank_req_t                                   host_req;
+  logic         [   VecBytes-1:0]                 host_mask;
+  logic         [    VecBits-1:0]                 host_wdata;
+  logic                                           host_gnt;
+  logic                                           host_rvalid;
+  logic         [    VecBits-1:0]                 host_rdata;
+  logic                                           perf_clear;
+  gj_lsu_perf_t                                   perf;
+
+  gj_lsu #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .mreq_i        (mreq),
+      .mreq_data_i   (mreq_data),
+      .kill_i        (kill),
+      .regions_i     (regions),
+      .mfault_o      (mfault),
+      .mloss_o       (mloss),
+      .mland_o       (mland),
+      .lane_o        (lane),
+      .lane_data_o   (lane_data),
+      .credit_ret_o  (credit_ret),
+      .replay_empty_o(replay_empty),
+      .dma_wr_req_i  (dma_wr_req),
+      .dma_wr_mask_i (dma_wr_mask),
+      .dma_wr_data_i (dma_wr_data),
+      .dma_wr_gnt_o  (dma_wr_gnt),
+      .dma_rd_req_i  (dma_rd_req),
+      .dma_rd_gnt_o  (dma_rd_gnt),
+      .dma_rd_valid_o(dma_rd_valid),
+      .dma_rd_data_o (dma_rd_data),
+      .host_req_i    (host_req),
+      .host_mask_i   (host_mask),
+      .host_wdata_i  (host_wdata),
+      .host_gnt_o    (host_gnt),
+      .host_rvalid_o (host_rvalid),
+      .host_rdata_o  (host_rdata),
+      .perf_clear_i  (perf_clear),
+      .perf_o        (perf)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Reference memory: each thread's program-order image, plus the agents' region
+  byte unsigned image[MemBytes];
+
+  // Outstanding loads by thread and destination
+  typedef struct {
+    logic [VecBits-1:0] expect_data;
+    int                 ex2_cycle;
+    int                 due;
+    bit                 replayed;
+  } pending_t;
+
+  pending_t               pending        [   Threads] [32];
+  bit                     pending_valid  [   Threads] [32];
+
+  // Issue pipeline from IS to EX2
+  gj_mreq_t               pipe_req       [IssueDelay] [ 2];
+  logic     [VecBits-1:0] pipe_data      [IssueDelay] [ 2];
+
+  int                     cycle;
+  int                     credits        [   Threads];
+  int                     returned       [   Threads];
+  int                     next_dest      [   Threads];
+  int                     errors;
+  int                     loads_checked;
+  int                     stall_cycles;
+  int                     replay_waits   [         $];
+  int                     dma_rd_expect_q[         $];
+  logic     [VecBits-1:0] dma_rd_data_q  [         $];
+  logic     [VecBits-1:0] host_rd_data_q [         $];
+  int                     store_percent;
+  int                     kill_percent;
+  int                     run_cycles;
+  string                  mode;
+
+  // Random traffic knobs
+  function automatic logic [31:0] random_addr(int thread, bit vector, int size);
+    logic [31:0] addr;
+    addr = ThreadSpan * thread + $urandom_range(0, ThreadSpan - VecBytes - 1);
+    if (vector) addr[0] = 1'b0;
+    else addr = addr & ~((32'd1 << size) - 1);
+    return addr;
+  endfunction
+
+  function automatic int access_bytes(gj_mreq_t req);
+    return req.vector ? VecBytes : (1 << req.size);
+  endfunction
+
+  // Apply an access in program order at EX2 and return the expected load value
+  function automatic logic [VecBits-1:0] reference_access(gj_mreq_t req, logic [VecBits-1:0] data);
+    logic [VecBits-1:0] result;
+    int                 bytes;
+    result = '0;
+    bytes  = access_bytes(req);
+    for (int k = 0; k < bytes; k++) begin
+      int address;
+      address = (req.addr + k) % MemBytes;
+      if (req.store) image[address] = data[8*k+:8];
+      else result[8*k+:8] = image[address];
+    end
+    if (!req.store && !req.vector) begin
+      if (req.size == 0) result[31:8] = {24{req.sign && result[7]}};
+      if (req.size == 1) result[31:16] = {16{req.sign && result[15]}};
+    end
+    return result;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // Reset the design and the reference
+  task automatic reset_all();
+    rst_n = 1'b0;
+    mreq = '0;
+    mreq_data = '0;
+    kill = '0;
+    dma_wr_req = '0;
+    dma_rd_req = '0;
+    host_req = '0;
+    perf_clear = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      credits[t]   = MemCredits;
+      next_dest[t] = 0;
+      for (int d = 0; d < 32; d++) pending_valid[t][d] = 0;
+    end
+    for (int i = 0; i < IssueDelay; i++) begin
+      pipe_req[i][0] = '0;
+      pipe_req[i][1] = '0;
+    end
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Build one memory operation for a thread
+  function automatic gj_mreq_t make_req(int thread, bit enc_m1, bit vector_only);
+    gj_mreq_t req;
+    req = '0;
+    req.valid = 1'b1;
+    req.exec = ($urandom_range(0, 99) < 97);
+    req.thread = ThreadBits'(thread);
+    req.enc_m1 = enc_m1;
+    req.store = ($urandom_range(0, 99) < store_percent);
+    req.vector = vector_only || ($urandom_range(0, 3) != 0);
+    req.size = 2'($urandom_range(0, 2));
+    req.sign = 1'($urandom_range(0, 1));
+    req.addr = random_addr(thread, req.vector, req.size);
+    req.dest = 5'(next_dest[thread]);
+    return req;
+  endfunction
+
+  // Issue stage: two memory slots every cycle
+  task automatic issue_cycle(bit vector_only, bit same_line_pairs);
+    gj_mreq_t req[2];
+    logic [VecBits-1:0] data[2];
+    int first;
+    int second;
+    bit pair;
+    req[0] = '0;
+    req[1] = '0;
+    first  = $urandom_range(0, Threads - 1);
+    pair   = $urandom_range(0, 1);
+    second = pair ? first : (first + 1 + $urandom_range(0, Threads - 2)) % Threads;
+    if (pair) begin
+      if (credits[first] >= 2) begin
+        req[0] = make_req(first, 1'b0, vector_only);
+        if (!req[0].store) next_dest[first] = (next_dest[first] + 1) % 32;
+        req[1] = make_req(first, 1'b1, vector_only);
+        if (same_line_pairs && $urandom_range(0, 1))
+          req[1].addr = req[0].addr + 32'($urandom_range(0, 8) * 2);
+        if (!req[1].vector) req[1].addr = req[1].addr & ~((32'd1 << req[1].size) - 1);
+        else req[1].addr[0] = 1'b0;
+        if (!req[1].store) next_dest[first] = (next_dest[first] + 1) % 32;
+        credits[first] -= 2;
+      end else begin
+        stall_cycles++;
+      end
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        int t;
+        t = s ? second : first;
+        if (credits[t] >= 1) begin
+          req[s] = make_req(t, 1'($urandom_range(0, 1)), vector_only);
+          if (!req[s].store) next_dest[t] = (next_dest[t] + 1) % 32;
+          credits[t] -= 1;
+        end else begin
+          stall_cycles++;
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      for (int w = 0; w < VecBits / 32; w++) data[s][32*w+:32] = $urandom();
+    end
+    for (int i = IssueDelay - 1; i > 0; i--) begin
+      pipe_req[i]  = pipe_req[i-1];
+      pipe_data[i] = pipe_data[i-1];
+    end
+    pipe_req[0]  = req;
+    pipe_data[0] = data;
+  endtask
+
+  // EX2: drive the oldest bundle, resolve expected values in encoded order
+  task automatic ex2_cycle();
+    gj_mreq_t req[2];
+    int order[2];
+    req = pipe_req[IssueDelay-1];
+    mreq[0] = req[0];
+    mreq[1] = req[1];
+    mreq_data[0] = pipe_data[IssueDelay-1][0];
+    mreq_data[1] = pipe_data[IssueDelay-1][1];
+    kill = '0;
+    order[0] = (req[0].valid && req[1].valid && req[0].thread == req[1].thread && req[0].enc_m1) ? 1 : 0;
+    order[1] = 1 - order[0];
+    for (int i = 0; i < 2; i++) begin
+      int s;
+      s = order[i];
+      if (req[s].valid && req[s].exec) begin
+        logic [VecBits-1:0] value;
+        value = reference_access(req[s], mreq_data[s]);
+        if (!req[s].store) begin
+          if (pending_valid[req[s].thread][req[s].dest])
+            fail("destination reused while its load is pending");
+          pending[req[s].thread][req[s].dest].expect_data = value;
+          pending[req[s].thread][req[s].dest].ex2_cycle = cycle;
+          pending[req[s].thread][req[s].dest].due = cycle + LaneDelay;
+          pending[req[s].thread][req[s].dest].replayed = 0;
+          pending_valid[req[s].thread][req[s].dest] = 1;
+        end
+      end
+    end
+  endtask
+
+  // Check what the design reported in the EX2 cycle
+  task automatic check_ex2();
+    for (int s = 0; s < 2; s++) begin
+      if (mfault[s].valid) fail($sformatf("unexpected fault on slot %0d", s));
+      if (mloss[s].valid) begin
+        if (!pending_valid[mloss[s].thread][mloss[s].dest]) fail("loss report for no pending load");
+        pending[mloss[s].thread][mloss[s].dest].due = -1;
+        pending[mloss[s].thread][mloss[s].dest].replayed = 1;
+      end
+    end
+    for (int l = 0; l < ReturnLanes; l++) begin
+      if (mland[l].valid) begin
+        if (!pending_valid[mland[l].thread][mland[l].dest])
+          fail("landing report for no pending load");
+        else if (!pending[mland[l].thread][mland[l].dest].replayed)
+          fail("landing report for a load that was not lost");
+        else begin
+          pending[mland[l].thread][mland[l].dest].due = cycle + LaneDelay;
+          replay_waits.push_back(cycle - pending[mland[l].thread][mland[l].dest].ex2_cycle);
+        end
+      end
+    end
+  endtask
+
+  // Check the lanes against the reference
+  task automatic check_lanes();
+    for (int l = 0; l < ReturnLanes; l++) begin
+      if (lane[l].valid) begin
+        if (!pending_valid[lane[l].thread][lane[l].idx]) begin
+          fail($sformatf("lane %0d returned an unknown load", l));
+        end else begin
+          pending_t p;
+          p = pending[lane[l].thread][lane[l].idx];
+          if (p.due != cycle) fail($sformatf("lane %0d load due at %0d", l, p.due));
+          if (lane_data[l] !== p.expect_data) begin
+            fail($sformatf(
+                 "lane %0d thread %0d dest %0d data mismatch", l, lane[l].thread, lane[l].idx));
+          end
+          pending_valid[lane[l].thread][lane[l].idx] = 0;
+          loads_checked++;
+        end
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      for (int d = 0; d < 32; d++) begin
+        if (pending_valid[t][d] && pending[t][d].due >= 0 && pending[t][d].due < cycle) begin
+          fail($sformatf("thread %0d dest %0d never returned", t, d));
+          pending_valid[t][d] = 0;
+        end
+      end
+    end
+  endtask
+
+  // DMA streams at full rate and an occasional host access, in their own region
+  bit wr_granted;
+  bit rd_granted;
+  bit host_granted;
+
+  task automatic agents_cycle();
+    wr_granted   = dma_wr_req.valid && dma_wr_gnt;
+    rd_granted   = dma_rd_req.valid && dma_rd_gnt;
+    host_granted = host_req.valid && host_gnt;
+    if (dma_wr_req.valid && dma_wr_gnt) begin
+      for (int k = 0; k < VecBytes; k++) begin
+        if (dma_wr_mask[k]) image[dma_wr_req.line*VecBytes+k] = dma_wr_data[8*k+:8];
+      end
+    end
+    if (dma_rd_req.valid && dma_rd_gnt) begin
+      logic [VecBits-1:0] expect_line;
+      for (int k = 0; k < VecBytes; k++) expect_line[8*k+:8] = image[dma_rd_req.line*VecBytes+k];
+      dma_rd_data_q.push_back(expect_line);
+    end
+    if (host_req.valid && host_gnt) begin
+      if (host_req.write) begin
+        for (int k = 0; k < VecBytes; k++) begin
+          if (host_mask[k]) image[host_req.line*VecBytes+k] = host_wdata[8*k+:8];
+        end
+      end else begin
+        logic [VecBits-1:0] expect_line;
+        for (int k = 0; k < VecBytes; k++) expect_line[8*k+:8] = image[host_req.line*VecBytes+k];
+        host_rd_data_q.push_back(expect_line);
+      end
+    end
+  endtask
+
+  // Requests end at the edge that takes them
+  task automatic agents_release();
+    if (wr_granted) dma_wr_req.valid = 1'b0;
+    if (rd_granted) dma_rd_req.valid = 1'b0;
+    if (host_granted) host_req.valid = 1'b0;
+  endtask
+
+  task automatic agents_request();
+    if (!dma_wr_req.valid) begin
+      dma_wr_req.valid = 1'b1;
+      dma_wr_req.write = 1'b1;
+      dma_wr_req.line  = LineBits'($urandom_range(AgentBase / VecBytes, Lines - 1));
+      for (int w = 0; w < VecBits / 32; w++) dma_wr_data[32*w+:32] = $urandom();
+      dma_wr_mask = {VecBytes{1'b1}};
+      if ($urandom_range(0, 3) == 0) dma_wr_mask = dma_wr_mask >> $urandom_range(1, VecBytes - 1);
+    end
+    if (!dma_rd_req.valid) begin
+      dma_rd_req.valid = 1'b1;
+      dma_rd_req.line  = LineBits'($urandom_range(AgentBase / VecBytes, Lines - 1));
+    end
+    if (!host_req.valid && $urandom_range(0, 15) == 0) begin
+      host_req.valid = 1'b1;
+      host_req.write = 1'($urandom_range(0, 1));
+      host_req.line  = LineBits'($urandom_range(AgentBase / VecBytes, Lines - 1));
+      for (int w = 0; w < VecBits / 32; w++) host_wdata[32*w+:32] = $urandom();
+      host_mask = {VecBytes{1'b1}} << $urandom_range(0, VecBytes - 1);
+    end
+  endtask
+
+  // Returns two cycles after the grant
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dma_rd_valid) begin
+        if (dma_rd_data_q.size() == 0) fail("DMA read data with no grant");
+        else if (dma_rd_data !== dma_rd_data_q.pop_front()) fail("DMA read data mismatch");
+      end
+      if (host_rvalid) begin
+        if (host_rd_data_q.size() == 0) fail("host read data with no grant");
+        else if (host_rdata !== host_rd_data_q.pop_front()) fail("host read data mismatch");
+      end
+    end
+  end
+
+  // One clock of the whole environment
+  task automatic step(bit vector_only, bit same_line_pairs, bit idle);
+    @(negedge clk);
+    cycle++;
+    ex2_cycle();
+    if (idle) begin
+      for (int i = IssueDelay - 1; i > 0; i--) begin
+        pipe_req[i]  = pipe_req[i-1];
+        pipe_data[i] = pipe_data[i-1];
+      end
+      pipe_req[0][0] = '0;
+      pipe_req[0][1] = '0;
+    end else begin
+      issue_cycle(vector_only, same_line_pairs);
+    end
+    agents_request();
+    #2;
+    check_ex2();
+    check_lanes();
+    agents_cycle();
+    for (int t = 0; t < Threads; t++) returned[t] = credit_ret[t];
+    @(posedge clk);
+    #1;
+    agents_release();
+
+    // Credits come back at the edge
+    for (int t = 0; t < Threads; t++) begin
+      credits[t] += returned[t];
+      if (credits[t] > MemCredits) fail($sformatf("thread %0d credits above %0d", t, MemCredits));
+    end
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: cycle limit reached");
+  endtask
+
+  task automatic drain();
+    int guard;
+    guard = 0;
+    while (guard < 200) begin
+      step(1'b0, 1'b0, 1'b1);
+      guard++;
+    end
+    for (int t = 0; t < Threads; t++) begin
+      if (credits[t] != MemCredits)
+        fail($sformatf("thread %0d ends with %0d credits", t, credits[t]));
+      if (!replay_empty[t]) fail($sformatf("thread %0d replay buffer not empty", t));
+      for (int d = 0; d < 32; d++) begin
+        if (pending_valid[t][d]) fail($sformatf("thread %0d dest %0d still pending", t, d));
+      end
+    end
+  endtask
+
+  // Report the targets of a run
+  task automatic report(string name);
+    int sorted  [$];
+    int longest;
+    int p99;
+    sorted = replay_waits;
+    sorted.sort();
+    longest = sorted.size() ? sorted[sorted.size()-1] : 0;
+    p99 = sorted.size() ? sorted[(sorted.size()*99)/100] : 0;
+    $display(
+        "%s: %0d loads checked, %0d replayed loads, longest wait %0d, p99 %0d, issue-stall cycles %0d",
+        name, loads_checked, sorted.size(), longest, p99, stall_cycles);
+    $display(
+        "%s: design counters replays %0d, waits 1-3 %0d, 4-12 %0d, over 12 %0d, max %0d, bank conflicts %0d",
+        name, perf.replays, perf.wait_short, perf.wait_mid, perf.wait_long, perf.wait_max,
+        perf.bank_conflicts);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    loads_checked = 0;
+    stall_cycles = 0;
+    store_percent = 50;
+    run_cycles = 4000;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    void'($value$plusargs("cycles=%d", run_cycles));
+    void'($value$plusargs("stores=%d", store_percent));
+    for (int t = 0; t < Threads; t++) begin
+      for (int r = 0; r < NumRegions; r++) regions[t][r] = '0;
+      regions[t][0] = '{
+          enable: 1'b1,
+          read: 1'b1,
+          write: 1'b1,
+          exec: 1'b1,
+          base: 32'h0,
+          limit: 32'hffff_ffff
+      };
+    end
+    for (int a = 0; a < MemBytes; a++) image[a] = 8'h00;
+    reset_all();
+
+    // Clear the memory through the host so that the reference starts known
+    $display("tb_lsu: clearing memory");
+    for (int line = 0; line < Lines; line++) begin
+      host_req   = '{valid: 1'b1, write: 1'b1, line: LineBits'(line)};
+      host_mask  = '1;
+      host_wdata = '0;
+      @(negedge clk);
+      while (!host_gnt) @(negedge clk);
+      @(posedge clk);
+      #1;
+    end
+    host_req   = '0;
+    perf_clear = 1'b1;
+    @(posedge clk);
+    #1 perf_clear = 1'b0;
+
+    $display("tb_lsu: mode %s, %0d cycles, %0d%% stores", mode, run_cycles, store_percent);
+    for (int i = 0; i < run_cycles; i++) begin
+      step(mode == "vector", mode == "pairs", 1'b0);
+      if (i % 1000 == 999) $display("tb_lsu: %0d cycles, %0d loads checked", i + 1, loads_checked);
+    end
+    drain();
+    report(mode);
+
+    if (errors != 0) $fatal(1, "tb_lsu: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
