@@ -2,10 +2,14 @@
 # Draw mutant lines and write the table
 set -euo pipefail
 
-table=dv/mutants/table.rst
-helper=dv/mutants/mutate.py
+table=$(pwd)/dv/mutants/table.rst
+helper=$(pwd)/dv/mutants/mutate.py
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
+
+# Draw from the committed tree, which is what run.sh mutates
+git archive HEAD | tar -x -C "$work" --one-top-level=tree
+cd "$work/tree"
 
 # Units' own RTL, without the package, the constant table or the common wrappers
 unit_files() {
