@@ -297,6 +297,142 @@ module tb_top;
     reg_read(RegThreadBase + RegThreadStride * thread + RegPerfStall, value);
   endtask
 
+  // Port services for the system cases
+  class tb_sys_env extends gj_sys_tests_pkg::gj_sys_env;
+    function new();
+      super.new(Cfg);
+    endfunction
+
+    virtual task apb(input logic [15:0] addr, input bit write, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic error);
+      u_apb.transfer(addr, write, wdata, strb, rdata, error);
+    endtask
+
+    virtual task host_write(input logic [31:0] addr, input logic [1:0] burst,
+                            input logic [2:0] size, input gj_sys_tests_pkg::beat_t data[$],
+                            input logic [7:0] strb[$], output logic [1:0] resp);
+      u_host.write(addr, burst, size, data, strb, resp);
+    endtask
+
+    virtual task host_read(input logic [31:0] addr, input logic [1:0] burst, input logic [2:0] size,
+                           input int unsigned beats, output gj_sys_tests_pkg::beat_t data[$],
+                           output logic [1:0] resp);
+      u_host.read(addr, burst, size, beats, data, resp);
+    endtask
+
+    virtual task load_program(gj_program prog);
+      tb_top.load_program(prog);
+    endtask
+
+    virtual task load_data(logic [31:0] addr, byte unsigned bytes[$]);
+      tb_top.load_data(addr, bytes);
+    endtask
+
+    virtual task read_data(input logic [31:0] addr, input int unsigned count,
+                           output byte unsigned bytes[$]);
+      tb_top.read_data(addr, count, bytes);
+    endtask
+
+    virtual task clocks(int unsigned count);
+      repeat (count) @(posedge clk);
+    endtask
+
+    virtual task irq_pulse(int unsigned line, int unsigned cycles);
+      u_irq.pulse(line, cycles);
+    endtask
+
+    virtual task wait_commit(input int unsigned thread, input logic [15:0] pc,
+                             input int unsigned limit, output bit seen);
+      seen = 1'b0;
+      repeat (limit) begin
+        @(posedge clk);
+        if (rst_n && u_dut.u_ctrl.trace_commit[thread] && u_dut.u_ctrl.trace_pc[thread] == pc) begin
+          seen = 1'b1;
+          return;
+        end
+      end
+    endtask
+
+    // Assert at once, release at the next clock edge
+    virtual task set_reset(bit active);
+      if (active) rst_n = 1'b0;
+      else rst_n <= 1'b1;
+    endtask
+
+    virtual function void abandon();
+      u_host.abandon();
+      u_apb.abandon();
+    endfunction
+
+    virtual function void host_pace(int unsigned valid_gap_pct, int unsigned ready_pct);
+      u_host.valid_gap_pct = valid_gap_pct;
+      u_host.ready_pct     = ready_pct;
+    endfunction
+
+    virtual function longint unsigned now();
+      return cycle;
+    endfunction
+
+    virtual function void trace_clear();
+      u_trace.clear();
+    endfunction
+
+    virtual function void trace_pcs(input int unsigned thread, output logic [15:0] pcs[$]);
+      pcs = u_trace.pcs[thread];
+    endfunction
+
+    virtual function void trace_writes(input int unsigned thread, input gj_kind_e kind,
+                                       input int unsigned idx, output vec_t values[$]);
+      values = u_trace.seen[thread][kind][idx];
+    endfunction
+
+    virtual function logic [MaxThreads-1:0] events();
+      return MaxThreads'(tb_top.events);
+    endfunction
+
+    virtual function logic [15:0] port_flags();
+      logic [15:0] flags = '0;
+      flags[gj_sys_tests_pkg::FlagHostAwReady] = host_rsp.aw_ready;
+      flags[gj_sys_tests_pkg::FlagHostWReady]  = host_rsp.w_ready;
+      flags[gj_sys_tests_pkg::FlagHostArReady] = host_rsp.ar_ready;
+      flags[gj_sys_tests_pkg::FlagHostBValid]  = host_rsp.b_valid;
+      flags[gj_sys_tests_pkg::FlagHostRValid]  = host_rsp.r_valid;
+      flags[gj_sys_tests_pkg::FlagDmaAwValid]  = dma_req.aw_valid;
+      flags[gj_sys_tests_pkg::FlagDmaWValid]   = dma_req.w_valid;
+      flags[gj_sys_tests_pkg::FlagDmaArValid]  = dma_req.ar_valid;
+      flags[gj_sys_tests_pkg::FlagDmaRReady]   = dma_req.r_ready;
+      flags[gj_sys_tests_pkg::FlagDmaBReady]   = dma_req.b_ready;
+      flags[gj_sys_tests_pkg::FlagApbReady]    = apb_req.psel && apb_req.penable && apb_rsp.pready;
+      return flags;
+    endfunction
+
+    virtual function void sys_poke(logic [39:0] addr, byte unsigned value);
+      u_mem.poke(addr, value);
+    endfunction
+
+    virtual function byte unsigned sys_peek(logic [39:0] addr);
+      return u_mem.peek(addr);
+    endfunction
+
+    virtual function void sys_errors(bit enable, logic [39:0] lo, logic [39:0] hi);
+      u_mem.error_en = enable;
+      u_mem.error_lo = lo;
+      u_mem.error_hi = hi;
+    endfunction
+  endclass
+
+  // Run a system case and count its errors and the bus models' protocol errors
+  task automatic run_sys(string name, int seed);
+    tb_sys_env env = new();
+    bit        known;
+    gj_sys_tests_pkg::run_sys_case(name, env, seed, known);
+    if (!known) begin
+      $error("no system case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
   initial begin
     string       name;
     int          seed;
@@ -306,8 +442,20 @@ module tb_top;
     if (!$value$plusargs("max_cycles=%d", watchdog_limit)) watchdog_limit = 2_000_000;
     $display("tb_top: test %s, seed %0d, %0d threads, %0d-bit vectors", name, seed, Threads,
              Cfg.vec_bits);
+    // Give the asynchronous reset a falling edge after the start values settle
+    rst_n = 1'b1;
+    #100ps;
     rst_n = 1'b0;
     apply_reset();
+    if (name.len() > 4 && name.substr(0, 3) == "sys_") begin
+      run_sys(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
     tc = build_case(name, Cfg, seed);
     if (tc == null) begin
       $error("no test named %s", name);
