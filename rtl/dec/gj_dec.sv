@@ -73,6 +73,7 @@ module gj_dec
     logic          [   SbRegs-1:0]                          is_load_q;
     logic          [   SbRegs-1:0]                          is_src_q;
     logic          [   SbRegs-1:0]                          is_late_q;
+    logic                                                   is_ok_q;
 
     logic                                                   accept;
     logic                                                   is_free;
@@ -97,7 +98,7 @@ module gj_dec
     logic                                                   write_twice;
     logic                                                   no_stop;
     logic                                                   bundle_legal;
-    gj_fault_e                                              fault;
+    logic                                                   bundle_ok;
     gj_op_t        [ NumSlots-1:0]                          slot_ops;
     gj_binfo_t                                              info;
     logic          [   SbRegs-1:0]                          dst_mask;
@@ -166,21 +167,13 @@ module gj_dec
     assign no_stop = in.num_ops == 4'(PacketOps) && !in.ops[PacketOps-1][31];
     assign bundle_legal = &(legal | ~present) && !slot_twice && !write_twice && !no_stop;
 
-    always_comb begin
-      if (in.fault != FaultNone) begin
-        fault = in.fault;
-      end else if (!bundle_legal) begin
-        fault = FaultIllegal;
-      end else begin
-        fault = FaultNone;
-      end
-    end
+    assign bundle_ok = in.fault == FaultNone && bundle_legal;
 
-    // Place operations on their encoded slots
+    // Place operations on their encoded slots, legality is applied at the IS output
     always_comb begin
       slot_ops = '0;
       for (int i = 0; i < PacketOps; i++) begin
-        if (present[i] && fault == FaultNone) begin
+        if (present[i]) begin
           slot_ops[op[i].enc_slot]         = op[i];
           slot_ops[op[i].enc_slot].thread  = ThreadBits'(t);
           slot_ops[op[i].enc_slot].pc      = in.pc;
@@ -195,26 +188,24 @@ module gj_dec
       info.valid   = 1'b1;
       info.pc      = in.pc;
       info.next_pc = in.next_pc;
-      info.fault   = fault;
+      info.fault   = in.fault;
+      info.num_ops = in.num_ops;
       dst_mask     = '0;
       lat_mask     = '0;
       load_mask    = '0;
       src_mask     = '0;
       late_mask    = '0;
-      if (fault == FaultNone) begin
-        info.num_ops = in.num_ops;
-        for (int i = 0; i < PacketOps; i++) begin
-          if (present[i]) begin
-            info.ctl |= ctl[i];
-            info.num_mem += 2'(mem[i]);
-            src_mask |= src[i];
-            late_mask |= src_late[i];
-            for (int k = 0; k < 2; k++) begin
-              if (dst_en[i][k]) begin
-                dst_mask[dst_idx[i][k]]  = 1'b1;
-                lat_mask[dst_idx[i][k]]  = dst_lat[i][k];
-                load_mask[dst_idx[i][k]] = dst_load[i][k];
-              end
+      for (int i = 0; i < PacketOps; i++) begin
+        if (present[i]) begin
+          info.ctl |= ctl[i];
+          info.num_mem += 2'(mem[i]);
+          src_mask |= src[i];
+          late_mask |= src_late[i];
+          for (int k = 0; k < 2; k++) begin
+            if (dst_en[i][k]) begin
+              dst_mask[dst_idx[i][k]]  = 1'b1;
+              lat_mask[dst_idx[i][k]]  = dst_lat[i][k];
+              load_mask[dst_idx[i][k]] = dst_load[i][k];
             end
           end
         end
@@ -264,43 +255,57 @@ module gj_dec
         is_load_q <= load_mask;
         is_src_q  <= src_mask;
         is_late_q <= late_mask;
+        is_ok_q   <= bundle_ok;
       end
     end
 
-    // Scoreboard
+    // Scoreboard, blind to a faulted bundle
     gj_dec_sb #(
         .SbRegs(SbRegs)
     ) u_sb (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .issue_i   (issue_i[t]),
-        .dst_i     (is_dst_q),
+        .dst_i     (is_dst_q & {SbRegs{is_ok_q}}),
         .dst_lat_i (is_lat_q),
         .dst_load_i(is_load_q),
-        .src_i     (is_src_q),
-        .src_late_i(is_late_q),
+        .src_i     (is_src_q & {SbRegs{is_ok_q}}),
+        .src_late_i(is_late_q & {SbRegs{is_ok_q}}),
         .loss_i    (loss[t]),
         .land_i    (land[t]),
         .ready_o   (sb_ready)
     );
 
-    // Show nothing while IS is empty
+    // Show nothing while IS is empty, and turn a faulted bundle into a record
     always_comb begin
       is_ops_o[t] = is_ops_q;
       for (int s = 0; s < NumSlots; s++) begin
-        is_ops_o[t][s].valid = is_valid_q && is_ops_q[s].valid;
+        is_ops_o[t][s].valid = is_valid_q && is_ok_q && is_ops_q[s].valid;
       end
       is_info_o[t]       = is_info_q;
       is_info_o[t].valid = is_valid_q;
+      if (!is_ok_q) begin
+        is_info_o[t].num_ops = '0;
+        is_info_o[t].num_mem = '0;
+        is_info_o[t].ctl     = 1'b0;
+        if (is_info_q.fault == FaultNone) is_info_o[t].fault = FaultIllegal;
+      end
     end
 
     assign is_ready_o[t] = is_valid_q && sb_ready;
 
 `ifndef SYNTHESIS
+    logic [NumSlots-1:0] shown_valid;
+
+    for (genvar s = 0; s < NumSlots; s++) begin : g_shown
+      assign shown_valid[s] = is_ops_o[t][s].valid;
+    end
+
     assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i[t] |-> is_ready_o[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) de_valid_q |-> is_valid_q);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        is_valid_q && is_info_q.fault != FaultNone |-> is_ops_q == '0 && is_info_q.num_mem == '0);
+        is_valid_q && is_info_o[t].fault != FaultNone |->
+        shown_valid == '0 && is_info_o[t].num_mem == '0 && !is_info_o[t].ctl);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         de_valid_q && !is_free && !redirect_i[t].valid |=> de_valid_q && $stable(
         de_q
