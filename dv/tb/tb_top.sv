@@ -5,6 +5,7 @@ module tb_top;
   import gj_asm_pkg::*;
   import gj_ref_pkg::*;
   import gj_tests_pkg::*;
+  import gj_kernels_pkg::*;
 
 `ifdef GJ_SMALL
   localparam gj_cfg_t Cfg = GjSmallCfg;
@@ -37,6 +38,18 @@ module tb_top;
   localparam logic [15:0] RegPerfStall = 16'h0048;
   localparam logic [31:0] RunStart = 32'h1;
   localparam logic [31:0] RunHalt = 32'h2;
+  localparam logic [15:0] RegPerfCtrl = 16'h0010;
+  localparam logic [15:0] RegCycleLo = 16'h0014;
+  localparam logic [15:0] RegDmaBeats = 16'h001c;
+  localparam logic [15:0] RegIssueStall = 16'h0020;
+  localparam logic [15:0] RegReplays = 16'h0024;
+  localparam logic [15:0] RegWaitShort = 16'h0028;
+  localparam logic [15:0] RegWaitMid = 16'h002c;
+  localparam logic [15:0] RegWaitLong = 16'h0030;
+  localparam logic [15:0] RegWaitMax = 16'h0034;
+  localparam logic [15:0] RegBankConflicts = 16'h0038;
+  localparam logic [15:0] RegPerfOps = 16'h0044;
+  localparam logic [15:0] RegDmaWindow = 16'h8000;
   localparam int unsigned StatusStateLsb = 0;
   localparam int unsigned StatusCauseLsb = 4;
 
@@ -238,7 +251,9 @@ module tb_top;
     for (int unsigned t = 0; t < Threads; t++) if (mask[t]) load_program(tc.progs[t]);
     foreach (tc.data_addr[i]) load_data(tc.data_addr[i], tc.data[i]);
     u_trace.clear();
+    before_start(tc);
     for (int unsigned t = 0; t < Threads; t++) if (mask[t]) start_thread(t, 16'(tc.progs[t].base));
+    after_start(tc);
     wait_halted(mask, tc.max_cycles, status);
 
     // Compare halt causes and traces
@@ -433,6 +448,260 @@ module tb_top;
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
+
+  // Kernel cases and the performance targets
+
+  task automatic thread_reg_read(int unsigned thread, logic [15:0] offset,
+                                 output logic [31:0] value);
+    reg_read(RegThreadBase + RegThreadStride * thread + offset, value);
+  endtask
+
+  task automatic dma_reg_write(int unsigned channel, int unsigned index, logic [31:0] value);
+    reg_write(RegDmaWindow + 16'(32 * channel + 4 * index), value);
+  endtask
+
+  task automatic dma_reg_read(int unsigned channel, int unsigned index, output logic [31:0] value);
+    reg_read(RegDmaWindow + 16'(32 * channel + 4 * index), value);
+  endtask
+
+  // Start a 2D transfer on one channel, rows of row_bytes each
+  task automatic dma_start(int unsigned channel, bit outbound, logic [39:0] sys_addr,
+                           logic [31:0] local_addr, int unsigned row_bytes, int unsigned rows,
+                           int unsigned sys_stride, int unsigned max_len);
+    dma_reg_write(channel, 2, sys_addr[31:0]);
+    dma_reg_write(channel, 3, 32'(sys_addr[39:32]));
+    dma_reg_write(channel, 4, local_addr);
+    dma_reg_write(channel, 5, {16'(rows), 16'(row_bytes)});
+    dma_reg_write(channel, 6, sys_stride);
+    dma_reg_write(channel, 7, row_bytes);
+    dma_reg_write(channel, 0, {16'h0, 8'(max_len), 5'h0, outbound, 2'b01});
+  endtask
+
+  // Let the memory model answer every beat at once, after its burst latency
+  task automatic memory_full_rate();
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct  = 100;
+    u_mem.ar_ready_pct = 100;
+    u_mem.r_valid_pct  = 100;
+    u_mem.b_valid_pct  = 100;
+    u_mem.latency_min  = 20;
+    u_mem.latency_max  = 200;
+  endtask
+
+  task automatic before_start(gj_test_case tc);
+    gj_kernel_case kc;
+    if (!$cast(kc, tc) || !kc.start_dma) return;
+    memory_full_rate();
+    reg_write(RegPerfCtrl, 32'h1);
+  endtask
+
+  task automatic after_start(gj_test_case tc);
+    gj_kernel_case kc;
+    if (!$cast(kc, tc)) return;
+    if (kc.start_dma) dma_start(0, 1'b0, 40'h10_0004, 32'h2_0000, 2048, 64, 8192, 15);
+    if (kc.window != 0) measure_window(kc);
+  endtask
+
+  // Operations of every thread of the case over a window of cycles
+  task automatic measure_window(gj_kernel_case kc);
+    logic [31:0] first_cycle;
+    logic [31:0] last_cycle;
+    logic [31:0] first_ops[MaxThreads];
+    logic [31:0] last_ops[MaxThreads];
+    repeat (kc.warmup) @(posedge clk);
+    reg_read(RegCycleLo, first_cycle);
+    for (int unsigned t = 0; t < Threads; t++)
+      if (kc.progs[t] != null) thread_reg_read(t, RegPerfOps, first_ops[t]);
+    repeat (kc.window) @(posedge clk);
+    reg_read(RegCycleLo, last_cycle);
+    for (int unsigned t = 0; t < Threads; t++)
+      if (kc.progs[t] != null) thread_reg_read(t, RegPerfOps, last_ops[t]);
+    kc.window_cycles = 64'(last_cycle - first_cycle);
+    kc.window_ok = kc.window_cycles >= kc.window;
+    for (int unsigned t = 0; t < Threads; t++) begin
+      logic [31:0] status;
+      if (kc.progs[t] == null) continue;
+      kc.window_ops[t] = 64'(last_ops[t] - first_ops[t]);
+      thread_reg_read(t, RegStatus, status);
+      if (status[StatusStateLsb+:2] != 2'd1) begin
+        kc.window_ok = 1'b0;
+        fail($sformatf("%s: thread %0d was no longer running at the end of the window", kc.name, t
+             ));
+      end
+      $display("tb_top: %s thread %0d issued %0d operations in %0d cycles", kc.name, t,
+               kc.window_ops[t], kc.window_cycles);
+    end
+  endtask
+
+  // Read back the output regions and compare them with NumPy
+  task automatic check_kernel_output(gj_kernel_case kc);
+    byte unsigned image[];
+    image = new[Cfg.dmem_bytes];
+    foreach (kc.expect_addr[r]) begin
+      byte unsigned back[$];
+      read_data(kc.expect_addr[r], kc.expect_data[r].size(), back);
+      foreach (back[k]) image[kc.expect_addr[r]+k] = back[k];
+    end
+    errors += check_expected(kc, image, "design");
+    $display("tb_top: %s output compared with NumPy, %0d errors", kc.name, errors);
+  endtask
+
+  task automatic kernel_test(string name, int seed);
+    string outdir;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/kernels";
+    void'($system({"mkdir -p ", outdir}));
+    if (name == "kern_smt") smt_target(seed, outdir);
+    else if (name == "kern_replay") replay_target(seed);
+    else if (name == "kern_dma") dma_target();
+    else begin
+      gj_kernel_case kc = kernel_case(name, Cfg, seed, outdir);
+      if (kc == null) begin
+        fail($sformatf("no kernel case named %s", name));
+        return;
+      end
+      run_case(kc);
+      check_kernel_output(kc);
+    end
+  endtask
+
+  // Each kernel alone, then all four, over windows of the cycle counter
+  task automatic smt_target(int seed, string outdir);
+    real           alone      [4];
+    real           best = 0.0;
+    real           together;
+    gj_kernel_case kc;
+    for (int k = 0; k < 4; k++) begin
+      kc = kernel_case({"kern_", KernelNames[k], "_window"}, Cfg, seed, outdir);
+      if (kc == null) begin
+        fail("kernel case could not be built");
+        return;
+      end
+      run_case(kc);
+      check_kernel_output(kc);
+      if (!kc.window_ok) fail($sformatf("%s alone did not cover its window", KernelNames[k]));
+      alone[k] = kc.ops_per_cycle();
+      if (alone[k] > best) best = alone[k];
+      $display("tb_top: %s alone, %.3f operations per cycle", KernelNames[k], alone[k]);
+    end
+    kc = kernel_case("kern_smt", Cfg, seed, outdir);
+    if (kc == null) begin
+      fail("kernel case could not be built");
+      return;
+    end
+    run_case(kc);
+    check_kernel_output(kc);
+    together = kc.ops_per_cycle();
+    $display("tb_top: four kernels together, %.3f operations per cycle over %0d cycles", together,
+             kc.window_cycles);
+    $display("tb_top: best kernel alone %.3f, ratio %.3f, target 1.6", best,
+             best > 0.0 ? together / best : 0.0);
+    if (!kc.window_ok) fail("the four-kernel run did not cover its window");
+    if (best <= 0.0 || together < 1.6 * best)
+      fail($sformatf(
+           "SMT ratio %.3f is under the specification's 1.6", best > 0.0 ? together / best : 0.0));
+  endtask
+
+  // Random vector loads and stores on every thread while one DMA channel runs
+  task automatic replay_target(int seed);
+    gj_kernel_case kc;
+    int unsigned rounds;
+    logic [31:0] stall;
+    logic [31:0] replays;
+    logic [31:0] wait_short;
+    logic [31:0] wait_mid;
+    logic [31:0] wait_long;
+    logic [31:0] wait_max;
+    logic [31:0] conflicts;
+    logic [31:0] dma_status;
+    logic [31:0] beats;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+    kc = replay_case(Cfg, seed, rounds);
+    run_case(kc);
+    dma_reg_read(0, 1, dma_status);
+    reg_read(RegIssueStall, stall);
+    reg_read(RegReplays, replays);
+    reg_read(RegWaitShort, wait_short);
+    reg_read(RegWaitMid, wait_mid);
+    reg_read(RegWaitLong, wait_long);
+    reg_read(RegWaitMax, wait_max);
+    reg_read(RegBankConflicts, conflicts);
+    reg_read(RegDmaBeats, beats);
+    $display("tb_top: issue stalls %0d, bank conflicts %0d, replays %0d", stall, conflicts,
+             replays);
+    $display("tb_top: replay waits short %0d, middle %0d, long %0d, longest %0d cycles",
+             wait_short, wait_mid, wait_long, wait_max);
+    $display("tb_top: DMA moved %0d beats, still busy at the end: %0d", beats, dma_status[0]);
+    if (!dma_status[0])
+      fail("the DMA transfer ended before the threads, so it did not cover the run");
+    if (replays == 0) fail("no access replayed, so the replay figures were not exercised");
+    if (wait_short + wait_mid + wait_long != replays)
+      fail("the replay wait bins do not add up to the replay count");
+    if (stall != 0) fail($sformatf("%0d issue-stall cycles, the specification allows none", stall));
+    if (wait_max > 12)
+      fail($sformatf("a replay waited %0d cycles, the specification allows 12", wait_max));
+    if (real'(wait_short) < 0.99 * real'(replays))
+      fail($sformatf(
+           "%.2f%% of replays in the short bin, the 99th percentile must be within 3 cycles",
+           100.0 * real'(wait_short) / real'(replays)
+           ));
+    dma_reg_write(0, 0, 32'h2);
+  endtask
+
+  // AXI beats busy share of long 2D transfers in both directions
+  task automatic dma_target();
+    localparam logic [39:0] Source = 40'h100_0004;
+    localparam logic [39:0] Target = 40'h200_0004;
+    localparam int unsigned Rows = 64;
+    localparam int unsigned RowBytes = 4096;
+    localparam int unsigned Beats = Rows * RowBytes / 64;
+    memory_full_rate();
+    for (int dir = 0; dir < 2; dir++) begin
+      logic [31:0] base_beats;
+      logic [31:0] first_cycle;
+      logic [31:0] first_beats;
+      logic [31:0] last_cycle;
+      logic [31:0] last_beats;
+      logic [31:0] beats;
+      logic [31:0] status;
+      real         share;
+      reg_read(RegDmaBeats, base_beats);
+      dma_start(0, dir[0], dir ? Target : Source, 0, RowBytes, Rows, 2 * RowBytes, 63);
+      do reg_read(RegDmaBeats, beats); while (beats - base_beats < Beats / 16);
+      reg_read(RegCycleLo, first_cycle);
+      reg_read(RegDmaBeats, first_beats);
+      do reg_read(RegDmaBeats, beats); while (beats - base_beats < Beats - Beats / 16);
+      reg_read(RegCycleLo, last_cycle);
+      reg_read(RegDmaBeats, last_beats);
+      do dma_reg_read(0, 1, status); while (status[0]);
+      share = real'(last_beats - first_beats) / real'(last_cycle - first_cycle);
+      $display("tb_top: DMA %s, %0d beats in %0d cycles, %.1f%% busy, status %h",
+               dir ? "outbound" : "inbound", last_beats - first_beats, last_cycle - first_cycle,
+               100.0 * share, status);
+      if (status[4:1] != 4'b0001) fail($sformatf("DMA transfer ended with status %h", status));
+      if (share < 0.90)
+        fail($sformatf("DMA busy share %.1f%% is under the specification's 90%%", 100.0 * share));
+    end
+
+    // Sample the moved data: one row in, the same row out again
+    begin
+      byte unsigned back[$];
+      read_data(32'h1_0000, RowBytes, back);
+      foreach (back[k]) begin
+        if (back[k] !== u_mem.peek(Source + 40'(2 * RowBytes * 16 + k)))
+          fail($sformatf("inbound byte %0d of row 16 is %h", k, back[k]));
+        if (u_mem.peek(Target + 40'(2 * RowBytes * 16 + k)) !== back[k])
+          fail($sformatf(
+               "outbound byte %0d of row 16 is %h",
+               k,
+               u_mem.peek(
+                   Target + 40'(2 * RowBytes * 16 + k)
+               )
+               ));
+        if (errors > 20) return;
+      end
+    end
+  endtask
+
   initial begin
     string       name;
     int          seed;
@@ -449,6 +718,15 @@ module tb_top;
     apply_reset();
     if (name.len() > 4 && name.substr(0, 3) == "sys_") begin
       run_sys(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (name.substr(0, 4) == "kern_") begin
+      kernel_test(name, seed);
       if (errors != 0) begin
         $error("%0d errors", errors);
         $fatal(1, "TEST FAILED");
