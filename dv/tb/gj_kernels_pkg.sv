@@ -53,6 +53,7 @@ package gj_kernels_pkg;
     longint unsigned        window_ops   [MaxThreads];
     bit                     window_ok                      = 1'b0;
     int unsigned            min_bundles  [MaxThreads];
+    bit                     start_dma                      = 1'b0;
 
     function new(string name);
       super.new(name);
@@ -517,7 +518,7 @@ package gj_kernels_pkg;
 
   function automatic int unsigned long_repeats(gj_kernel_e kernel);
     case (kernel)
-      KernFir:  return 36;
+      KernFir:  return 40;
       KernEq:   return 72;
       KernGold: return 90;
       default:  return 100;
@@ -642,6 +643,7 @@ package gj_kernels_pkg;
                                                 int unsigned rounds);
     gj_kernel_case tc = new("kern_replay");
     tc.max_bundles = 200_000;
+    tc.start_dma   = 1'b1;
     for (int unsigned t = 0; t < cfg.threads; t++) begin
       tc.progs[t] = replay_program(t, seed, rounds);
       tc.add_random_data(t * ReplayRegion, ReplayBuffer + 4 * VecBytes, seed * 16 + t);
