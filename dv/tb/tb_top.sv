@@ -238,6 +238,7 @@ module tb_top;
       models[t] = new(Cfg, t);
       models[t].mem = image;
       models[t].load_program(tc.progs[t].base, tc.progs[t].words);
+      models[t].pc = 16'(tc.progs[t].base);
       void'(models[t].run(tc.max_bundles));
       $display("tb_top: model thread %0d ran %0d bundles, state %0d", t, models[t].bundles,
                models[t].state);
