@@ -449,9 +449,10 @@ module gj_ctrl_thread
     end
   end
 
-  // Issue is open while running, one cycle in two when stepping
-  assign run_o = state_q == StRunning && !kill_o && !(stepping_q && step_phase_q)
-              && !redirect_q.valid;
+  // Issue is open while running, one cycle in two when stepping. The same-cycle
+  // kill is left out because the scheduler applies it after placement, which
+  // keeps this output a flop decode for timing.
+  assign run_o = state_q == StRunning && !(stepping_q && step_phase_q) && !redirect_q.valid;
 
   assign redirect_o = redirect_q;
   assign ctl_release_o = commit && release_next;
