@@ -972,6 +972,8 @@ package gj_sys_tests_pkg;
     // Single steps, one bundle each
     $display("sys: single-step thread 0");
     for (int unsigned s = 0; s < 6; s++) begin
+      env.trace_pcs(0, pcs);
+      $display("sys: step %0d from PC %h", s, run.models[0].pc_trace[pcs.size()]);
       run_cmd(env, 0, RunStep);
       wait_state(env, 0, StateHalted, 2000, reached);
       env.clocks(4);
@@ -1178,6 +1180,7 @@ package gj_sys_tests_pkg;
     handler_setup(prog, counter);
     enable_interrupts(prog);
     for (int unsigned r = 1; r <= 4; r++) void'(prog.bundle('{s_movi(r, 0)}));
+    void'(prog.bundle('{s_movi(20, 0)}));
     foreach (marker[n]) begin
       int unsigned body_len = 1 + n / 4;
       int unsigned count = n % 4;
