@@ -210,3 +210,117 @@ These run without the design:
    cases_on_model_*       every directed and random case halts on the model without a fault and fits
                           its 16 KiB code window
    ====================== =========================================================================
+
+System cases
+------------
+
+The system cases drive the block only through its ports and check what a user
+of the block can see: register values, thread status, memory contents and the
+commit trace of every thread. They run in the large build on ``tb_top`` with
+``+test=NAME`` and are listed in ``dv/tests/system.list``. The cases live in
+``dv/tb/gj_sys_tests_pkg.sv``. They reach the bus models through a small class
+in ``tb_top``, so a case is a task of the package and needs no change to the
+testbench.
+
+Each thread's results are compared with the reference model running that
+thread alone. Interrupt handlers in these cases own R24, R27, R28, R29 and A5,
+keep a counter in memory and log every EPC. Their bundles and registers are
+left out of the comparison, and you check their effect through the counter
+and the log. A handler entry must start at ``VECTOR_BASE + 32 * n``, its CAUSE
+must be the line, and the first bundle after RTI must be at the EPC it read.
+
+.. table:: System cases
+
+   ===================== ==================================================================
+   Case                  What it checks
+   ===================== ==================================================================
+   sys_host_bursts       program and data memory through INCR, WRAP and FIXED bursts, narrow
+                         sizes, random strobes and strobes outside the beat, against a byte
+                         shadow, with 120 random bursts, two writes merged into one packet,
+                         and DECERR with zero read data on four unmapped addresses
+   sys_apb_regs          reset value of every register of the map, write and read-back of each
+                         writable field, ignored writes to read-only and W1C registers,
+                         semaphore read-to-take, the DMA window, PSLVERR on undefined
+                         addresses, missing thread blocks and partial strobes
+   sys_run_control       host halt, six single steps, resume and soft reset in mid-run while
+                         the other threads run on, each thread against the model
+   sys_breakpoint        four stops on one breakpoint with FAULT_PC, PC, SYS_CAUSE and
+                         ``event_o``, a resume past each, then a run to the end
+   sys_irq_basic         a disabled line, a 60-cycle pulse taken once, IRQ_PENDING, STATUS bit
+                         3 after RTI and a second interrupt
+   sys_irq_loop_end      loops of 1 to 3 bundles with counts 0 to 3, interrupted at 24 delays
+                         after a marker bundle, so that every bundle position is reached
+   sys_irq_multi         one edge on a line that all threads but the last have enabled
+   sys_fault_mac         a data permission fault in a bundle that follows VRD readouts still in
+                         flight, while the other threads replay loads into one bank, at four
+                         start offsets
+   sys_faults            illegal bundle, misaligned load, fetch past program memory and a
+                         branch out of the only execute region
+   sys_sem_barrier       two threads incrementing a shared counter under one semaphore, and a
+                         barrier of every thread with staggered arrivals in three phases
+   sys_wait_irq          WAIT woken by a pending line with interrupts off, and with interrupts
+                         on, where the handler moves EPC past the WAIT
+   sys_barrier_sleep     a thread asleep at a barrier is interrupted, soft reset or halted,
+                         and the barrier must then complete only when both threads arrive
+   sys_dma_thread        a thread programs inbound and outbound transfers with MTCR, sleeps on
+                         semaphores that the host frees on each DMA event, and processes the
+                         block in between
+   sys_dma_error_event   an AXI SLVERR beat with ERROR, the event, SYS_CAUSE cleared through
+                         APB, and EVENT causes gated by EVENT_ENABLE
+   sys_reset_traffic     block reset at three points of traffic on every port, handshakes low
+                         during reset and in the first cycle after it, a host burst and an APB
+                         read presented during reset, reset values, then a normal run
+   ===================== ==================================================================
+
+Rules the cases follow
+~~~~~~~~~~~~~~~~~~~~~~
+
+A sleeping thread takes an interrupt with the WAIT or BARRIER bundle as its
+EPC, so RTI runs that bundle again. A handler that is meant to end a WAIT
+must therefore move EPC past it with MTCR before RTI. The cases do so.
+
+A thread cannot read DMA status with MFCR, so it waits for a transfer on a
+semaphore that the host holds and frees when the channel event arrives.
+
+The global registers have no reset column in the register map. The cases
+expect every counter except CYCLE_LO to read 0 after reset and no thread to
+have run.
+
+Results
+~~~~~~~
+
+All fifteen cases were run on the design, one at a time, with the command that
+``make test`` uses for each line of a list. Eleven pass. Four fail and are listed in ``dv/known_issues.txt``:
+
+.. table:: Failing system cases
+
+   ================== ==== ===============================================================
+   Case               Seed What is seen
+   ================== ==== ===============================================================
+   sys_run_control    3    a single step from PC 0x003c, the second bundle of the loop
+                           body, after steps across the loop-back, leaves thread 0
+                           Running with no commit for 2,000 cycles (step 5 here, step 2
+                           with seed 1)
+   sys_irq_multi      7    MFCR EPC in threads 1 and 2 returns 0x007c, which is thread
+                           0's EPC, while RTI returns them to 0x4074 and 0x807c as it
+                           should
+   sys_barrier_sleep  12   after thread 0 is soft reset asleep at BARRIER mask 3, thread
+                           1 passes its BARRIER alone instead of sleeping
+   sys_sem_barrier    10   the host port's ready-in-reset assertion fails at the first
+                           clock edge, before any traffic, because the random start state
+                           can leave the synchronized reset low with no falling edge
+   ================== ==== ===============================================================
+
+The case's own checks pass in the sys_sem_barrier run, and the whole case
+passes with seed 11. Its failure affects any top-level case whose seed gives
+that start state.
+
+Limitations
+~~~~~~~~~~~
+
+The cases run in the large build only. The reset case does not check that a
+DMA burst or a host burst was in flight at the moment of reset. It only
+starts them a fixed number of cycles before. The fault case counts replays
+over the whole run but cannot show that a load of another thread sat in the
+replay buffer in the fault's own cycle. Register access to a halted thread is
+not tested, because the control unit does not provide it.
