@@ -36,6 +36,11 @@ for name in lsu_msg lsu_pipe; do
   fi
 
   # Run it within what is left of the time limit
+  left=$((limit - ($(date +%s) - start)))
+  if [ "$left" -le 0 ]; then
+    echo "model: out of time before checking $name" >&2
+    exit 1
+  fi
   echo "model: $name: checking (${left}s left)"
   timeout "$left" "$out/$name" > "$out/$name.log" 2>&1
   rc=$?
