@@ -256,6 +256,7 @@ module tb_top;
     for (int unsigned t = 0; t < Threads; t++) if (mask[t]) start_thread(t, 16'(tc.progs[t].base));
     after_start(tc);
     wait_halted(mask, tc.max_cycles, status);
+    after_halt(tc);
 
     // Compare halt causes and traces
     for (int unsigned t = 0; t < Threads; t++) begin
@@ -468,13 +469,14 @@ module tb_top;
   // Start a 2D transfer on one channel, rows of row_bytes each
   task automatic dma_start(int unsigned channel, bit outbound, logic [39:0] sys_addr,
                            logic [31:0] local_addr, int unsigned row_bytes, int unsigned rows,
-                           int unsigned sys_stride, int unsigned max_len);
+                           int unsigned sys_stride, int unsigned local_stride,
+                           int unsigned max_len);
     dma_reg_write(channel, 2, sys_addr[31:0]);
     dma_reg_write(channel, 3, 32'(sys_addr[39:32]));
     dma_reg_write(channel, 4, local_addr);
     dma_reg_write(channel, 5, {16'(rows), 16'(row_bytes)});
     dma_reg_write(channel, 6, sys_stride);
-    dma_reg_write(channel, 7, row_bytes);
+    dma_reg_write(channel, 7, local_stride);
     dma_reg_write(channel, 0, {16'h0, 8'(max_len), 5'h0, outbound, 2'b01});
   endtask
 
@@ -499,8 +501,17 @@ module tb_top;
   task automatic after_start(gj_test_case tc);
     gj_kernel_case kc;
     if (!$cast(kc, tc)) return;
-    if (kc.start_dma) dma_start(0, 1'b0, 40'h10_0004, 32'h2_0000, 2048, 64, 8192, 15);
+    if (kc.start_dma) dma_start(0, 1'b0, 40'h10_0004, 32'h2_0000, 2048, 128, 8192, 1008, 15);
     if (kc.window != 0) measure_window(kc);
+  endtask
+
+  // Sample the DMA before the read-back traffic of the comparison
+  task automatic after_halt(gj_test_case tc);
+    gj_kernel_case kc;
+    logic [31:0] status;
+    if (!$cast(kc, tc) || !kc.start_dma) return;
+    dma_reg_read(0, 1, status);
+    kc.dma_busy_end = status[0];
   endtask
 
   // Operations of every thread of the case over a window of cycles
@@ -613,12 +624,10 @@ module tb_top;
     logic [31:0] wait_long;
     logic [31:0] wait_max;
     logic [31:0] conflicts;
-    logic [31:0] dma_status;
     logic [31:0] beats;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
     kc = replay_case(Cfg, seed, rounds);
     run_case(kc);
-    dma_reg_read(0, 1, dma_status);
     reg_read(RegIssueStall, stall);
     reg_read(RegReplays, replays);
     reg_read(RegWaitShort, wait_short);
@@ -631,8 +640,9 @@ module tb_top;
              replays);
     $display("tb_top: replay waits short %0d, middle %0d, long %0d, longest %0d cycles",
              wait_short, wait_mid, wait_long, wait_max);
-    $display("tb_top: DMA moved %0d beats, still busy at the end: %0d", beats, dma_status[0]);
-    if (!dma_status[0])
+    $display("tb_top: DMA moved %0d beats, still busy when the threads halted: %0d", beats,
+             kc.dma_busy_end);
+    if (!kc.dma_busy_end)
       fail("the DMA transfer ended before the threads, so it did not cover the run");
     if (replays == 0) fail("no access replayed, so the replay figures were not exercised");
     if (wait_short + wait_mid + wait_long != replays)
@@ -666,7 +676,7 @@ module tb_top;
       logic [31:0] status;
       real         share;
       reg_read(RegDmaBeats, base_beats);
-      dma_start(0, dir[0], dir ? Target : Source, 0, RowBytes, Rows, 2 * RowBytes, 63);
+      dma_start(0, dir[0], dir ? Target : Source, 0, RowBytes, Rows, 2 * RowBytes, RowBytes, 63);
       do reg_read(RegDmaBeats, beats); while (beats - base_beats < Beats / 16);
       reg_read(RegCycleLo, first_cycle);
       reg_read(RegDmaBeats, first_beats);
