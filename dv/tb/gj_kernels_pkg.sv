@@ -54,6 +54,7 @@ package gj_kernels_pkg;
     bit                     window_ok                      = 1'b0;
     int unsigned            min_bundles  [MaxThreads];
     bit                     start_dma                      = 1'b0;
+    bit                     dma_busy_end                   = 1'b0;
 
     function new(string name);
       super.new(name);
