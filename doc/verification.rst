@@ -324,3 +324,169 @@ starts them a fixed number of cycles before. The fault case counts replays
 over the whole run but cannot show that a load of another thread sat in the
 replay buffer in the fault's own cycle. Register access to a halted thread is
 not tested, because the control unit does not provide it.
+
+Kernels and targets
+-------------------
+
+Four signal-processing kernels run as hand-scheduled programs, built with the
+assembler's encoding functions in ``dv/tb/gj_kernels_pkg.sv``. Each one runs on
+its own thread with its own code window (16 KiB from ``0x4000 * t``) and data
+region (64 KiB from ``0x10000 * t``). Each one repeats a whole pass over its data
+in a level-0 loop, so you can run it for any length without more data. The
+schedules honor the declared latencies, software-pipelined across loop
+iterations where the kernel allows it. The programs need the large build.
+
+.. table:: Kernels
+
+   ============== ====== ============================================================ ===================
+   Kernel         Thread Work per loop pass                                           Bundles per pass
+   ============== ====== ============================================================ ===================
+   FIR            0      16 complex outputs of a 32-tap filter: VCMAC on both halves, 37
+                         two accumulator pairs in turn, VRD and VOR readout
+   equalizer      1      4x4 complex matrix times a vector on 16 subcarriers:          20
+                         32 VCMUL and VCMAC, 8 VRD, 4 VOR, 20 loads, 4 stores
+   gold           2      64 soft bits: GGEN, VROT, two VSFLIP, two loads, two stores    4
+   butterfly      3      16 radix-4 butterflies: adds and subtracts, VSWAP and VCONJ    13
+                         for the rotation by -j, three twiddle products by VCMUL
+                         and VRD
+   ============== ====== ============================================================ ===================
+
+A complex product that fills a whole vector uses one accumulator per half (V0
+on half 0, V1 on half 1), because two operations of one bundle must not write
+the same accumulator. The half that an accumulator never receives stays zero
+from the initial VACLR, so one VOR merges the two readouts. Loads that run past
+the last block or group read padding that the case loads with the data, and
+stores of the pipeline's first iterations land in a scratch area below the
+output.
+
+Checks
+~~~~~~
+
+``dv/model/kernels.py`` writes each kernel's input image and expected output
+under the test's build folder when the case starts. It computes the output in
+NumPy with the instruction set's arithmetic: 40-bit wrapping accumulation,
+readout with a shift of 15, round half up and saturation, 16-bit wrapping
+vector adds, and saturating negation in VCONJ and VSFLIP. The descrambling
+sequence comes from py3gpp. The file's regions use the offsets in the
+package's ``Fir*``, ``Eq*``, ``Gold*`` and ``Fft*`` constants, which both
+files must keep equal.
+
+A kernel case passes when the usual ``tb_top`` checks pass (the commit trace
+and memory image of every thread against the reference model run alone) and
+every output byte read back through the host port equals NumPy.
+
+``kernels_on_model`` runs the same cases on the reference model without the
+design. For every thread it also checks that the model executed at least the
+bundles its loop counts require, and it replays the executed bundle sequence
+through a latency checker. That checker fails when a bundle reads or writes a
+register within the declared latency of an earlier write, allowing only
+back-to-back MAC operations into one accumulator.
+
+Target cases
+~~~~~~~~~~~~
+
+.. table:: Cases in ``dv/tests/kernels.list``
+
+   ================== ==========================================================================
+   Case               What it runs
+   ================== ==========================================================================
+   kernels_on_model   the four kernels and all four together on the reference model
+   kern_fir, ...      one kernel alone on the design (``kern_fir``, ``kern_equalizer``,
+                      ``kern_gold``, ``kern_butterfly``), about 2,500 cycles each
+   kern_all4          the four kernels at once, same lengths
+   kern_smt           each kernel alone, then all four at once, with operations per cycle
+                      measured over windows
+   kern_replay        random vector loads and stores on every thread with one DMA channel busy
+   kern_dma           a 256 KiB 2D transfer into the data memory and back out
+   ================== ==========================================================================
+
+``kern_smt`` runs each kernel alone for at least 3,000 cycles. It reads
+CYCLE_LO and the thread's PERF_OPS 500 cycles after the start and again 2,000
+cycles later. It then starts all four kernels with repeat counts that keep
+every thread running for more than 21,000 cycles alone. It reads the counters
+after 1,000 cycles and again 20,000 cycles later, and confirms that every
+thread was still running. The case fails when the total operations per cycle
+of the four is under 1.6 times the best kernel alone, and it prints both
+figures. Each run also gets the full trace and NumPy checks.
+
+``kern_replay`` gives every thread a 32-bundle loop of two vector accesses a
+bundle. Each access is a load or a store with equal chance, at a random
+unaligned or aligned address in the thread's own 16 KiB circular buffer, and
+the program is fixed by the seed. Channel 0 meanwhile moves 256 KiB inbound in
+128 overlapping rows into the upper half of the data memory, with the memory
+model answering every beat at once after 20 to 200 cycles. The case clears
+the counters before the threads start and reads them after the threads halt.
+It fails on any issue-stall cycle, on a replay wait over 12 cycles, when fewer
+than 99% of replays fall in the short bin, when no access replayed, when the
+bins do not add up to REPLAYS, or when the DMA was no longer busy when the
+threads halted.
+
+The interface chapter does not give the bounds of the replay wait bins. The
+case assumes that WAIT_SHORT counts waits of up to 3 cycles, so the 99th
+percentile is within 3 cycles exactly when WAIT_SHORT holds at least 99% of
+REPLAYS. If the LSU sets another bound, this check measures a different
+percentile.
+
+``kern_dma`` sets MAX_LEN to 63, so bursts run to the 4 KiB boundary, and
+moves 64 rows of 4 KiB with a system stride of 8 KiB. The system rows start 4
+bytes past a bus word. The case reads DMA_BEATS and CYCLE_LO once the first
+sixteenth of the beats has passed and again before the last sixteenth, so the
+first burst's latency and the drain are outside the window. It fails when
+the busy share is under 90% in either direction. It also compares one row in
+each direction with the memory model.
+
+Results
+~~~~~~~
+
+The figures below are from one run of each case with seed 1, as ``make test``
+runs them.
+
+.. table:: Target results, measured by ``make test``
+
+   ======================= ============================== ================= ======
+   Target                  Figure                         Specification     Result
+   ======================= ============================== ================= ======
+   SMT issue rate          4.103 operations per cycle     1.6 x best alone  missed
+   (``kern_smt``)          together, best alone 3.200
+                           (equalizer), ratio 1.282
+   Issue stalls            3 cycles                       0                 missed
+   (``kern_replay``)
+   Replay wait, longest    5 cycles                       12                met
+   Replay wait, short bin  1,079 of 1,086 (99.36%)        99% within 3      met
+   DMA busy, inbound       100.0% over 3,585 cycles       90%               met
+   DMA busy, outbound      99.7% over 3,594 cycles        90%               met
+   ======================= ============================== ================= ======
+
+.. table:: Operations per cycle of each kernel alone, measured by ``make test`` (``kern_smt``)
+
+   ========== ==========
+   Kernel     Alone
+   ========== ==========
+   FIR        2.819
+   equalizer  3.200
+   gold       1.900
+   butterfly  2.445
+   ========== ==========
+
+The four kernels share the V0 and V1 pair. The FIR and the equalizer use it in
+almost every bundle, and the gold kernel and the butterfly use V2 in every
+bundle, so two slot groups limit the four together. The kernels are not
+reshaped to meet the ratio.
+
+On this machine each kernel case takes 12 to 40 seconds of simulation,
+``kern_replay`` about 20 seconds, ``kern_dma`` about 10 seconds and
+``kern_smt`` about 60 seconds, all within a ``make test`` run.
+
+Known issues
+~~~~~~~~~~~~
+
+``kern_fir``, ``kern_all4`` and ``kern_smt`` fail one trace entry of the FIR
+thread because the reference model keeps the carry above bit 31 in its traced
+value of AADDI (``A0 = 0x1040 - 80 + 0x1_0000_0000`` is reported as
+``0x1_0000_1040``), while the address register is 32 bits. The design's FIR
+output matches NumPy. ``kern_smt`` misses the SMT ratio and ``kern_replay``
+has issue-stall cycles, as the results show. All four are in
+``dv/known_issues.txt``.
+
+The kernel cases are not run in the small build, because the Gold kernel
+takes 32 soft bits per vector and the layouts assume 64-byte vectors.
