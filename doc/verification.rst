@@ -482,7 +482,7 @@ Known issues
 
 ``kern_fir``, ``kern_all4`` and ``kern_smt`` fail one trace entry of the FIR
 thread because the reference model keeps the carry above bit 31 in its traced
-value of AADDI (``A0 = 0x1040 - 80 + 0x1_0000_0000`` is reported as
+value of AADDI (0x1090 plus the sign-extended -80 is reported as
 ``0x1_0000_1040``), while the address register is 32 bits. The design's FIR
 output matches NumPy. ``kern_smt`` misses the SMT ratio and ``kern_replay``
 has issue-stall cycles, as the results show. All four are in
