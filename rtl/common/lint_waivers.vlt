@@ -11,3 +11,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/gj_pkg.sv" -match "*function variable*cfg*"
 
 // The synchronized reset feeds asynchronous resets and the assertions' disable iff, which is simulation only
 lint_off -rule SYNCASYNCNET -file "*/gj_rst_sync.sv" -match "*stages_q*"
+
+// Commit-trace points of the LSU are read by the testbench only
+lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*'trace_*"
+
+// The LSU's span helpers take whole spans and lines and read only the fields they compare
+lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*function variable*"
+
+// Each DMA stream has a fixed direction, so its write bit is not read
+lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*dma_*_req_i'[12]*"
+
+// The protection check reads the address, size, store and thread fields of a request only
+lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu_prot.sv" -match "*mreq_i*"

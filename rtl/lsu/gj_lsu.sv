@@ -204,7 +204,7 @@ module gj_lsu
       );
       new_req[s] = mreq_i[s].valid && mreq_i[s].exec;
       new_thread[s] = mreq_i[s].thread;
-      killed[s] = kill_i[mreq_i[s].thread];
+      killed[s] = |(kill_i & (Threads'(1) << mreq_i[s].thread));
       new_line_data[s] = data_t'({mreq_data_i[s], mreq_data_i[s]} << (8 * int'(mreq_i[s].addr[OffBits-1:0])) >> VecBits);
     end
   end

@@ -1,4 +1,2 @@
-rtl/gj_pkg.sv
-rtl/common/gj_ram_1rw.sv
 rtl/lsu/gj_lsu_prot.sv
 rtl/lsu/gj_lsu.sv
