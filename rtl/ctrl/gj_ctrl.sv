@@ -648,10 +648,8 @@ module gj_ctrl
   // Control register reads for MFCR
   logic [IndexBits-1:0] cr_index;
 
-  // The range check is constant in the large build
-  /* verilator lint_off UNSIGNED */
-  assign cr_index = (cr_rd_thread_i < ThreadBits'(Threads)) ? IndexBits'(cr_rd_thread_i) : '0;
-  /* verilator lint_on UNSIGNED */
+  // Compare at full width, because the thread count does not fit the thread field
+  assign cr_index = (32'(cr_rd_thread_i) < Threads) ? IndexBits'(cr_rd_thread_i) : '0;
 
   always_comb begin
     cr_rdata_o = '0;

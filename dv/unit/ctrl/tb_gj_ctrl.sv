@@ -482,6 +482,20 @@ module tb_gj_ctrl;
     apb_expect(thread_reg(0, "GJ_IRQ_PENDING"), 32'h0000_0020);
     apb_expect(thread_reg(0, "GJ_STATUS"), status_word(1, 0, 0), 32'h0000_000b);
 
+    // Read another thread's control registers
+    $display("MFCR of thread 3");
+    cr_rd_thread = 2'd3;
+    cr_rd_num    = CrEpc;
+    #1;
+    check(cr_rdata == 32'h0, $sformatf("thread 3 EPC %h, expected 0000", cr_rdata));
+    cr_rd_num = CrStatus;
+    #1;
+    check(cr_rdata == 32'h0, $sformatf("thread 3 STATUS %h, expected 0", cr_rdata));
+    cr_rd_num = CrThreadId;
+    #1;
+    check(cr_rdata == 32'd3, $sformatf("thread 3 THREAD_ID %0d", cr_rdata));
+    cr_rd_thread = 2'd0;
+
     // Reset ends every thread's run
     $display("reset in mid-run");
     rst_ni = 1'b0;
