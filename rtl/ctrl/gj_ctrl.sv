@@ -180,6 +180,8 @@ module gj_ctrl
   logic       [   Threads-1:0]                                 ctl_commit;
   logic       [   Threads-1:0]                                 ctl_withdraw;
   logic       [   Threads-1:0]                                 halt_event;
+  logic       [   Threads-1:0]                                 sleep_exit;
+  logic       [   Threads-1:0]                                 soft_reset;
   logic       [   Threads-1:0][               1:0]             state;
   logic       [   Threads-1:0][               2:0]             halt_reason;
   gj_fault_e  [   Threads-1:0]                                 fault_cause;
@@ -333,6 +335,8 @@ module gj_ctrl
         .ctl_commit_o(ctl_commit[t]),
         .ctl_withdraw_o(ctl_withdraw[t]),
         .halt_event_o(halt_event[t]),
+        .sleep_exit_o(sleep_exit[t]),
+        .soft_reset_o(soft_reset[t]),
         .state_o(state[t]),
         .halt_reason_o(halt_reason[t]),
         .fault_cause_o(fault_cause[t]),
@@ -487,19 +491,30 @@ module gj_ctrl
   end
 
   // Barrier arrivals and releases
+  logic [MaxThreads-1:0] arrived_kept;
+  logic [MaxThreads-1:0] pass_kept;
+
+  // Withdraw an arrival when its thread leaves the sleep for any reason, because
+  // an interrupt, halt or soft reset takes it away from the barrier and a wake
+  // runs the BARRIER again. Drop a pending release on soft reset.
+  assign arrived_kept = arrived_q & ~MaxThreads'(sleep_exit);
+  assign pass_kept    = pass_q & ~MaxThreads'(soft_reset);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrived_q <= '0;
       pass_q    <= '0;
-    end else if (ctl_i.kind == CtlBarrier && |(ctl_commit | ctl_withdraw)) begin
-      if (|ctl_commit) begin
+    end else begin
+      arrived_q <= arrived_kept;
+      pass_q    <= pass_kept;
+      if (ctl_i.kind == CtlBarrier && |ctl_commit) begin
         if (pass_q[ctl_thread]) begin
           pass_q[ctl_thread] <= 1'b0;
         end else begin
-          pass_q    <= pass_q | (barrier_mask & ~ctl_self);
-          arrived_q <= arrived_q & ~barrier_mask;
+          pass_q    <= pass_kept | (barrier_mask & ~ctl_self);
+          arrived_q <= arrived_kept & ~barrier_mask;
         end
-      end else if (sync_sleep == SleepPass) begin
+      end else if (ctl_i.kind == CtlBarrier && |ctl_withdraw && sync_sleep == SleepPass) begin
         arrived_q[ctl_thread] <= 1'b1;
       end
     end

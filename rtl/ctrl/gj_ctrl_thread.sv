@@ -41,6 +41,8 @@ module gj_ctrl_thread
     output logic                                          ctl_commit_o,
     output logic                                          ctl_withdraw_o,
     output logic                                          halt_event_o,
+    output logic                                          sleep_exit_o,
+    output logic                                          soft_reset_o,
     output logic         [               1:0]             state_o,
     output logic         [               2:0]             halt_reason_o,
     output gj_fault_e                                     fault_cause_o,
@@ -290,9 +292,11 @@ module gj_ctrl_thread
       fault_cause_q <= FaultNone;
       fault_pc_q    <= '0;
       halt_event_o  <= 1'b0;
+      soft_reset_o  <= 1'b0;
     end else begin
       redirect_q.valid <= 1'b0;
       halt_event_o     <= 1'b0;
+      soft_reset_o     <= 1'b0;
 
       // Latch interrupt edges of enabled lines
       pending_q        <= (pending_q | (irq_edge_i & imask_q)) & ~pending_clear_i;
@@ -396,6 +400,7 @@ module gj_ctrl_thread
               StopReset: begin
                 state_q       <= StHalted;
                 halt_reason_q <= HaltSoftReset;
+                soft_reset_o  <= 1'b1;
                 pc_q          <= start_pc_i;
                 loops_q       <= '0;
                 ie_q          <= 1'b0;
@@ -420,6 +425,7 @@ module gj_ctrl_thread
           if (cmd_reset_i) begin
             state_q       <= StHalted;
             halt_reason_q <= HaltSoftReset;
+            soft_reset_o  <= 1'b1;
             pc_q          <= start_pc_i;
             loops_q       <= '0;
             ie_q          <= 1'b0;
@@ -458,6 +464,8 @@ module gj_ctrl_thread
   assign ctl_release_o = commit && release_next;
   assign ctl_commit_o = commit && ctl_done;
   assign ctl_withdraw_o = withdraw;
+  assign sleep_exit_o = state_q == StSleeping
+                     && (cmd_reset_i || cmd_halt_i || irq_request || wake_i || |(pending_q & imask_q));
   assign state_o = state_q;
   assign halt_reason_o = halt_reason_q;
   assign fault_cause_o = fault_cause_q;
