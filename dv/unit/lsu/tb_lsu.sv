@@ -9,6 +9,7 @@ module tb_lsu;
   localparam int unsigned VecBytes = VecBits / 8;
   localparam int unsigned MemBytes = Cfg.dmem_bytes;
   localparam int unsigned Lines = MemBytes / VecBytes;
+  localparam int unsigned OffBits = $clog2(VecBytes);
   localparam int unsigned ThreadSpan = 48 * 1024;
   localparam int unsigned AgentBase = Threads * ThreadSpan;
   localparam int unsigned IssueDelay = 3;
@@ -94,28 +95,37 @@ module tb_lsu;
     bit                 replayed;
   } pending_t;
 
-  pending_t               pending        [   Threads] [32];
-  bit                     pending_valid  [   Threads] [32];
+  pending_t                 pending        [   Threads] [32];
+  bit                       pending_valid  [   Threads] [32];
 
   // Issue pipeline from IS to EX2
-  gj_mreq_t               pipe_req       [IssueDelay] [ 2];
-  logic     [VecBits-1:0] pipe_data      [IssueDelay] [ 2];
+  gj_mreq_t                 pipe_req       [IssueDelay] [ 2];
+  logic       [VecBits-1:0] pipe_data      [IssueDelay] [ 2];
 
-  int                     cycle;
-  int                     credits        [   Threads];
-  int                     returned       [   Threads];
-  int                     next_dest      [   Threads];
-  int                     errors;
-  int                     loads_checked;
-  int                     stall_cycles;
-  int                     replay_waits   [         $];
-  int                     dma_rd_expect_q[         $];
-  logic     [VecBits-1:0] dma_rd_data_q  [         $];
-  logic     [VecBits-1:0] host_rd_data_q [         $];
-  int                     store_percent;
-  int                     kill_percent;
-  int                     run_cycles;
-  string                  mode;
+  int                       cycle;
+  int                       credits        [   Threads];
+  int                       returned       [   Threads];
+  int                       next_dest      [   Threads];
+  int                       errors;
+  int                       loads_checked;
+  int                       stall_cycles;
+  int                       replay_waits   [         $];
+  int                       dma_rd_expect_q[         $];
+  logic       [VecBits-1:0] dma_rd_data_q  [         $];
+  logic       [VecBits-1:0] host_rd_data_q [         $];
+  int                       store_percent;
+  int                       kill_percent;
+  int                       fault_percent;
+  int                       reset_count;
+  int                       run_cycles;
+  string                    mode;
+  bit                       agents_on;
+  int                       agent_bank;
+  int                       fill_thread;
+  int                       fill_bank;
+  int                       min_credits;
+  int                       losses;
+  gj_mfault_t               expect_fault   [         2];
 
   // Random traffic knobs
   function automatic logic [31:0] random_addr(int thread, bit vector, int size);
@@ -145,6 +155,41 @@ module tb_lsu;
     if (!req.store && !req.vector) begin
       if (req.size == 0) result[31:8] = {24{req.sign && result[7]}};
       if (req.size == 1) result[31:16] = {16{req.sign && result[15]}};
+    end
+    return result;
+  endfunction
+
+  function automatic bit region_hit(int thread, bit store, logic [31:0] address);
+    for (int r = 0; r < NumRegions; r++) begin
+      if (regions[thread][r].enable && (store ? regions[thread][r].write : regions[thread][r].read)
+          && address >= regions[thread][r].base && address <= regions[thread][r].limit)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Expected fault of one request, written from the fault rules
+  function automatic gj_mfault_t reference_fault(gj_mreq_t req);
+    gj_mfault_t result;
+    int         bytes;
+    int         first;
+    int         last;
+    result = '0;
+    if (!(req.valid && req.exec)) return result;
+    bytes = req.vector ? VecBytes : (req.size == 2'd3 ? 4 : (1 << req.size));
+    first = req.addr % MemBytes;
+    last = (req.addr + bytes - 1) % MemBytes;
+    result.thread = req.thread;
+    if ((req.vector && req.addr[0]) || (!req.vector && (req.addr % bytes) != 0)) begin
+      result.valid = 1'b1;
+      result.cause = FaultMisalign;
+    end else if (!region_hit(
+            req.thread, req.store, first
+        ) || !region_hit(
+            req.thread, req.store, last
+        )) begin
+      result.valid = 1'b1;
+      result.cause = FaultData;
     end
     return result;
   endfunction
@@ -191,6 +236,7 @@ module tb_lsu;
     req.size = 2'($urandom_range(0, 2));
     req.sign = 1'($urandom_range(0, 1));
     req.addr = random_addr(thread, req.vector, req.size);
+    if ($urandom_range(0, 99) < fault_percent) req.addr[0] = 1'b1;
     req.dest = 5'(next_dest[thread]);
     return req;
   endfunction
@@ -206,6 +252,10 @@ module tb_lsu;
     req[1] = '0;
     first  = $urandom_range(0, Threads - 1);
     pair   = $urandom_range(0, 1);
+    if (fill_thread >= 0) begin
+      first = fill_thread;
+      pair  = 1'b1;
+    end
     second = pair ? first : (first + 1 + $urandom_range(0, Threads - 2)) % Threads;
     if (pair) begin
       if (credits[first] >= 2) begin
@@ -217,7 +267,12 @@ module tb_lsu;
         if (!req[1].vector) req[1].addr = req[1].addr & ~((32'd1 << req[1].size) - 1);
         else req[1].addr[0] = 1'b0;
         if (!req[1].store) next_dest[first] = (next_dest[first] + 1) % 32;
+        if (fill_thread >= 0) begin
+          req[0].addr[OffBits+:3] = 3'(fill_bank);
+          req[1].addr[OffBits+:3] = 3'(fill_bank);
+        end
         credits[first] -= 2;
+        if (credits[first] < min_credits) min_credits = credits[first];
       end else begin
         stall_cycles++;
       end
@@ -255,12 +310,19 @@ module tb_lsu;
     mreq_data[0] = pipe_data[IssueDelay-1][0];
     mreq_data[1] = pipe_data[IssueDelay-1][1];
     kill = '0;
+
+    // Kill a faulting thread's bundle as the commit logic does, and some others at random
+    for (int s = 0; s < 2; s++) begin
+      expect_fault[s] = reference_fault(req[s]);
+      if (expect_fault[s].valid) kill[req[s].thread] = 1'b1;
+      if (req[s].valid && $urandom_range(0, 99) < kill_percent) kill[req[s].thread] = 1'b1;
+    end
     order[0] = (req[0].valid && req[1].valid && req[0].thread == req[1].thread && req[0].enc_m1) ? 1 : 0;
     order[1] = 1 - order[0];
     for (int i = 0; i < 2; i++) begin
       int s;
       s = order[i];
-      if (req[s].valid && req[s].exec) begin
+      if (req[s].valid && req[s].exec && !kill[req[s].thread]) begin
         logic [VecBits-1:0] value;
         value = reference_access(req[s], mreq_data[s]);
         if (!req[s].store) begin
@@ -279,8 +341,19 @@ module tb_lsu;
   // Check what the design reported in the EX2 cycle
   task automatic check_ex2();
     for (int s = 0; s < 2; s++) begin
-      if (mfault[s].valid) fail($sformatf("unexpected fault on slot %0d", s));
+      if (mfault[s].valid !== expect_fault[s].valid
+          || (mfault[s].valid && (mfault[s].cause !== expect_fault[s].cause
+          || mfault[s].thread !== expect_fault[s].thread)))
+        fail($sformatf(
+             "slot %0d fault %0d cause %0d, expected %0d cause %0d",
+             s,
+             mfault[s].valid,
+             mfault[s].cause,
+             expect_fault[s].valid,
+             expect_fault[s].cause
+             ));
       if (mloss[s].valid) begin
+        losses++;
         if (!pending_valid[mloss[s].thread][mloss[s].dest]) fail("loss report for no pending load");
         pending[mloss[s].thread][mloss[s].dest].due = -1;
         pending[mloss[s].thread][mloss[s].dest].replayed = 1;
@@ -335,6 +408,9 @@ module tb_lsu;
   bit host_granted;
 
   task automatic agents_cycle();
+    if (dma_wr_gnt && !dma_wr_req.valid) fail("DMA write grant with no request");
+    if (dma_rd_gnt && !dma_rd_req.valid) fail("DMA read grant with no request");
+    if (host_gnt && !host_req.valid) fail("host grant with no request");
     wr_granted   = dma_wr_req.valid && dma_wr_gnt;
     rd_granted   = dma_rd_req.valid && dma_rd_gnt;
     host_granted = host_req.valid && host_gnt;
@@ -368,23 +444,31 @@ module tb_lsu;
     if (host_granted) host_req.valid = 1'b0;
   endtask
 
+  function automatic logic [LineBits-1:0] agent_line();
+    logic [LineBits-1:0] line;
+    line = LineBits'($urandom_range(AgentBase / VecBytes, Lines - 1));
+    if (agent_bank >= 0) line[2:0] = 3'(agent_bank);
+    return line;
+  endfunction
+
   task automatic agents_request();
+    if (!agents_on) return;
     if (!dma_wr_req.valid) begin
       dma_wr_req.valid = 1'b1;
       dma_wr_req.write = 1'b1;
-      dma_wr_req.line  = LineBits'($urandom_range(AgentBase / VecBytes, Lines - 1));
+      dma_wr_req.line  = agent_line();
       for (int w = 0; w < VecBits / 32; w++) dma_wr_data[32*w+:32] = $urandom();
       dma_wr_mask = {VecBytes{1'b1}};
       if ($urandom_range(0, 3) == 0) dma_wr_mask = dma_wr_mask >> $urandom_range(1, VecBytes - 1);
     end
     if (!dma_rd_req.valid) begin
       dma_rd_req.valid = 1'b1;
-      dma_rd_req.line  = LineBits'($urandom_range(AgentBase / VecBytes, Lines - 1));
+      dma_rd_req.line  = agent_line();
     end
     if (!host_req.valid && $urandom_range(0, 15) == 0) begin
       host_req.valid = 1'b1;
       host_req.write = 1'($urandom_range(0, 1));
-      host_req.line  = LineBits'($urandom_range(AgentBase / VecBytes, Lines - 1));
+      host_req.line  = agent_line();
       for (int w = 0; w < VecBits / 32; w++) host_wdata[32*w+:32] = $urandom();
       host_mask = {VecBytes{1'b1}} << $urandom_range(0, VecBytes - 1);
     end
@@ -472,32 +556,11 @@ module tb_lsu;
         perf.bank_conflicts);
   endtask
 
-  initial begin
-    errors = 0;
-    cycle = 0;
-    loads_checked = 0;
-    stall_cycles = 0;
-    store_percent = 50;
-    run_cycles = 4000;
-    if (!$value$plusargs("mode=%s", mode)) mode = "random";
-    void'($value$plusargs("cycles=%d", run_cycles));
-    void'($value$plusargs("stores=%d", store_percent));
-    for (int t = 0; t < Threads; t++) begin
-      for (int r = 0; r < NumRegions; r++) regions[t][r] = '0;
-      regions[t][0] = '{
-          enable: 1'b1,
-          read: 1'b1,
-          write: 1'b1,
-          exec: 1'b1,
-          base: 32'h0,
-          limit: 32'hffff_ffff
-      };
-    end
-    for (int a = 0; a < MemBytes; a++) image[a] = 8'h00;
-    reset_all();
 
-    // Clear the memory through the host so that the reference starts known
+  // Clear the memory through the host so that the reference starts known
+  task automatic clear_memory();
     $display("tb_lsu: clearing memory");
+    for (int a = 0; a < MemBytes; a++) image[a] = 8'h00;
     for (int line = 0; line < Lines; line++) begin
       host_req   = '{valid: 1'b1, write: 1'b1, line: LineBits'(line)};
       host_mask  = '1;
@@ -511,13 +574,282 @@ module tb_lsu;
     perf_clear = 1'b1;
     @(posedge clk);
     #1 perf_clear = 1'b0;
+  endtask
 
-    $display("tb_lsu: mode %s, %0d cycles, %0d%% stores", mode, run_cycles, store_percent);
-    for (int i = 0; i < run_cycles; i++) begin
-      step(mode == "vector", mode == "pairs", 1'b0);
-      if (i % 1000 == 999) $display("tb_lsu: %0d cycles, %0d loads checked", i + 1, loads_checked);
+  // Reset in the middle of traffic and start again from a cleared memory
+  task automatic reset_midstream();
+    $display("tb_lsu: reset under traffic at cycle %0d", cycle);
+    @(negedge clk);
+
+    // Clear EX2 with the reset because the stages that drive it are reset too
+    rst_n = 1'b0;
+    mreq  = '0;
+    kill  = '0;
+    #1;
+    if (replay_empty !== '1) fail("replay buffers not empty in reset");
+    for (int l = 0; l < ReturnLanes; l++) begin
+      if (lane[l].valid !== 1'b0) fail($sformatf("lane %0d valid in reset", l));
     end
+    if (dma_rd_valid !== 1'b0 || host_rvalid !== 1'b0) fail("read return valid in reset");
+    for (int t = 0; t < Threads; t++) begin
+      if (credit_ret[t] !== '0) fail($sformatf("thread %0d credits returned in reset", t));
+    end
+    reset_all();
+    dma_rd_data_q.delete();
+    host_rd_data_q.delete();
+    clear_memory();
+  endtask
+
+  // Directed accesses, placed straight into EX2
+  function automatic gj_mreq_t access (int thread, logic [31:0] addr, bit store, bit vector,
+                                       int size = 2, bit enc_m1 = 1'b0);
+    gj_mreq_t req;
+    req = '0;
+    req.valid = 1'b1;
+    req.exec = 1'b1;
+    req.thread = ThreadBits'(thread);
+    req.enc_m1 = enc_m1;
+    req.store = store;
+    req.vector = vector;
+    req.size = 2'(size);
+    req.sign = 1'b1;
+    req.addr = addr;
+    if (!store) begin
+      req.dest = 5'(next_dest[thread]);
+      next_dest[thread] = (next_dest[thread] + 1) % 32;
+    end
+    return req;
+  endfunction
+
+  task automatic drive(gj_mreq_t first, gj_mreq_t second = '0);
+    gj_mreq_t req[2];
+    req[0] = first;
+    req[1] = second;
+    for (int s = 0; s < 2; s++) begin
+      if (req[s].valid) begin
+        if (credits[req[s].thread] < 1) fail("directed access issued without a credit");
+        credits[req[s].thread] -= 1;
+      end
+      for (int w = 0; w < VecBits / 32; w++) pipe_data[IssueDelay-1][s][32*w+:32] = $urandom();
+    end
+    pipe_req[IssueDelay-1] = req;
+    step(1'b0, 1'b0, 1'b1);
+  endtask
+
+  task automatic idle(int count);
+    repeat (count) step(1'b0, 1'b0, 1'b1);
+  endtask
+
+  // Address of a line in the given bank inside a thread's span
+  function automatic logic [31:0] line_addr(int thread, int row, int bank, int offset = 0);
+    return ThreadSpan * thread + (row * NumBanks + bank) * VecBytes + offset;
+  endfunction
+
+  // Leave an entry of thread 2 replaying on the bank in the next cycle, so that a new access loses it
+  task automatic occupy_bank_next(int bank);
+    drive(access (1, line_addr(1, $urandom_range(0, 40), bank), 1'b0, 1'b1), access (
+          2, line_addr(2, $urandom_range(0, 40), bank), 1'b0, 1'b1));
+    if (replay_empty[2]) fail("blocking load of thread 2 did not replay");
+  endtask
+
+  task automatic expect_replay(int thread, string what);
+    if (replay_empty[thread]) fail($sformatf("%s: no replay entry was taken", what));
+  endtask
+
+  // A store that replays, then a load of the same line from its thread
+  task automatic test_replay_store_load();
+    $display("tb_lsu: directed replayed store then load");
+    for (int i = 0; i < 12; i++) begin
+      int          bank;
+      int          offset;
+      logic [31:0] addr;
+      bank   = $urandom_range(0, NumBanks - 1);
+      offset = (i % 3 == 0) ? 0 : 2 * $urandom_range(1, VecBytes / 2 - 1);
+      addr   = line_addr(0, $urandom_range(0, 40), bank, offset);
+      drive(access (1, line_addr(1, $urandom_range(0, 40), bank), 1'b0, 1'b1), access (
+            0, addr, 1'b1, 1'b1));
+      expect_replay(0, "replayed store");
+      unique case (i % 4)
+        0: drive(access (0, addr, 1'b0, 1'b1));
+        1: drive(access (0, addr + 2, 1'b0, 1'b1));
+        2: drive(access (0, {addr[31:2], 2'b00} + 4, 1'b0, 1'b0, 2));
+        default: begin
+          idle(1);
+          drive(access (0, addr, 1'b0, 1'b1));
+        end
+      endcase
+      idle(8);
+    end
+  endtask
+
+  // Unaligned accesses across the top of memory, free and with the wrapped line lost
+  task automatic test_wrap_top();
+    logic [31:0] top;
+    $display("tb_lsu: directed wrap across the top of memory");
+    top = MemBytes - 6;
+    drive(access (0, top, 1'b1, 1'b1));
+    idle(4);
+    drive(access (0, top, 1'b0, 1'b1));
+    drive(access (0, 32'hffff_fffa, 1'b0, 1'b1));
+    drive(access (0, MemBytes - 4, 1'b0, 1'b0, 2));
+    idle(6);
+    occupy_bank_next(0);
+    drive(access (0, top - 2, 1'b0, 1'b1));
+    expect_replay(0, "wrapping load");
+    idle(8);
+    occupy_bank_next(0);
+    drive(access (0, top + 2, 1'b1, 1'b1));
+    expect_replay(0, "wrapping store");
+    drive(access (0, top, 1'b0, 1'b1));
+    idle(8);
+    drive(access (0, 2 * MemBytes - 6, 1'b0, 1'b1));
+    idle(8);
+  endtask
+
+  // Same-bundle order with M0's first line lost, in both slot orders
+  task automatic test_dr1();
+    $display("tb_lsu: directed same-bundle order with a conflict on M0");
+    for (int order = 0; order < 2; order++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        for (int shape = 0; shape < 3; shape++) begin
+          int              bank;
+          logic     [31:0] addr0;
+          logic     [31:0] addr1;
+          bit              store0;
+          bit              store1;
+          gj_mreq_t        m0;
+          gj_mreq_t        m1;
+          bank = $urandom_range(0, NumBanks - 1);
+          addr0 = line_addr(
+              0,
+              $urandom_range(
+                  0, 40
+              ),
+              bank,
+              shape == 0 ? 0 : 2 * $urandom_range(
+                  1, VecBytes / 2 - 1)
+          );
+          unique case (shape)
+            0: addr1 = addr0;
+            1: addr1 = addr0 + 2;
+            default: addr1 = addr0 + VecBytes - 2;
+          endcase
+
+          // Encoded M0 is the elder, and order 1 swaps the physical slots
+          store0 = (kind == 0 || kind == 2) ? (order == 0) : (kind == 3) ? 1'b1 : (order != 0);
+          store1 = (kind == 0 || kind == 2) ? (order != 0) : (kind == 3) ? 1'b1 : (order == 0);
+          if (kind == 2) begin
+            store0 = 1'b0;
+            store1 = 1'b0;
+          end
+          occupy_bank_next(bank);
+          m0 = access (0, addr0, store0, 1'b1, 2, 1'(order));
+          m1 = access (0, addr1, store1, 1'b1, 2, 1'(!order));
+          drive(m0, m1);
+          expect_replay(0, $sformatf("DR-1 order %0d kind %0d shape %0d", order, kind, shape));
+          idle(8);
+          drive(access (0, addr0, 1'b0, 1'b1), access (0, addr1 + VecBytes, 1'b0, 1'b1, 2, 1'b1));
+          idle(6);
+        end
+      end
+    end
+  endtask
+
+  // One thread issues two accesses a bundle into one bank until its entries fill
+  task automatic test_fill();
+    $display("tb_lsu: directed entry fill with two accesses a bundle");
+    fill_thread = 0;
+    fill_bank = 3;
+    agents_on = 1'b1;
+    agent_bank = 3;
+    min_credits = MemCredits;
+    stall_cycles = 0;
+    for (int i = 0; i < 400; i++) step(1'b1, 1'b0, 1'b0);
+    fill_thread = -1;
+    agents_on   = 1'b0;
     drain();
+    if (min_credits > 1) fail($sformatf("entries never filled: fewest credits %0d", min_credits));
+    if (stall_cycles == 0) fail("the filling thread never stalled for credits");
+    $display("tb_lsu: fill reached %0d credits with %0d issue-stall cycles", min_credits,
+             stall_cycles);
+  endtask
+
+  task automatic directed();
+    test_replay_store_load();
+    drain();
+    test_wrap_top();
+    drain();
+    test_dr1();
+    drain();
+    test_fill();
+    if (dma_rd_data_q.size() != 0 || host_rd_data_q.size() != 0)
+      fail("a granted read never returned");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    loads_checked = 0;
+    stall_cycles = 0;
+    store_percent = 50;
+    kill_percent = 0;
+    fault_percent = 0;
+    reset_count = 0;
+    agents_on = 1'b1;
+    agent_bank = -1;
+    fill_thread = -1;
+    fill_bank = 0;
+    min_credits = MemCredits;
+    losses = 0;
+    run_cycles = 4000;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    void'($value$plusargs("cycles=%d", run_cycles));
+    void'($value$plusargs("stores=%d", store_percent));
+    void'($value$plusargs("kills=%d", kill_percent));
+    void'($value$plusargs("faults=%d", fault_percent));
+    void'($value$plusargs("resets=%d", reset_count));
+    if (mode == "directed") agents_on = 1'b0;
+    for (int t = 0; t < Threads; t++) begin
+      for (int r = 0; r < NumRegions; r++) regions[t][r] = '0;
+      regions[t][0] = '{
+          enable: 1'b1,
+          read: 1'b1,
+          write: 1'b1,
+          exec: 1'b1,
+          base: 32'h0,
+          limit: 32'hffff_ffff
+      };
+      if (fault_percent > 0) begin
+        regions[t][0].base = ThreadSpan * t;
+        regions[t][0].limit = ThreadSpan * (t + 1) - 4096 - 1;
+        regions[t][1] = '{
+            enable: 1'b1,
+            read: 1'b1,
+            write: 1'b0,
+            exec: 1'b0,
+            base: ThreadSpan * (t + 1) - 4096,
+            limit: ThreadSpan * (t + 1) - 1
+        };
+      end
+    end
+    reset_all();
+    clear_memory();
+
+    if (mode == "directed") begin
+      directed();
+    end else begin
+      $display("tb_lsu: mode %s, %0d cycles, %0d%% stores, %0d%% kills, %0d%% faults, %0d resets",
+               mode, run_cycles, store_percent, kill_percent, fault_percent, reset_count);
+      for (int i = 0; i < run_cycles; i++) begin
+        step(mode == "vector", mode == "pairs", 1'b0);
+        if (i % 1000 == 999)
+          $display("tb_lsu: %0d cycles, %0d loads checked", i + 1, loads_checked);
+        if (reset_count > 0 && (i + 1) % (run_cycles / (reset_count + 1)) == 0
+            && i + 1 < run_cycles)
+          reset_midstream();
+      end
+      drain();
+    end
     report(mode);
 
     if (errors != 0) $fatal(1, "tb_lsu: %0d errors", errors);
