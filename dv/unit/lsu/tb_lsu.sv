@@ -125,6 +125,7 @@ module tb_lsu;
   int                       fill_bank;
   int                       min_credits;
   int                       losses;
+  int                       faults_seen;
   gj_mfault_t               expect_fault   [         2];
 
   // Random traffic knobs
@@ -314,7 +315,10 @@ module tb_lsu;
     // Kill a faulting thread's bundle as the commit logic does, and some others at random
     for (int s = 0; s < 2; s++) begin
       expect_fault[s] = reference_fault(req[s]);
-      if (expect_fault[s].valid) kill[req[s].thread] = 1'b1;
+      if (expect_fault[s].valid) begin
+        kill[req[s].thread] = 1'b1;
+        faults_seen++;
+      end
       if (req[s].valid && $urandom_range(0, 99) < kill_percent) kill[req[s].thread] = 1'b1;
     end
     order[0] = (req[0].valid && req[1].valid && req[0].thread == req[1].thread && req[0].enc_m1) ? 1 : 0;
@@ -550,6 +554,7 @@ module tb_lsu;
     $display(
         "%s: %0d loads checked, %0d replayed loads, longest wait %0d, p99 %0d, issue-stall cycles %0d",
         name, loads_checked, sorted.size(), longest, p99, stall_cycles);
+    $display("%s: %0d faults reported and killed", name, faults_seen);
     $display(
         "%s: design counters replays %0d, waits 1-3 %0d, 4-12 %0d, over 12 %0d, max %0d, bank conflicts %0d",
         name, perf.replays, perf.wait_short, perf.wait_mid, perf.wait_long, perf.wait_max,
@@ -801,6 +806,7 @@ module tb_lsu;
     fill_bank = 0;
     min_credits = MemCredits;
     losses = 0;
+    faults_seen = 0;
     run_cycles = 4000;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     void'($value$plusargs("cycles=%d", run_cycles));
