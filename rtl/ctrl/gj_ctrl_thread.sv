@@ -476,7 +476,12 @@ module gj_ctrl_thread
   assign cause_o = cause_q;
   assign imask_o = imask_q;
   assign pending_o = pending_q;
-  assign loops_o = loops_q;
+
+  // Forward the loop step of the bundle in EX2 to an MFCR in EX1. A plain
+  // bundle can close a loop body right before the MFCR, and anything that
+  // kills the EX2 bundle also kills the MFCR behind it.
+  assign loops_o = ex2_q.valid ? loops_next : loops_q;
+
   assign trace_commit_o = commit;
   assign trace_pc_o = ex2_q.pc;
 
