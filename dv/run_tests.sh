@@ -3,7 +3,29 @@
 set -uo pipefail
 
 build_dir=${1:-build/test}
+jobs=${GJ_TEST_JOBS:-$(( $(nproc) > 2 ? $(nproc) - 1 : 1 ))}
 known_file=dv/known_issues.txt
+
+# Run one list line and leave its verdict in a file
+if [ "${1:-}" = --one ]; then
+  build_dir=$2
+  line=$3
+  read -r -a words <<<"$line"
+  name=${words[0]}
+  start=$(date +%s)
+  if [ ${#words[@]} -lt 4 ]; then
+    result=fail
+  elif tools/sim.sh "$name" "${words[1]}" "${words[2]}" "${words[3]}" \
+    "$build_dir/$name" "${words[@]:4}"; then
+    result=pass
+  else
+    result=fail
+  fi
+  echo "$result $(($(date +%s) - start))" >"$build_dir/$name.verdict"
+  echo "done  $name: $result"
+  exit 0
+fi
+
 mkdir -p "$build_dir"
 
 # Read the known issues
@@ -17,68 +39,63 @@ if [ -f "$known_file" ]; then
   done <"$known_file"
 fi
 
-passed=0
-failed=0
-known_failed=0
-known_passed=0
-failures=()
-
+# Collect the list lines
 shopt -s nullglob
 lists=(dv/tests/*.list)
 if [ ${#lists[@]} -eq 0 ]; then
   echo "run_tests: no test lists in dv/tests" >&2
   exit 1
 fi
-
+lines=()
+names=()
 for list in "${lists[@]}"; do
-  line_number=0
   while IFS= read -r line || [ -n "$line" ]; do
-    line_number=$((line_number + 1))
     line=${line%%#*}
     read -r -a words <<<"$line"
     [ ${#words[@]} -eq 0 ] && continue
+    lines+=("$line")
+    names+=("${words[0]}")
+  done <"$list"
+done
+echo "run_tests: ${#lines[@]} tests from ${#lists[@]} lists, $jobs at a time"
 
-    # Refuse a line that names too little
-    if [ ${#words[@]} -lt 4 ]; then
-      echo "FAIL  $list:$line_number: expected name, file list, top and seed"
-      failed=$((failed + 1))
-      failures+=("$list:$line_number")
-      continue
-    fi
+# Run them in parallel
+rm -f "$build_dir"/*.verdict
+printf '%s\0' "${lines[@]}" | xargs -0 -P "$jobs" -I{} "$0" --one "$build_dir" {}
 
-    name=${words[0]}
-    start=$(date +%s)
-    if tools/sim.sh "$name" "${words[1]}" "${words[2]}" "${words[3]}" \
-      "$build_dir/$name" "${words[@]:4}"; then
-      result=pass
-    else
-      result=fail
-    fi
-    seconds=$(($(date +%s) - start))
-
-    # Report and count
-    if [ -n "${known[$name]:-}" ]; then
-      if [ $result = pass ]; then
-        echo "PASS  $name (${seconds} s, listed as a known issue)"
-        known_passed=$((known_passed + 1))
-        passed=$((passed + 1))
-      else
-        echo "KNOWN $name (${seconds} s, log $build_dir/$name/$name.log)"
-        known_failed=$((known_failed + 1))
-      fi
-    elif [ $result = pass ]; then
-      echo "PASS  $name (${seconds} s)"
+# Report and count
+passed=0
+failed=0
+known_failed=0
+known_passed=0
+failures=()
+for name in "${names[@]}"; do
+  verdict=fail
+  seconds=0
+  if [ -f "$build_dir/$name.verdict" ]; then
+    read -r verdict seconds <"$build_dir/$name.verdict"
+  fi
+  if [ -n "${known[$name]:-}" ]; then
+    if [ "$verdict" = pass ]; then
+      echo "PASS  $name (${seconds} s, listed as a known issue)"
+      known_passed=$((known_passed + 1))
       passed=$((passed + 1))
     else
-      echo "FAIL  $name (${seconds} s, log $build_dir/$name/$name.log)"
-      failed=$((failed + 1))
-      failures+=("$name")
+      echo "KNOWN $name (${seconds} s, log $build_dir/$name/$name.log)"
+      known_failed=$((known_failed + 1))
     fi
-  done <"$list"
+  elif [ "$verdict" = pass ]; then
+    echo "PASS  $name (${seconds} s)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL  $name (${seconds} s, log $build_dir/$name/$name.log)"
+    failed=$((failed + 1))
+    failures+=("$name")
+  fi
 done
 
 if [ $known_failed -gt 0 ]; then
-  echo "$known_failed known issue(s) failed as listed in $known_file"
+  echo "known issues: $known_failed test(s) failed as listed in $known_file, which does not fail the run"
 fi
 if [ $known_passed -gt 0 ]; then
   echo "$known_passed test(s) listed as known issues now pass"
@@ -90,7 +107,7 @@ total=$((passed + failed + known_failed))
 if [ $total -eq 0 ]; then
   echo "no test ran"
 fi
-echo "$passed passed, $((failed + known_failed)) failed"
+echo "$passed passed, $failed failed"
 
 if [ $total -eq 0 ] || [ $failed -gt 0 ]; then
   exit 1
