@@ -949,11 +949,11 @@ package gj_ref_pkg;
           return;
         end
         MemAaddi: begin
-          writes.push_back(reg_write(KindAddr, op.d, vec_t'(base + imm8)));
+          writes.push_back(reg_write(KindAddr, op.d, vec_t'(32'(base + imm8))));
           return;
         end
         MemAadd: begin
-          writes.push_back(reg_write(KindAddr, op.d, vec_t'(base + r[op.b])));
+          writes.push_back(reg_write(KindAddr, op.d, vec_t'(32'(base + r[op.b]))));
           return;
         end
         MemLdv, MemStv: begin
