@@ -43,7 +43,7 @@ module tb_gj_dma
   } burst_t;
 
   logic                                               clk = 1'b0;
-  logic                                               rst_n = 1'b0;
+  logic                                               rst_n;
   req_t                                               axi_req;
   rsp_t                                               axi_rsp;
   gj_regbus_req_t                                     reg_req = '0;
@@ -927,6 +927,13 @@ module tb_gj_dma
     end
     check_memories("measurement");
   endtask
+
+  // Give the asynchronous reset a falling edge at the start, so flops leave
+  // their random start state before the first clock edge
+  initial begin
+    rst_n = 1'b1;
+    #100ps rst_n = 1'b0;
+  end
 
   initial begin
     string test;

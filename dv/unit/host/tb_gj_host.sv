@@ -22,7 +22,7 @@ module tb_gj_host
   } burst_t;
 
   logic                            clk = 1'b0;
-  logic                            rst_n = 1'b0;
+  logic                            rst_n;
   gj_host_req_t                    axi_req = '0;
   gj_host_rsp_t                    axi_rsp;
   gj_pm_req_t                      pm_req;
@@ -615,6 +615,13 @@ module tb_gj_host
       compare_memories("after reset");
     end
   endtask
+
+  // Give the asynchronous reset a falling edge at the start, so flops leave
+  // their random start state before the first clock edge
+  initial begin
+    rst_n = 1'b1;
+    #100ps rst_n = 1'b0;
+  end
 
   initial begin
     string test;
