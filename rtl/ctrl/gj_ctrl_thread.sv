@@ -86,7 +86,8 @@ module gj_ctrl_thread
   state_e                        state_q;
   stop_e                         stop_q;
   logic                          stepping_q;
-  logic                          step_phase_q;
+  logic         [           1:0] step_hold_q;
+  logic                          step_long_q;
   logic                          skip_bp_q;
   gj_binfo_t                     ex1_q;
   // Operation counts are not needed at commit
@@ -278,7 +279,8 @@ module gj_ctrl_thread
       state_q       <= StHalted;
       stop_q        <= StopHost;
       stepping_q    <= 1'b0;
-      step_phase_q  <= 1'b0;
+      step_hold_q   <= '0;
+      step_long_q   <= 1'b0;
       skip_bp_q     <= 1'b0;
       pc_q          <= '0;
       loops_q       <= '0;
@@ -338,11 +340,12 @@ module gj_ctrl_thread
             skip_bp_q  <= 1'b0;
             state_q    <= StRunning;
           end else if (cmd_resume_i || cmd_step_i) begin
-            redirect_q   <= '{valid: 1'b1, pc: pc_q, loops: loops_q};
-            skip_bp_q    <= 1'b1;
-            stepping_q   <= cmd_step_i;
-            step_phase_q <= 1'b0;
-            state_q      <= StRunning;
+            redirect_q  <= '{valid: 1'b1, pc: pc_q, loops: loops_q};
+            skip_bp_q   <= 1'b1;
+            stepping_q  <= cmd_step_i;
+            step_hold_q <= '0;
+            step_long_q <= 1'b0;
+            state_q     <= StRunning;
           end
         end
 
@@ -370,9 +373,17 @@ module gj_ctrl_thread
               state_q <= StStopping;
               stop_q  <= StopHost;
             end else if (stepping_q) begin
-              // Open issue for one cycle at a time until a bundle leaves IS
-              step_phase_q <= !step_phase_q;
-              if (step_phase_q && rd_info_i.valid) begin
+              // Open issue for one cycle, then hold it closed for one or two
+              // cycles in turn until the bundle reaches RD. A fixed two-cycle
+              // period lines up with the scheduler's priority rotation, and a
+              // thread that ranks low at every open cycle never issues.
+              if (step_hold_q != '0) begin
+                step_hold_q <= step_hold_q - 2'd1;
+              end else if (!redirect_q.valid) begin
+                step_hold_q <= step_long_q ? 2'd2 : 2'd1;
+                step_long_q <= !step_long_q;
+              end
+              if (rd_info_i.valid) begin
                 state_q <= StStopping;
                 stop_q  <= StopStep;
               end
@@ -455,10 +466,10 @@ module gj_ctrl_thread
     end
   end
 
-  // Issue is open while running, one cycle in two when stepping. The same-cycle
+  // Issue is open while running, one cycle at a time when stepping. The same-cycle
   // kill is left out because the scheduler applies it after placement, which
   // keeps this output a flop decode for timing.
-  assign run_o = state_q == StRunning && !(stepping_q && step_phase_q) && !redirect_q.valid;
+  assign run_o = state_q == StRunning && !(stepping_q && step_hold_q != '0) && !redirect_q.valid;
 
   assign redirect_o = redirect_q;
   assign ctl_release_o = commit && release_next;
