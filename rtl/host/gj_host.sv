@@ -446,9 +446,13 @@ module gj_host
   a_wlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_fire && aw_active_q && wq_count_q == '0 |-> axi_req_i.w.last == (aw_q.left == '0));
+
+  // Check from the edge after one that saw reset low. Reset can be low from time 0
+  // with no falling edge, and the flops then take their reset values at the first
+  // edge, after this assertion has sampled them.
   a_ready_in_reset :
-  assert property (@(posedge clk_i) !enable_q |-> !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready &&
-      !axi_rsp_o.ar_ready && !axi_rsp_o.b_valid && !axi_rsp_o.r_valid);
+  assert property (@(posedge clk_i) !rst_ni ##1 !enable_q |-> !axi_rsp_o.aw_ready &&
+      !axi_rsp_o.w_ready && !axi_rsp_o.ar_ready && !axi_rsp_o.b_valid && !axi_rsp_o.r_valid);
 `endif
 
 endmodule
