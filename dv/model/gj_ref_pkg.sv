@@ -646,8 +646,14 @@ package gj_ref_pkg;
         default: ;
       endcase
       if (wr.kind == KindAcc || (wr.kind == KindPred && wr.idx == 0)) return;
-      if (wr.kind == KindVec) trace[wr.kind][wr.idx].push_back(wr.value & lane_mask());
-      else trace[wr.kind][wr.idx].push_back(wr.value);
+
+      // Trace scalar, address and modifier writes at 32 bits and predicates at one bit
+      case (wr.kind)
+        KindVec:  trace[wr.kind][wr.idx].push_back(wr.value & lane_mask());
+        KindPred: trace[wr.kind][wr.idx].push_back(vec_t'(wr.value[0]));
+        KindGold: trace[wr.kind][wr.idx].push_back(wr.value);
+        default:  trace[wr.kind][wr.idx].push_back(vec_t'(wr.value[31:0]));
+      endcase
     endfunction
 
     function automatic vec_t lane_mask();
