@@ -130,8 +130,10 @@ MTCR is broadcast on ``crw`` in the cycle after it commits. STATUS bit 1,
 EPC, CAUSE and IMASK are also kept here. MFCR reads ``cr_rdata`` for
 ``cr_rd_thread`` and ``cr_rd_num`` without a clock: STATUS (bit 0 is the
 saturation flag of the vector MAC), EPC, CAUSE, IMASK, THREADID, CYCLE, the
-committed loop registers and the Gold registers (x1 is ``gold[30:0]`` and x2
-is ``gold[61:31]``).
+loop registers and the Gold registers (x1 is ``gold[30:0]`` and x2 is
+``gold[61:31]``). The loop registers read by MFCR include the loop step of
+the thread's bundle in EX2, because a plain bundle can close a loop body in
+the cycle before the MFCR reads.
 
 Run control
 -----------
@@ -146,6 +148,11 @@ step         as resume, then exactly one bundle is issued and the thread halts (
 soft reset   stop issue, drain RD to EX2 and the replay buffer, then PC = START_PC, loops,
              pending interrupts and interrupt enable cleared, Halted (reason soft reset)
 ============ ===================================================================================
+
+During a step, issue is opened for one cycle and then held closed for one
+or two cycles in turn, until the bundle reaches RD. The changing gap keeps
+the open cycles from lining up with the scheduler's priority rotation, which
+would otherwise keep a low-ranked thread from issuing.
 
 A command is acted on only in the states named. A fault, a breakpoint, a
 withdrawn control operation or HALT takes effect even while the thread
@@ -173,7 +180,11 @@ and BARRIER are withdrawn while the thread's replay buffer holds entries, so
 older memory accesses take effect first. A BARRIER with thread mask m (its own
 thread always included) completes when every thread in m has arrived. The
 thread that completes it releases the others in m, which then run their
-BARRIER again and complete. A host SEMn read and a thread's SEMTAKE in the
+BARRIER again and complete. An arrival counts only while its thread sleeps
+at the BARRIER. When the thread leaves the sleep for any reason (interrupt,
+halt, soft reset or a wake that runs the bundle again), its arrival is
+withdrawn. A soft reset also drops a release that the thread has not used
+yet. A host SEMn read and a thread's SEMTAKE in the
 same cycle see each other, so only one of them takes the flag.
 
 Events
@@ -191,8 +202,11 @@ in ``dv/tests/ctrl.list``) drives the unit alone with an APB manager task. It
 checks the reset values, PSLVERR cases, the DMA window, register read-back and
 the outputs they drive, host semaphores, start, commit and the commit trace, a
 decode fault and a memory fault with their status and event, resume and host
-halt, a taken branch, MTCR broadcast and MFCR, and an interrupt taken at the
-right vector with EPC and CAUSE. These items are not yet checked by any
+halt, a taken branch, MTCR broadcast and MFCR, an interrupt taken at the
+right vector with EPC and CAUSE, and MFCR of another thread's EPC, STATUS
+and THREADID. The system cases in ``dv/tests/system.list`` cover
+single-step (``sys_run_control``), interrupts in several threads
+(``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``). These items are not yet checked by any
 test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
 BARRIER and WAIT, RTI, loop stepping at commit and the performance counters.
 
