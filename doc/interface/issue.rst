@@ -278,3 +278,99 @@ positions above it.
 The IS stage now fits, and the worst path is in DE. It will close when the
 legality result is registered beside the decoded bundle and applied at the IS
 output, which takes the pairwise conflict checks off the path into IS.
+
+Throughput with four threads
+----------------------------
+
+The ``kern_smt`` line of ``dv/tests/kernels.list`` (seed 1), which
+``make test`` runs, measures each kernel alone and then all four together. The four threads issue 4.103 operations per
+cycle over 20,015 cycles, against 3.200 for the best kernel alone (the
+equalizer), a ratio of 1.282. The specification asks for at least 1.6, so
+the target is not met.
+
+.. table:: Operations per cycle measured by ``kern_smt``
+
+   ======================== ====================
+   Run                      Operations per cycle
+   ======================== ====================
+   FIR alone (thread 0)     2.819
+   Equalizer alone (1)      3.200
+   Gold alone (2)           1.900
+   Butterfly alone (3)      2.445
+   All four together        4.103
+   ======================== ====================
+
+Where the cycles go
+~~~~~~~~~~~~~~~~~~~
+
+The split below was taken in the same run by an issue monitor that was bound
+into the top for this analysis and is not kept in the repository. It counts
+every cycle in which all four threads were running (52,587 cycles, warm-up
+included) and gives the first reason that holds for each thread.
+
+.. table:: Share of cycles per thread in the four-thread run
+
+   ================================== ======= =========== ======= ==========
+   State of the thread's IS bundle    FIR     Equalizer   Gold    Butterfly
+   ================================== ======= =========== ======= ==========
+   Issued                             34.5%   31.0%       44.1%   32.1%
+   Absent (front end)                 4.1%    0.5%        0.7%    0.7%
+   Blocked behind a control bundle    2.9%    0.3%        0.5%    0.4%
+   Not ready (scoreboard)             0.0%    0.0%        0.0%    0.0%
+   Slot conflict on V0 and V1         34.9%   43.8%       0.0%    27.9%
+   Slot conflict on M0 and M1         21.3%   17.1%       17.8%   7.9%
+   Slot conflict on V2                2.3%    7.3%        36.9%   30.9%
+   ================================== ======= =========== ======= ==========
+
+.. table:: Slot occupancy in the four-thread run
+
+   ====== ====== ====== ====== ====== ====== ====== ======
+   V0     V1     V2     M0     M1     S0     S1     C
+   ====== ====== ====== ====== ====== ====== ====== ======
+   75.5%  75.5%  81.8%  90.8%  85.8%  0.1%   0.0%   1.6%
+   ====== ====== ====== ====== ====== ====== ====== ======
+
+Every cycle in which a thread waited for a packet came within 12 cycles of a
+redirect (a LOOP or LOOPI set-up is released by one) or within 8 cycles of a
+loop back-edge taken outside the loop buffer. None was left that a lost
+request on the program memory port would explain. Every eligible bundle that
+was not placed shared a slot resource with the bundles that issued, so
+placement and steering missed no legal merge.
+
+Limit set by the kernels
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot mix of each kernel was counted over the bundles it issued in the
+four-thread run. Twin slots are counted as one resource of two.
+
+.. table:: Slot use per bundle
+
+   =========== ============== ================== ========= ========= =====
+   Kernel      Ops per bundle Bundles per cycle  V0 and V1 M0 and M1 V2
+                              alone
+   =========== ============== ================== ========= ========= =====
+   FIR         3.85           0.73               1.81      1.98      0.03
+   Equalizer   3.31           0.97               1.91      1.19      0.20
+   Gold        1.98           0.96               0.00      0.99      0.98
+   Butterfly   2.73           0.90               0.89      0.86      0.97
+   =========== ============== ================== ========= ========= =====
+
+A linear program gives the most operations per cycle that these mixes allow.
+It lets every cycle take any set of bundles, one per thread at most, whose
+slots fit, and holds each thread to its own rate alone and to its own mix. The
+result is 4.54 operations per cycle, a ratio of 1.42. Counting slots only on
+average over the run, without packing bundles cycle by cycle, the limit is
+5.03 (1.57). The bounds stay the same when every thread may issue a bundle
+every cycle. Both are under the specification's 1.6, so the target cannot be
+reached with these kernels on the eight slots of the ISA, whatever the
+scheduler does. The design reaches 90% of the first bound.
+
+The FIR and the equalizer use both V0 and V1 in nearly every bundle, so at
+most one of them issues in a cycle. Gold and the butterfly both use V2 in
+nearly every bundle, with the same effect. M0 and M1 are the next limit
+because the FIR uses both. A trial scheduler that picked, each cycle, the
+rotation of the non-urgent threads placing the most operations reached 4.123
+operations per cycle on ``kern_smt``, so the rotating order is not what
+limits throughput. That trial ran on a copy of ``gj_sched`` and was not
+adopted. Reaching 1.6 would need kernels with another slot mix or a change of
+the slot set, such as a second V2 or a third M slot.
