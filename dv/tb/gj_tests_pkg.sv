@@ -170,6 +170,7 @@ package gj_tests_pkg;
     int unsigned top = cfg.dmem_bytes;
     int unsigned vb = cfg.vec_bits / 8;
     zero_scalars(prog);
+    tc.add_random_data(32'h0f00, 256, 14);
     tc.add_random_data(32'h1000, 2048, 11);
     tc.add_random_data(top - 256, 256, 12);
     tc.add_random_data(0, 256, 13);
@@ -271,18 +272,22 @@ package gj_tests_pkg;
     return tc;
   endfunction
 
-  // Another thread that keeps one bank busy with loads and stores
+  // Another thread that keeps one bank busy with loads
+  // It reads the lines eight below and eight above addr, which share its bank but none of its
+  // bytes. Order across threads is free, so a load of bytes that the thread under test
+  // stores could not be compared with the model.
   function automatic gj_program hammer(int unsigned thread, logic [31:0] addr, int unsigned rounds,
                                        int unsigned vb);
     gj_program   prog = new(thread * 32'h4000);
     int unsigned at;
-    set_areg(prog, 0, addr);
+    set_areg(prog, 0, addr - 8 * vb);
+    set_areg(prog, 1, addr + 8 * vb);
     prog.load_const(2, rounds);
+
+    // Loop over three loads a round
     at = prog.bundle('{c_loop(0, 2, 0)});
-    void'(prog.bundle(
-        '{m_mem(MemLdv, 0, 0, 0, SlotM0), m_mem(MemLdv, 1, 0, int'(8 * vb / 2), SlotM1)}
-    ));
-    void'(prog.bundle('{m_mem(MemLdv, 2, 0, int'(16 * vb / 2) % 128, SlotM0)}));
+    void'(prog.bundle('{m_mem(MemLdv, 0, 0, 0, SlotM0), m_mem(MemLdv, 1, 1, 0, SlotM1)}));
+    void'(prog.bundle('{m_mem(MemLdv, 2, 1, 0, SlotM0)}));
     prog.patch(at, c_loop(0, 2, (prog.pc() - at) / 4) | 32'h8000_0000);
     void'(prog.bundle('{c_halt()}));
     return prog;
