@@ -7,13 +7,14 @@ package gj_tests_pkg;
 
   class gj_test_case;
     string                  name;
-    gj_program              progs      [MaxThreads];
-    logic            [31:0] data_addr  [         $];
-    byte unsigned           data       [         $] [$];
-    int unsigned            max_bundles                  = 20000;
-    longint unsigned        max_cycles                   = 400000;
-    bit                     dma_errors                   = 1'b0;
-    bit                     zero_stall                   = 1'b0;
+    gj_program              progs         [MaxThreads];
+    logic            [31:0] data_addr     [         $];
+    byte unsigned           data          [         $] [$];
+    int unsigned            max_bundles                     = 20000;
+    longint unsigned        max_cycles                      = 400000;
+    bit                     dma_errors                      = 1'b0;
+    bit                     zero_stall                      = 1'b0;
+    bit                     expect_replays                  = 1'b0;
 
     function new(string name);
       this.name = name;
@@ -317,6 +318,7 @@ package gj_tests_pkg;
     end
     void'(prog.bundle('{c_nop()}));
     dump_and_halt(prog, 32'h4000, 1'b1, vb);
+    tc.expect_replays = cfg.threads > 1;
     tc.progs[0] = prog;
     if (cfg.threads > 1) tc.progs[1] = hammer(1, line, 64, vb);
     return tc;
@@ -344,6 +346,7 @@ package gj_tests_pkg;
     end
     void'(prog.bundle('{m_amov(6, 0)}));
     dump_and_halt(prog, 32'h4000, 1'b1, vb);
+    tc.expect_replays = cfg.threads > 1;
     tc.progs[0] = prog;
     if (cfg.threads > 1) tc.progs[1] = hammer(1, line, 64, vb);
     return tc;
@@ -366,6 +369,7 @@ package gj_tests_pkg;
     end
     nops(prog, 3);
     dump_and_halt(prog, 32'h4000, 1'b1, vb);
+    tc.expect_replays = cfg.threads > 1;
     tc.progs[0] = prog;
     if (cfg.threads > 1) tc.progs[1] = hammer(1, line, 64, vb);
     return tc;
@@ -389,6 +393,7 @@ package gj_tests_pkg;
     ));
     nops(prog, 3);
     dump_and_halt(prog, 32'h8000, 1'b1, vb);
+    tc.expect_replays = cfg.threads > 1;
     tc.progs[0] = prog;
     for (int unsigned t = 1; t < cfg.threads; t++) begin
       gj_gen        gen = new(cfg, seed, t);

@@ -252,6 +252,7 @@ module tb_top;
     for (int unsigned t = 0; t < Threads; t++) if (mask[t]) load_program(tc.progs[t]);
     foreach (tc.data_addr[i]) load_data(tc.data_addr[i], tc.data[i]);
     u_trace.clear();
+    if (tc.expect_replays) reg_write(RegPerfCtrl, 32'h1);
     before_start(tc);
     for (int unsigned t = 0; t < Threads; t++) if (mask[t]) start_thread(t, 16'(tc.progs[t].base));
     after_start(tc);
@@ -268,6 +269,14 @@ module tb_top;
       if (models[t].state == RunHalted && cause != FaultNone)
         fail($sformatf("thread %0d faulted with cause %0d, model halted", t, cause));
       errors += u_trace.compare(t, models[t]);
+    end
+
+    // Check that the case reached a replay
+    if (tc.expect_replays) begin
+      logic [31:0] replays;
+      reg_read(RegReplays, replays);
+      $display("tb_top: %0d replayed accesses", replays);
+      if (replays == 0) fail("no access replayed, so the case missed its replay");
     end
 
     // Latency-honoring code alone must not stall on the scoreboard
