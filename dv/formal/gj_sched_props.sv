@@ -114,13 +114,13 @@ module gj_sched_props
 
     // Decoder contract on the offered bundle
     for (genvar s = 0; s < NumSlots; s++) begin : g_op
-      assume property (@(posedge clk_i) !is_ops_i[t][s].valid ||
+      assume property (@(posedge clk_i) !rst_ni || !is_ops_i[t][s].valid ||
           (is_ops_i[t][s].thread == ThreadBits'(t) && is_ops_i[t][s].enc_slot == gj_slot_e'(s)));
     end
 
-    assume property (@(posedge clk_i) is_info_i[t].num_mem ==
+    assume property (@(posedge clk_i) !rst_ni || is_info_i[t].num_mem ==
         2'(is_ops_i[t][SlotM0].valid) + 2'(is_ops_i[t][SlotM1].valid));
-    assume property (@(posedge clk_i) wait_bound_i[t] <= 8'(MaxWaitBound));
+    assume property (@(posedge clk_i) !rst_ni || wait_bound_i[t] <= 8'(MaxWaitBound));
     assume property (@(posedge clk_i) !started_q ||
         (share_i[t] == share_q[t] && wait_bound_i[t] == wait_bound_q[t]));
     assume property (@(posedge clk_i) !rst_ni || credit_ret_i[t] <= 4'(held_q));

@@ -142,6 +142,13 @@ module tb_sched_props;
     for (int t = 0; t < Threads; t++) begin
       share[t]      = t == 0 ? 8'd40 : 8'd0;
       wait_bound[t] = t == Threads - 1 ? 8'(MaxWaitBound) : 8'(t);
+      new_bundle(t);
+      is_ready[t]    = 1'b0;
+      run[t]         = 1'b0;
+      kill[t]        = 1'b0;
+      redirect[t]    = '0;
+      ctl_release[t] = 1'b0;
+      credit_ret[t]  = '0;
     end
     repeat (3) @(posedge clk_i);
     rst_ni = 1'b1;
