@@ -37,12 +37,20 @@ if [ $# -eq 0 ]; then
   count=30
   next=1
 else
-  # A later draw adds COUNT rows from one unit
-  [ $# -eq 2 ] || { echo "usage: $0 [UNIT COUNT]" >&2; exit 2; }
+  # A later draw adds COUNT rows from one unit, or from every unit with "all"
+  [ $# -eq 2 ] || { echo "usage: $0 [UNIT|all COUNT]" >&2; exit 2; }
   [ -f "$table" ] || { echo "draw: no table to add to" >&2; exit 1; }
-  units=("$1")
+  if [ "$1" = all ]; then
+    units=()
+    for dir in rtl/*/; do
+      unit=$(basename "$dir")
+      [ "$unit" != common ] && [ -n "$(unit_files "$unit")" ] && units+=("$unit")
+    done
+  else
+    units=("$1")
+  fi
   count=$2
-  next=$(($(grep -c '^   \* - [0-9]' "$table") + 1))
+  next=$(($(sed -n 's/^   \* - \([0-9][0-9]*\)$/\1/p' "$table" | sort -n | tail -n 1) + 1))
 fi
 echo "draw: $count rows from ${units[*]}"
 
@@ -51,8 +59,16 @@ mapfile -t files < <(unit_files "${units[@]}")
 [ ${#files[@]} -gt 0 ] || { echo "draw: no RTL files for ${units[*]}" >&2; exit 1; }
 python3 "$helper" candidates "${files[@]}" >"$work/candidates"
 
-# Draw half the lines from control and half from datapath
-control=$((count / 2))
+# Draw so that the whole table stays half control and half datapath
+rows_before=0
+control_before=0
+if [ -f "$table" ]; then
+  rows_before=$(grep -c '^   \* - [0-9]' "$table" || true)
+  control_before=$(grep -c '^     - control$' "$table" || true)
+fi
+control=$(((rows_before + count) / 2 - control_before))
+[ "$control" -lt 0 ] && control=0
+[ "$control" -gt "$count" ] && control=$count
 datapath=$((count - control))
 grep -P '\tcontrol\t' "$work/candidates" | shuf -n "$control" >"$work/drawn"
 grep -P '\tdatapath\t' "$work/candidates" | shuf -n "$datapath" >>"$work/drawn"

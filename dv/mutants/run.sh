@@ -105,14 +105,14 @@ open(path, "w").write("\n".join(lines))
 PY
 
   # Run the row's test on the copy
-  result=$(run_test "$tree" "$test_name" "$(pwd)/$tree/log")
+  result=$(run_test "$tree" "$test_name" "$(pwd)/$build_dir/logs/row_$number")
   case $result in
     fail) verdict=killed; killed=$((killed + 1)) ;;
     pass) verdict=survived; survived=$((survived + 1)) ;;
     build-error) verdict="does not build"; broken=$((broken + 1)) ;;
     *) verdict="no verdict ($result)"; broken=$((broken + 1)) ;;
   esac
-  echo "row $number: $verdict by $test_name ($unit $kind $operator, $file:$line)"
+  echo "row $number: $verdict, $test_name ($unit $kind $operator, $file:$line)"
   printf '%s\t%s\t%s\t%s\n' "$number" "$unit" "$test_name" "$verdict" >>"$results"
   [ "$verdict" = killed ] && rm -rf "$tree"
 done <"$build_dir/rows.tsv"
