@@ -444,6 +444,8 @@ package gj_tests_pkg;
     void'(prog.bundle('{v_alu(ValGgen, 2, 0)}));
     void'(prog.bundle('{c_mfcr(3, CrGoldX1)}));
     void'(prog.bundle('{c_mfcr(4, CrGoldX2)}));
+    nops(prog, 2);
+    void'(prog.bundle('{c_mfcr(5, CrGoldX1), s_alui(SopAddi, 6, 4, 0)}));
     dump_and_halt(prog, 32'h100, 1'b1, cfg.vec_bits / 8);
     tc.progs[0] = prog;
     return tc;

@@ -11,9 +11,12 @@ module gj_trace_mon
     input logic rst_ni
 );
 
-  vec_t                   seen       [MaxThreads][NumKinds] [32][$];
-  logic            [15:0] pcs        [MaxThreads][       $];
+  vec_t                   seen                                [MaxThreads][NumKinds] [32][$];
+  logic            [15:0] pcs                                 [MaxThreads][       $];
   longint unsigned        writes = 0;
+  // Print every commit and write with +commits
+  bit                     verbose = $test$plusargs("commits");
+  longint unsigned        cycles = 0;
 
   function automatic void clear();
     foreach (seen[t, k, i]) seen[t][k][i].delete();
@@ -23,6 +26,7 @@ module gj_trace_mon
 
   // Collect every architectural write in the cycle it happens
   always @(posedge clk_i) begin
+    cycles++;
     if (rst_ni) begin
       for (int j = 0; j < $size(u_dut.u_scalar.trace_swb); j++)
       if (u_dut.u_scalar.trace_swb[j].valid)
@@ -42,13 +46,26 @@ module gj_trace_mon
                u_dut.u_agu.trace_awb[j].idx < 8 ? KindAddr : KindMod,
                u_dut.u_agu.trace_awb[j].idx % 8, vec_t'(u_dut.u_agu.trace_awb[j].data));
       for (int t = 0; t < Threads; t++)
-      if (u_dut.u_ctrl.trace_commit[t]) pcs[t].push_back(u_dut.u_ctrl.trace_pc[t]);
+      if (u_dut.u_ctrl.trace_commit[t]) begin
+        pcs[t].push_back(u_dut.u_ctrl.trace_pc[t]);
+        if (verbose)
+          $display("cycle %0d commit: thread %0d PC %h", cycles, t, u_dut.u_ctrl.trace_pc[t]);
+      end
     end
   end
 
   function automatic void record(int unsigned thread, gj_kind_e kind, int unsigned idx,
                                  vec_t value);
     seen[thread][kind][idx].push_back(value);
+    if (verbose)
+      $display(
+          "cycle %0d write: thread %0d kind %0d index %0d value %h",
+          cycles,
+          thread,
+          kind,
+          idx,
+          value
+      );
     writes++;
   endfunction
 
