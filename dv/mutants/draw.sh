@@ -70,8 +70,14 @@ control=$(((rows_before + count) / 2 - control_before))
 [ "$control" -lt 0 ] && control=0
 [ "$control" -gt "$count" ] && control=$count
 datapath=$((count - control))
-grep -P '\tcontrol\t' "$work/candidates" | shuf -n "$control" >"$work/drawn"
-grep -P '\tdatapath\t' "$work/candidates" | shuf -n "$datapath" >>"$work/drawn"
+: >"$work/drawn"
+for kind in control datapath; do
+  wanted=$control
+  [ "$kind" = datapath ] && wanted=$datapath
+  [ "$wanted" -eq 0 ] && continue
+  grep -P "\t$kind\t" "$work/candidates" >"$work/$kind"
+  shuf -n "$wanted" "$work/$kind" >>"$work/drawn"
+done
 drawn=$(wc -l <"$work/drawn")
 [ "$drawn" -eq "$count" ] || { echo "draw: only $drawn candidate lines for $count rows" >&2; exit 1; }
 
