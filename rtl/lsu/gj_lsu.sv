@@ -48,10 +48,6 @@ module gj_lsu
   localparam int unsigned LocalBits = $clog2(Entries);
   localparam int unsigned LaneBits = $clog2(ReturnLanes);
   localparam int unsigned WaitBits = 16;
-  localparam int unsigned DmaBound = 3;
-  localparam int unsigned HostBound = 15;
-  localparam int unsigned ShortWait = 3;
-  localparam int unsigned MidWait = 12;
 
   typedef logic [VecBytes-1:0] mask_t;
   typedef logic [VecBits-1:0] data_t;
@@ -220,34 +216,20 @@ module gj_lsu
     );
   end
 
-  // Starving DMA streams and host go first
-  logic  [         3:0] dma_wr_lost_q;
-  logic  [         3:0] dma_rd_lost_q;
-  logic  [         3:0] host_lost_q;
-  logic                 force_wr;
-  logic                 force_rd;
-  logic                 force_host;
+  // DMA and host take the banks the threads leave
   logic  [NumBanks-1:0] forced_bank;
+  logic  [NumBanks-1:0] thread_bank;
   bank_t                wr_bank;
   bank_t                rd_bank;
   bank_t                host_bank;
+  logic                 wr_gnt;
+  logic                 rd_gnt;
+  logic                 host_gnt;
+  data_t [NumBanks-1:0] ram_rdata;
 
-  assign wr_bank = bank_of(dma_wr_req_i.line);
-  assign rd_bank = bank_of(dma_rd_req_i.line);
+  assign wr_bank   = bank_of(dma_wr_req_i.line);
+  assign rd_bank   = bank_of(dma_rd_req_i.line);
   assign host_bank = bank_of(host_req_i.line);
-  assign force_wr = dma_wr_req_i.valid && dma_wr_lost_q >= 4'(DmaBound);
-  assign force_rd = dma_rd_req_i.valid && dma_rd_lost_q >= 4'(DmaBound)
-                    && !(force_wr && wr_bank == rd_bank);
-  assign force_host = host_req_i.valid && host_lost_q >= 4'(HostBound)
-                      && !(force_wr && wr_bank == host_bank)
-                      && !(force_rd && rd_bank == host_bank);
-
-  always_comb begin
-    forced_bank = '0;
-    if (force_wr) forced_bank[wr_bank] = 1'b1;
-    if (force_rd) forced_bank[rd_bank] = 1'b1;
-    if (force_host) forced_bank[host_bank] = 1'b1;
-  end
 
   // Replays, oldest first per bank
   logic [  NumBanks-1:0][AllEntries-1:0] replay_req;
@@ -461,28 +443,38 @@ module gj_lsu
     end
   end
 
-  // DMA streams and host take what is left
-  logic [NumBanks-1:0] used_bank;
-  logic                wr_gnt;
-  logic                rd_gnt;
-  logic                host_gnt;
-
+  // Banks taken by replays and new accesses
   always_comb begin
-    used_bank = forced_bank | replay_bank;
+    thread_bank = replay_bank;
     if (new_req[0]) begin
-      used_bank[bank_of(new_span[0].line0)] = 1'b1;
-      if (new_span[0].two) used_bank[bank_of(new_span[0].line1)] = 1'b1;
+      thread_bank[bank_of(new_span[0].line0)] = 1'b1;
+      if (new_span[0].two) thread_bank[bank_of(new_span[0].line1)] = 1'b1;
     end
     if (new_req[1]) begin
-      used_bank[bank_of(new_span[1].line0)] = 1'b1;
-      if (new_span[1].two) used_bank[bank_of(new_span[1].line1)] = 1'b1;
+      thread_bank[bank_of(new_span[1].line0)] = 1'b1;
+      if (new_span[1].two) thread_bank[bank_of(new_span[1].line1)] = 1'b1;
     end
-    wr_gnt = dma_wr_req_i.valid && (force_wr || !used_bank[wr_bank]);
-    rd_gnt = dma_rd_req_i.valid && (force_rd || (!used_bank[rd_bank]
-             && !(wr_gnt && wr_bank == rd_bank)));
-    host_gnt = host_req_i.valid && (force_host || (!used_bank[host_bank]
-               && !(wr_gnt && wr_bank == host_bank) && !(rd_gnt && rd_bank == host_bank)));
   end
+
+  gj_lsu_agents #(
+      .Cfg(Cfg)
+  ) u_agents (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dma_wr_req_i  (dma_wr_req_i),
+      .dma_rd_req_i  (dma_rd_req_i),
+      .host_req_i    (host_req_i),
+      .thread_bank_i (thread_bank),
+      .ram_rdata_i   (ram_rdata),
+      .forced_bank_o (forced_bank),
+      .dma_wr_gnt_o  (wr_gnt),
+      .dma_rd_gnt_o  (rd_gnt),
+      .dma_rd_valid_o(dma_rd_valid_o),
+      .dma_rd_data_o (dma_rd_data_o),
+      .host_gnt_o    (host_gnt),
+      .host_rvalid_o (host_rvalid_o),
+      .host_rdata_o  (host_rdata_o)
+  );
 
   assign dma_wr_gnt_o = wr_gnt;
   assign dma_rd_gnt_o = rd_gnt;
@@ -494,7 +486,6 @@ module gj_lsu
   logic     [NumBanks-1:0][RowBits-1:0] ram_addr;
   mask_t    [NumBanks-1:0]              ram_be;
   data_t    [NumBanks-1:0]              ram_wdata;
-  data_t    [NumBanks-1:0]              ram_rdata;
   gj_memw_t [NumBanks-1:0]              bank_write;
 
   always_comb begin
@@ -823,130 +814,21 @@ module gj_lsu
     end
   end
 
-  // Forwarded store data waits beside the lane
-  data_t [1:0] fwd_data_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < 2; s++) begin
-      if (fwd[s]) fwd_data_q[s] <= fwd_data[s];
-    end
-  end
-
-  // EX3: merge bank data over what the entry or the forwarding store holds
-  lane_ctl_t [ReturnLanes-1:0] ex3_q;
-  lane_ctl_t [ReturnLanes-1:0] ex4_q;
-  data_t     [ReturnLanes-1:0] ex4_data_q;
-  data_t     [ReturnLanes-1:0] merged;
-
-  always_comb begin
-    for (int l = 0; l < ReturnLanes; l++) begin
-      merged[l] = '0;
-      if (ex3_q[l].from_entry) begin
-        for (int e = 0; e < AllEntries; e++) begin
-          if (ex3_q[l].entry == EntryBits'(e)) merged[l] = data_q[e];
-        end
-      end else if (ex3_q[l].from_slot) begin
-        merged[l] = fwd_data_q[ex3_q[l].slot];
-      end
-      for (int k = 0; k < VecBytes; k++) begin
-        if (ex3_q[l].use0 && ex3_q[l].mask0[k])
-          merged[l][8*k+:8] = ram_rdata[ex3_q[l].bank0][8*k+:8];
-        if (ex3_q[l].use1 && ex3_q[l].mask1[k])
-          merged[l][8*k+:8] = ram_rdata[ex3_q[l].bank1][8*k+:8];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ex3_q <= '0;
-      ex4_q <= '0;
-    end else begin
-      ex3_q <= claim;
-      ex4_q <= ex3_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < ReturnLanes; l++) begin
-      if (ex3_q[l].valid) ex4_data_q[l] <= merged[l];
-    end
-  end
-
-  // EX4: align to the destination and extend scalars
-  data_t [ReturnLanes-1:0] aligned;
-
-  always_comb begin
-    for (int l = 0; l < ReturnLanes; l++) begin
-      data_t rotated;
-      rotated = data_t'({ex4_data_q[l], ex4_data_q[l]} >> (8 * int'(ex4_q[l].off)));
-      aligned[l] = rotated;
-      if (!ex4_q[l].vector) begin
-        aligned[l] = '0;
-        unique case (ex4_q[l].size)
-          2'd0: aligned[l][31:0] = {{24{ex4_q[l].sign && rotated[7]}}, rotated[7:0]};
-          2'd1: aligned[l][31:0] = {{16{ex4_q[l].sign && rotated[15]}}, rotated[15:0]};
-          default: aligned[l][31:0] = rotated[31:0];
-        endcase
-      end
-    end
-  end
-
-  // Lane write ports
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_o <= '0;
-    end else begin
-      for (int l = 0; l < ReturnLanes; l++) begin
-        lane_o[l].valid <= ex4_q[l].valid;
-        lane_o[l].thread <= ex4_q[l].thread;
-        lane_o[l].vector <= ex4_q[l].vector;
-        lane_o[l].idx <= ex4_q[l].dest;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < ReturnLanes; l++) begin
-      if (ex4_q[l].valid) lane_data_o[l] <= aligned[l];
-    end
-  end
-
-  // DMA and host read returns, two cycles after the grant
-  logic  dma_rd_ex3_q;
-  logic  host_rd_ex3_q;
-  bank_t dma_rd_bank_q;
-  bank_t host_rd_bank_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dma_rd_ex3_q <= 1'b0;
-      host_rd_ex3_q <= 1'b0;
-      dma_rd_valid_o <= 1'b0;
-      host_rvalid_o <= 1'b0;
-      dma_wr_lost_q <= '0;
-      dma_rd_lost_q <= '0;
-      host_lost_q <= '0;
-    end else begin
-      dma_rd_ex3_q   <= rd_gnt;
-      host_rd_ex3_q  <= host_gnt && !host_req_i.write;
-      dma_rd_valid_o <= dma_rd_ex3_q;
-      host_rvalid_o  <= host_rd_ex3_q;
-      if (!dma_wr_req_i.valid || wr_gnt) dma_wr_lost_q <= '0;
-      else if (dma_wr_lost_q != '1) dma_wr_lost_q <= dma_wr_lost_q + 1'b1;
-      if (!dma_rd_req_i.valid || rd_gnt) dma_rd_lost_q <= '0;
-      else if (dma_rd_lost_q != '1) dma_rd_lost_q <= dma_rd_lost_q + 1'b1;
-      if (!host_req_i.valid || host_gnt) host_lost_q <= '0;
-      else if (host_lost_q != '1) host_lost_q <= host_lost_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_gnt) dma_rd_bank_q <= rd_bank;
-    if (host_gnt) host_rd_bank_q <= host_bank;
-    if (dma_rd_ex3_q) dma_rd_data_o <= ram_rdata[dma_rd_bank_q];
-    if (host_rd_ex3_q) host_rdata_o <= ram_rdata[host_rd_bank_q];
-  end
+  // EX3 to the lane write ports
+  gj_lsu_return #(
+      .Cfg       (Cfg),
+      .lane_ctl_t(lane_ctl_t)
+  ) u_return (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .claim_i     (claim),
+      .fwd_i       (fwd),
+      .fwd_data_i  (fwd_data),
+      .entry_data_i(data_q),
+      .ram_rdata_i (ram_rdata),
+      .lane_o      (lane_o),
+      .lane_data_o (lane_data_o)
+  );
 
   // Credits back to the scheduler
   always_comb begin
@@ -984,11 +866,8 @@ module gj_lsu
     end
   end
 
-  // Counters, one cycle behind the events
-  logic [AllEntries-1:0] finished_q;
-  logic [           1:0] replays_q;
-  logic [  NumBanks-1:0] conflict_q;
-  logic [  NumBanks-1:0] conflict;
+  // Bank conflicts for the counters
+  logic [NumBanks-1:0] conflict;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -1010,37 +889,19 @@ module gj_lsu
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      finished_q <= '0;
-      replays_q <= '0;
-      conflict_q <= '0;
-      perf_o <= '0;
-    end else begin
-      finished_q <= replay_done;
-      replays_q  <= alloc;
-      conflict_q <= conflict;
-      if (perf_clear_i) begin
-        perf_o <= '0;
-      end else begin
-        gj_lsu_perf_t next;
-        next = perf_o;
-        next.replays = next.replays + 32'($countones(replays_q));
-        next.bank_conflicts = next.bank_conflicts + 32'($countones(conflict_q));
-        for (int e = 0; e < AllEntries; e++) begin
-          if (finished_q[e]) begin
-            logic [WaitBits-1:0] waited;
-            waited = wait_q[e] + 1'b1;
-            if (waited <= WaitBits'(ShortWait)) next.wait_short = next.wait_short + 1'b1;
-            else if (waited <= WaitBits'(MidWait)) next.wait_mid = next.wait_mid + 1'b1;
-            else next.wait_long = next.wait_long + 1'b1;
-            if (waited > next.wait_max) next.wait_max = waited;
-          end
-        end
-        perf_o <= next;
-      end
-    end
-  end
+  gj_lsu_perf #(
+      .Cfg     (Cfg),
+      .WaitBits(WaitBits)
+  ) u_perf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .perf_clear_i (perf_clear_i),
+      .conflict_i   (conflict),
+      .alloc_i      (alloc),
+      .replay_done_i(replay_done),
+      .wait_i       (wait_q),
+      .perf_o       (perf_o)
+  );
 
 `ifndef SYNTHESIS
   // One grant per bank
@@ -1049,21 +910,11 @@ module gj_lsu
     else $error("two replay entries granted bank %0d", b);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_gnt && rd_gnt && wr_bank == rd_bank))
-  else $error("both DMA streams granted one bank");
-
   // Credits cover the entries, so a losing access always finds one
   for (genvar s = 0; s < 2; s++) begin : g_alloc_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) alloc[s] |-> alloc_found[s])
     else $error("slot %0d lost an access: replay buffer full", s);
   end
-
-  // Starvation bounds
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_wr_lost_q <= 4'(DmaBound + 1))
-  else $error("DMA write stream starved");
-  // The read stream yields once to a starving write stream on the same bank
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dma_rd_lost_q <= 4'(DmaBound + 1))
-  else $error("DMA read stream starved");
 
   // Replay bound: an entry finishes within this many cycles of its EX2
   localparam int unsigned ReplayBound = 64;
@@ -1075,23 +926,6 @@ module gj_lsu
       !valid_q[e] |-> !(pend0_q[e] || pend1_q[e] || lane_wait_q[e] || drain_q[e]))
     else $error("free entry %0d holds state", e);
   end
-
-  // A requester holds its request until granted
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dma_wr_req_i.valid && !wr_gnt |=> dma_wr_req_i.valid && $stable(
-      dma_wr_req_i.line
-  ))
-  else $error("DMA write request dropped before its grant");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dma_rd_req_i.valid && !rd_gnt |=> dma_rd_req_i.valid && $stable(
-      dma_rd_req_i.line
-  ))
-  else $error("DMA read request dropped before its grant");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    host_req_i.valid && !host_gnt |=> host_req_i.valid && $stable(
-      host_req_i.line
-  ))
-  else $error("host request dropped before its grant");
 `endif
 
 endmodule
