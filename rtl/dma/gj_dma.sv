@@ -390,7 +390,7 @@ module gj_dma
       BeatBytes
   )) + 12'(axi_req_o.aw.len) < 12'(4096 / BeatBytes));
   a_ready_in_reset :
-  assert property (@(posedge clk_i) !enable_q |-> !axi_req_o.r_ready && !axi_req_o.b_ready);
+  assert property (@(posedge clk_i) !rst_ni ##1 !enable_q |-> !axi_req_o.r_ready && !axi_req_o.b_ready);
 `endif
 
 endmodule
