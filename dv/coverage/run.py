@@ -13,7 +13,7 @@ COMPILE_OPTIONS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "--x-assign", "unique",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-ENUMVALUE",
     "--build-jobs", "2",
 ]
 
@@ -108,7 +108,8 @@ def main():
     built = {}
     for test in read_tests():
         sources = list_sources(test["list"])
-        if not any(source.startswith("rtl/") for source in sources):
+        if not any(source.startswith("rtl/") and not source.endswith("_pkg.sv")
+                   for source in sources):
             print(f"SKIP  {test['name']} (no RTL in {test['list']})", flush=True)
             continue
         key = hashlib.sha1(f"{test['list']} {test['top']}".encode()).hexdigest()[:10]
@@ -128,8 +129,10 @@ def main():
 
         dat_file = build / f"{test['name']}.dat"
         plusargs = [word for word in test["plusargs"] if not word.startswith("+dut=")]
+        # Start from zero state. Verilator fires no edge for a reset held low from time zero, so
+        # from random state the asynchronous resets act only at the first clock edge.
         command = [str(obj_dir / "sim"), f"+verilator+seed+{test['seed']}",
-                   "+verilator+rand+reset+2", f"+verilator+coverage+file+{dat_file}", *plusargs]
+                   "+verilator+rand+reset+0", f"+verilator+coverage+file+{dat_file}", *plusargs]
         log_file = build / f"{test['name']}.log"
         try:
             with open(log_file, "w") as log:
