@@ -57,26 +57,29 @@ package gj_ref_pkg;
     int unsigned         dmem_bytes;
 
     // Architectural state
-    logic         [31:0] r          [  NumSregs];
-    bit                  p          [  NumPregs];
-    logic         [31:0] a          [  NumAregs];
-    logic         [31:0] m          [  NumAregs];
-    vec_t                v          [  NumVregs];
-    acc_t                acc        [   NumAccs] [MaxLanes];
+    logic         [31:0] r             [  NumSregs];
+    bit                  p             [  NumPregs];
+    logic         [31:0] a             [  NumAregs];
+    logic         [31:0] m             [  NumAregs];
+    vec_t                v             [  NumVregs];
+    acc_t                acc           [   NumAccs] [MaxLanes];
     logic         [30:0] gold_x1;
     logic         [30:0] gold_x2;
-    gj_loop_t            loops      [LoopLevels];
+    gj_loop_t            loops         [LoopLevels];
     bit                  sat;
     bit                  irq_enable;
     logic         [31:0] imask;
     logic         [31:0] epc;
     logic         [31:0] cause;
     logic         [15:0] pc;
-    gj_region_t          regions    [NumRegions];
+    gj_region_t          regions       [NumRegions];
 
-    byte unsigned        mem        [        ];
-    bit                  mem_written[        ];
-    logic         [31:0] pmem       [ PmemWords];
+    byte unsigned        mem           [        ];
+    bit                  mem_written   [        ];
+    bit                  mem_known     [        ];
+    int unsigned         unknown_reads;
+    logic         [31:0] first_unknown;
+    logic         [31:0] pmem          [ PmemWords];
 
     // Outcome and trace
     gj_run_e             state;
@@ -84,9 +87,9 @@ package gj_ref_pkg;
     logic         [15:0] fault_pc;
     int unsigned         bundles;
     bit                  unmodeled;
-    logic         [15:0] pc_trace   [         $];
-    vec_t                trace      [  NumKinds] [      32] [$];
-    int unsigned         sem_taken  [         $];
+    logic         [15:0] pc_trace      [         $];
+    vec_t                trace         [  NumKinds] [      32] [$];
+    int unsigned         sem_taken     [         $];
 
     function new(gj_cfg_t cfg, int unsigned thread_id);
       this.thread_id  = thread_id;
@@ -131,6 +134,8 @@ package gj_ref_pkg;
       fault_pc = '0;
       bundles = 0;
       unmodeled = 1'b0;
+      unknown_reads = 0;
+      first_unknown = '0;
       pc_trace.delete();
       foreach (trace[k, i]) trace[k][i].delete();
     endfunction
@@ -286,7 +291,16 @@ package gj_ref_pkg;
     // Memory image access, wrapping at the top
     function automatic vec_t mem_read(logic [31:0] addr, int unsigned bytes);
       vec_t data = '0;
-      for (int unsigned k = 0; k < bytes; k++) data[8*k+:8] = mem[(addr+k)%dmem_bytes];
+      for (int unsigned k = 0; k < bytes; k++) begin
+        int unsigned at = (addr + k) % dmem_bytes;
+        data[8*k+:8] = mem[at];
+
+        // Count loads of bytes that were neither loaded nor stored, when the caller says which
+        if (mem_known.size() != 0 && !mem_known[at] && !mem_written[at]) begin
+          if (unknown_reads == 0) first_unknown = at;
+          unknown_reads++;
+        end
+      end
       return data;
     endfunction
 

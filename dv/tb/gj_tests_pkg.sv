@@ -7,14 +7,15 @@ package gj_tests_pkg;
 
   class gj_test_case;
     string                  name;
-    gj_program              progs         [MaxThreads];
-    logic            [31:0] data_addr     [         $];
-    byte unsigned           data          [         $] [$];
-    int unsigned            max_bundles                     = 20000;
-    longint unsigned        max_cycles                      = 400000;
-    bit                     dma_errors                      = 1'b0;
-    bit                     zero_stall                      = 1'b0;
-    bit                     expect_replays                  = 1'b0;
+    gj_program              progs            [MaxThreads];
+    logic            [31:0] data_addr        [         $];
+    byte unsigned           data             [         $] [$];
+    int unsigned            max_bundles                        = 20000;
+    longint unsigned        max_cycles                         = 400000;
+    bit                     dma_errors                         = 1'b0;
+    bit                     zero_stall                         = 1'b0;
+    bit                     expect_replays                     = 1'b0;
+    bit                     loaded_reads_only                  = 1'b0;
 
     function new(string name);
       this.name = name;
@@ -453,6 +454,12 @@ package gj_tests_pkg;
 
   // Test by name
   function automatic gj_test_case build_case(string name, gj_cfg_t cfg, int unsigned seed);
+    gj_test_case tc = select_case(name, cfg, seed);
+    if (tc != null) tc.loaded_reads_only = 1'b1;
+    return tc;
+  endfunction
+
+  function automatic gj_test_case select_case(string name, gj_cfg_t cfg, int unsigned seed);
     case (name)
       "scalar_ops": return scalar_case(cfg);
       "control_ops": return control_case(cfg);

@@ -237,6 +237,7 @@ module tb_top;
       mask[t] = 1'b1;
       models[t] = new(Cfg, t);
       models[t].mem = image;
+      if (tc.loaded_reads_only) models[t].mem_known = loaded;
       models[t].load_program(tc.progs[t].base, tc.progs[t].words);
       models[t].pc = 16'(tc.progs[t].base);
       void'(models[t].run(tc.max_bundles));
@@ -244,6 +245,13 @@ module tb_top;
                models[t].state);
       if (models[t].state inside {RunLimit, RunWaiting})
         fail($sformatf("model thread %0d did not halt", t));
+      if (models[t].unknown_reads != 0)
+        fail($sformatf(
+             "model thread %0d loads %0d bytes that the case never wrote, the first at %h",
+             t,
+             models[t].unknown_reads,
+             models[t].first_unknown
+             ));
       if (models[t].unmodeled)
         $display("tb_top: thread %0d reads state the model does not predict", t);
     end
