@@ -139,7 +139,8 @@ a replay from the next cycle on. ``mland_i`` in grant cycle g clears the mark
 and sets the landing to g+3, so a consumer can issue in g+1. Latency-honoring
 code therefore never waits, and a consumer of a lost load issues exactly one
 cycle after its replay's grant. MFCR of GOLDX1 or GOLDX2 reads the Gold state
-in EX1. A killed bundle's entries are left to count out.
+in EX1 through the Gold generator's bypass, so it follows the rule for a source
+read in EX1. A killed bundle's entries are left to count out.
 
 Control registers other than the Gold state are not tracked. An MFCR of
 STATUS can therefore miss a saturation flag that a VRD less than three

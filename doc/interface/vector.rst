@@ -149,6 +149,11 @@ jump four cycles after its producer both see the new state. At most one of
 the GGEN update and the jump result may land for a thread in one cycle, and an
 assertion checks it. An MTCR write wins over both.
 
+``gold[t]`` carries the same bypass, so it shows the GGEN update and the jump
+result in the cycle in which they land. MFCR of GOLDX1 or GOLDX2 reads
+``gold`` in EX1 and therefore sees a GGEN one bundle older, or a GINIT or
+GJMP four bundles older, without a stall.
+
 The matrices are generated constants in ``rtl/valu/gj_gold_pkg.sv``. You
 regenerate them with ``python3 rtl/valu/gen_gold_tables.py`` from the
 repository root.
@@ -163,9 +168,6 @@ from the timing above and must be enforced upstream:
   A GINIT or GJMP issued one cycle before the MTCR lands at p+5 and would
   overwrite the MTCR value, so the MTCR must count as a write of the Gold
   state.
-* MFCR of GOLDX1 or GOLDX2 reads ``gold`` directly, without the bypass, so it
-  must count as a read of the Gold state that is ready only after the pending
-  write has been written.
 
 Verification
 ------------
@@ -173,8 +175,10 @@ Verification
 The unit testbench ``dv/unit/vector/tb_vector.sv`` connects the three units as
 the top does. It issues operations on V0, V1, V2, M0 and M1 and load-lane
 writes from a schedule that honors the declared latencies, and it compares
-every write port, its cycle, the M-slot operands in EX1 and the sticky flags
-with a reference written from the instruction set. Gold words come from
+every write port, its cycle, the M-slot operands in EX1, the sticky flags and
+``gold`` in the landing cycle of every Gold operation with a reference written
+from the instruction set. The reference steps the Gold state by the
+recurrences of the instruction set. Gold words come from
 py3gpp, through ``dv/unit/vector/gold_ref.py``, which the testbench runs at
 start-up and which writes its files into ``build/``. The directed parts cover
 both bypass distances for latencies 1 to 4, back-to-back MACs into one

@@ -176,7 +176,16 @@ module gj_valu_gold
       end
     end
 
-    assign gold_o[t] = state_q[t];
+    // Show the state with the landing update, so that MFCR in EX1 sees it as a Gold operation does
+    always_comb begin
+      gold_o[t] = state_q[t];
+      if (ggen_valid_q && ggen_q.thread == ThreadBits'(t)) begin
+        gold_o[t] = ggen_q.state;
+      end
+      if (jump_write) begin
+        gold_o[t] = jump_q[JumpStages].state;
+      end
+    end
 
 `ifndef SYNTHESIS
     a_one_landing :

@@ -108,6 +108,8 @@ module tb_vector;
   int                                  kill_to            [Threads];
   logic        [           30:0]       g_cinit            [Threads];
   int unsigned                         g_offset           [Threads];
+  logic        [           61:0]       m_gold             [Threads];
+  logic        [           61:0]       exp_gold           [longint];
   logic        [           63:0]       gold_table         [string];
 
   int unsigned                         now;
@@ -410,6 +412,24 @@ module tb_vector;
     return opc inside {ValShli, ValSrai, ValSrli, ValRot, ValExt};
   endfunction
 
+  // Step the Gold state {x2, x1} by the recurrences, bit i holding x(n+i)
+  function automatic logic [61:0] gold_advance(input logic [61:0] state, input int unsigned steps);
+    logic [30:0] x1;
+    logic [30:0] x2;
+    x1 = state[30:0];
+    x2 = state[61:31];
+    for (int unsigned n = 0; n < steps; n++) begin
+      x1 = {x1[3] ^ x1[0], x1[30:1]};
+      x2 = {x2[3] ^ x2[2] ^ x2[1] ^ x2[0], x2[30:1]};
+    end
+    return {x2, x1};
+  endfunction
+
+  // Expect the new state on gold_o in the landing cycle, where MFCR reads it in EX1
+  function automatic void expect_gold(input int cycle, input int thread);
+    exp_gold[key(cycle, thread)] = m_gold[thread];
+  endfunction
+
   function automatic string gold_key(input logic [30:0] c_init, input int unsigned offset);
     return $sformatf("%08x_%06x", c_init, offset);
   endfunction
@@ -480,6 +500,8 @@ module tb_vector;
         end
         g_offset[thread] += 64;
         land_gold[thread] = now + 3;
+        m_gold[thread] = gold_advance(m_gold[thread], 64);
+        expect_gold(now + 3, thread);
         expect_write(now + 3, 2, thread, d, value);
         m_vreg[thread][d] = value;
         land_vreg[thread][d] = now + 3;
@@ -488,10 +510,14 @@ module tb_vector;
         g_cinit[thread]   = sa[30:0];
         g_offset[thread]  = 0;
         land_gold[thread] = now + 6;
+        m_gold[thread]    = gold_advance({sa[30:0], 31'h1}, GoldNc);
+        expect_gold(now + 6, thread);
       end
       ValGjmp: begin
         g_offset[thread] += sa[19:0];
         land_gold[thread] = now + 6;
+        m_gold[thread] = gold_advance(m_gold[thread], sa[19:0]);
+        expect_gold(now + 6, thread);
       end
       ValShuf, ValRot: begin
         vec_t value;
@@ -728,6 +754,23 @@ module tb_vector;
       end
     end
 
+    for (int t = 0; t < Threads; t++) begin
+      longint k;
+      k = key(now, t);
+      if (exp_gold.exists(k)) begin
+        checks++;
+        if (gold[t] !== exp_gold[k]) begin
+          fail($sformatf(
+               "Gold state of thread %0d in its landing cycle\n  got  %h\n  want %h",
+               t,
+               gold[t],
+               exp_gold[k]
+               ));
+        end
+        exp_gold.delete(k);
+      end
+    end
+
     // Apply sticky-flag events visible from this cycle. An MTCR event was written a cycle
     // earlier than a VRD event of the same cycle, so it goes first.
     for (int pass = 0; pass < 2; pass++) begin
@@ -774,6 +817,10 @@ module tb_vector;
 
   task automatic drain();
     repeat (10) step();
+    if (exp_gold.size() != 0) begin
+      fail($sformatf("%0d Gold state checks never reached", exp_gold.size()));
+      exp_gold.delete();
+    end
     if (exp_write.size() != 0 || exp_operand.size() != 0) begin
       fail($sformatf(
            "%0d expected writes and %0d operands never seen", exp_write.size(), exp_operand.size()
@@ -1215,6 +1262,7 @@ module tb_vector;
           g_cinit[t]  = s.value[30:0];
           g_offset[t] = 0;
           g_offset[t] -= GoldNc;
+          m_gold[t] = {s.value[30:0], 31'h1};
           pos[t]++;
           continue;
         end
@@ -1276,6 +1324,7 @@ module tb_vector;
       kill_to[t] = NeverWritten;
       g_cinit[t] = '0;
       g_offset[t] = 0;
+      m_gold[t] = 'x;
       for (int r = 0; r < NumVregs; r++) land_vreg[t][r] = NeverWritten;
       for (int a = 0; a < NumAccs; a++) begin
         land_acc[t][a] = NeverWritten;
