@@ -12,26 +12,26 @@ Ports
 
 .. table:: Ports of ``gj_lsu``
 
-   ===================== ===== =========================================================
-   Port                  Dir   Meaning
-   ===================== ===== =========================================================
-   ``mreq_i[1:0]``       in    memory requests in EX2 by physical slot
-   ``mreq_data_i[1:0]``  in    store data (vector: whole width, scalar: bits 31:0)
-   ``kill_i[t]``         in    thread t's bundle in EX2 faulted, same cycle
-   ``regions_i``         in    protection regions of every thread
-   ``mfault_o[1:0]``     out   misalignment or protection fault in EX2, independent of ``kill_i``
-   ``mloss_o[1:0]``      out   new load that did not complete in EX2
-   ``mland_o[3:0]``      out   replayed load that claimed lane n in this cycle
-   ``lane_o[3:0]``       out   lane write ports, valid three cycles after the grant
-   ``lane_data_o[3:0]``  out   lane data (scalar loads extended in bits 31:0)
-   ``credit_ret_o[t]``   out   credits returned to thread t in this cycle
-   ``replay_empty_o[t]`` out   thread t holds no entry (registered)
+   ===================== ====== ==================================================================
+   Port                  Dir    Meaning
+   ===================== ====== ==================================================================
+   ``mreq_i[1:0]``       in     memory requests in EX2 by physical slot
+   ``mreq_data_i[1:0]``  in     store data (vector: whole width, scalar: bits 31:0)
+   ``kill_i[t]``         in     thread t's bundle in EX2 faulted, same cycle
+   ``regions_i``         in     protection regions of every thread
+   ``mfault_o[1:0]``     out    misalignment or protection fault in EX2, independent of ``kill_i``
+   ``mloss_o[1:0]``      out    new load that did not complete in EX2
+   ``mland_o[3:0]``      out    replayed load that claimed lane n in this cycle
+   ``lane_o[3:0]``       out    lane write ports, valid three cycles after the grant
+   ``lane_data_o[3:0]``  out    lane data (scalar loads extended in bits 31:0)
+   ``credit_ret_o[t]``   out    credits returned to thread t in this cycle
+   ``replay_empty_o[t]`` out    thread t holds no entry (registered)
    ``dma_wr_*``          in/out DMA inbound line write, granted in the request cycle
    ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant
    ``host_*``            in/out host line access, read data two cycles after the grant
-   ``perf_clear_i``      in    clears ``perf_o``
-   ``perf_o``            out   replay counters
-   ===================== ===== =========================================================
+   ``perf_clear_i``      in     clears ``perf_o``
+   ``perf_o``            out    replay counters
+   ===================== ====== ==================================================================
 
 Scalar ``size`` is 0 for a byte, 1 for a half and 2 for a word. The value 3
 is taken as a word.
@@ -175,35 +175,101 @@ banks, two-entry buffers, two lines and one DMA stream (``make model``).
 Results
 -------
 
-The LSU testbench drives M0 and M1 with random vector addresses from all four
-threads every cycle, both DMA streams at full rate and the host now and then,
-and checks every load and DMA or host read against a per-thread program-order
-memory model. The figures below come from ``make test`` (tests
-``lsu_loads`` and ``lsu_half_stores``, 5,000 cycles each). Replay waits are
-counted from the access's EX2 to the grant of its last line.
+The LSU testbench (``dv/unit/lsu/tb_lsu.sv``) drives M0 and M1 with random
+addresses from all four threads every cycle, both DMA streams at full rate and
+the host now and then. It checks every load and every DMA or host read against
+a per-thread program-order memory model, and every fault report against a
+model of the fault rules. Replay waits are counted from the access's EX2 to
+the grant of its last line. The figures below come from the lines of
+``dv/tests/lsu.list``, which ``make test`` runs (5,000 cycles each).
 
 .. table:: Replay targets in the LSU testbench
 
-   ================= ============ ============ ================= =============
-   Traffic           Issue stalls Longest wait 99th percentile   Target
-   ================= ============ ============ ================= =============
-   all loads         0            7            4                 0, 12, 3
-   half stores       0            7            5 (loads only)    0, 12, 3
-   ================= ============ ============ ================= =============
+   =================== ============ ============ ================= =============
+   Test                Issue stalls Longest wait 99th percentile   Target
+   =================== ============ ============ ================= =============
+   ``lsu_loads``       0            6            4                 0, 12, 3
+   ``lsu_half_stores`` 0            5            4 (loads only)    0, 12, 3
+   ``lsu_random``      0            7            4                 0, 12, 3
+   ``lsu_pairs``       0            9            5                 0, 12, 3
+   =================== ============ ============ ================= =============
 
-The 99th percentile misses the specification's limit of 3 cycles. No change
-to the arbiter has been tried yet.
+The 99th percentile misses the specification's limit of 3 cycles. Without
+the DMA streams (plusarg ``+no_agents``) the same traffic as ``lsu_loads``
+gives a 99th percentile of 3 and a longest wait of 4. With them, a DMA stream
+that reaches its bound takes a bank from a waiting replay in about one cycle
+in fifteen (328 times in 5,000 cycles of ``lsu_loads``), and replays lose to
+older replays 1,052 times. Return lanes were never short.
+
+Two changes to the arbiter were tried and measured on the four tests above.
+Both let a DMA stream that has lost some cycles go ahead of new accesses
+(still behind replays), so that it reaches its bound less often.
+
+.. table:: Arbiter attempts, 99th percentile and longest wait
+
+   ======================================== ========== =========== ========== ==========
+   Attempt                                  loads      half stores random     pairs
+   ======================================== ========== =========== ========== ==========
+   As built                                 4, 6       4, 5        4, 7       5, 9
+   DMA before new accesses after 1 loss     5, 8       5, 7        4, 4       4, 8
+   DMA before new accesses after 2 losses   4, 7       4, 6        4, 5       4, 6
+   ======================================== ========== =========== ========== ==========
+
+After one lost cycle, more new accesses lose to the DMA and the extra replays
+crowd the banks. After two, the 99th percentile is unchanged on the target
+tests and the longest wait grows by one cycle. Neither meets the target, and
+both depart from the arbitration order above, so the arbiter is kept as
+built.
+
+Directed tests
+--------------
+
+``lsu_directed`` (``+mode=directed``) places accesses straight into EX2. A
+conflict is forced by leaving a replay entry of another thread on the bank in
+the cycle of the access under test, and the test fails unless the access then
+takes a replay entry.
+
+.. table:: Directed cases
+
+   ========================== ===================================================================
+   Case                       What is driven
+   ========================== ===================================================================
+   Replayed store, then load  A store that loses its bank to physical M0, followed in the next
+                              cycle by a load of the same bytes, of two bytes further on, of a
+                              word inside it, or a load one idle cycle later
+   Wrap over the top          Unaligned vector stores and loads at ``dmem_bytes - 6`` and at
+                              addresses above the memory size, once with line 0 lost to a replay
+   Same-bundle order          Store and load, load and store, two loads and two stores of one
+                              thread in one bundle, in both slot orders and three overlaps, with
+                              physical M0's first line lost, then a read back of both lines
+   Entries filling            One thread issues two vector accesses every bundle into one bank
+                              for 400 cycles with both DMA streams and the host on that bank.
+                              The test fails unless the thread runs out of credits and every
+                              access completes.
+   ========================== ===================================================================
+
+The message model's counterexample (a requester asking again before its grant
+is taken) is covered by a check in every test: a DMA or host grant with no
+request held is an error, and every granted read must return exactly once.
+In the fill case the requesters lose to the threads and then ask again in the
+cycle after each grant.
+
+``lsu_kill_faults`` adds faults and kills to random traffic. The top 4 KB of
+each thread's span is read-only and other threads' spans are closed, and 3%
+of accesses get an odd address. The testbench kills a thread's bundle
+whenever it expects a fault, as the commit logic does, and kills 5% of the
+other bundles at random. ``lsu_reset`` resets the unit twice under traffic
+and checks that the replay buffers empty and the lanes, read returns and
+credit returns stay quiet in reset.
 
 Known limits
 ------------
 
-* The directed tests of a replayed store followed by a same-thread load, an
-  unaligned load that wraps over the top of memory, the same-bundle order
-  with a forced conflict on M0's first line and a thread filling its entries
-  have not been written. The random tests cover these patterns only by
-  chance (the ``lsu_pairs`` test puts both accesses of a bundle near one
-  address).
-* Faults, ``kill_i`` and reset under traffic are not yet driven by the
-  testbench.
+* The 99th percentile of the replay wait misses its target (see Results).
 * An assertion bounds every replay at 64 cycles. This bound has not been
   derived.
+* ``gj_lsu.sv`` still holds about 830 lines of logic. The DMA and host ports
+  (``gj_lsu_agents``), the return lanes (``gj_lsu_return``), the counters
+  (``gj_lsu_perf``) and the protection check (``gj_lsu_prot``) are in their
+  own files. The replay entries, arbitration and ordering share one set of
+  entry types and functions and are not split yet.

@@ -815,6 +815,7 @@ module tb_lsu;
     void'($value$plusargs("faults=%d", fault_percent));
     void'($value$plusargs("resets=%d", reset_count));
     if (mode == "directed") agents_on = 1'b0;
+    if ($test$plusargs("no_agents")) agents_on = 1'b0;
     for (int t = 0; t < Threads; t++) begin
       for (int r = 0; r < NumRegions; r++) regions[t][r] = '0;
       regions[t][0] = '{
