@@ -87,15 +87,33 @@ while IFS=$'\t' read -r number unit file line kind operator old new test_name; d
   tree=$build_dir/row_$number
   cp -a "$clean" "$tree"
   target=$tree/rtl/$file
-  current=$(sed -n "${line}p" "$target" 2>/dev/null | sed -e 's://.*$::' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "row $number: line gone ($file:$line no longer reads as the table's old text)"
+
+  # Find the old text at its line, or where edits above it have moved it
+  found=$(OLD_TEXT=$old python3 - "$target" "$line" <<'PY'
+import os, re, sys
+path, line = sys.argv[1], int(sys.argv[2])
+try:
+    lines = open(path).read().split("\n")
+except OSError:
+    sys.exit()
+def code(text):
+    return re.sub(r"//.*$", "", text).strip()
+matches = [i + 1 for i, text in enumerate(lines) if code(text) == os.environ["OLD_TEXT"]]
+if matches:
+    print(min(matches, key=lambda number: abs(number - line)))
+PY
+)
+  if [ -z "$found" ]; then
+    echo "row $number: line gone ($file no longer holds the table's old text)"
     printf '%s\t%s\t%s\tline gone\n' "$number" "$unit" "$test_name" >>"$results"
     broken=$((broken + 1))
     rm -rf "$tree"
     continue
   fi
-  NEW_TEXT=$new python3 - "$target" "$line" <<'PY'
+  if [ "$found" != "$line" ]; then
+    echo "row $number: old text moved from line $line to line $found"
+  fi
+  NEW_TEXT=$new python3 - "$target" "$found" <<'PY'
 import os, sys
 path, line = sys.argv[1], int(sys.argv[2])
 lines = open(path).read().split("\n")
