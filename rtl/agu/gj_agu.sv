@@ -20,7 +20,12 @@ module gj_agu
     input  logic     [   NumSlots-1:0][Cfg.vec_bits-1:0] ex1_va_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output gj_mreq_t [            1:0]                   mreq_o,
-    output logic     [            1:0][Cfg.vec_bits-1:0] mreq_data_o
+    output logic     [            1:0][Cfg.vec_bits-1:0] mreq_data_o,
+    input  logic     [ ThreadBits-1:0]                   dbg_thread_i,
+    input  logic     [            4:0]                   dbg_index_i,
+    input  logic                                         dbg_we_i,
+    input  logic     [           31:0]                   dbg_wdata_i,
+    output logic     [           31:0]                   dbg_rdata_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -41,8 +46,13 @@ module gj_agu
 
   assign kill = MaxThreads'(kill_i);
 
-  // Debug register access will drive this port. Until run control has it the port is tied off.
-  assign debug_awb = '0;
+  // Debug writes from the control unit, index 0-7 address and 8-15 modifier
+  assign debug_awb = '{
+          valid: dbg_we_i,
+          thread: dbg_thread_i,
+          idx: dbg_index_i,
+          data: dbg_wdata_i
+      };
   assign awb_port[AwbDebug] = debug_awb;
 
   // Apply the EX2 commit decision
@@ -82,6 +92,15 @@ module gj_agu
       end
     end
   end
+
+  // Debug read, registered
+  logic [31:0] dbg_rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    dbg_rdata_q <= areg_q[dbg_thread_i[ThreadSel-1:0]][dbg_index_i[3:0]];
+  end
+
+  assign dbg_rdata_o = dbg_rdata_q;
 
   // M0 and M1
   for (genvar m = 0; m < 2; m++) begin : g_slot
@@ -187,6 +206,19 @@ module gj_agu
     assert property (@(posedge clk_i) disable iff (!rst_ni) awb_write[p].valid |->
                      32'(awb_write[p].thread) < Threads);
   end
+
+  // A debug write meets no pipeline write or read of its thread, which is halted
+  for (genvar p = 0; p < AwbDebug; p++) begin : g_awb_debug
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i && awb_port[p].valid |->
+                     awb_port[p].thread != dbg_thread_i);
+  end
+
+  for (genvar m = 0; m < 2; m++) begin : g_slot_debug
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i && rd_op_i[SlotM0+m].valid |->
+                     rd_op_i[SlotM0+m].thread != dbg_thread_i);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i |-> dbg_index_i < 5'(2 * NumAregs));
 
   // A request keeps the encoded slot of its twin pair
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_o[0].valid && mreq_o[1].valid &&

@@ -24,7 +24,13 @@ module gj_scalar
     output gj_ctl_t                                      ctl_o,
     output logic     [ ThreadBits-1:0]                   cr_rd_thread_o,
     output logic     [            7:0]                   cr_rd_num_o,
-    input  logic     [           31:0]                   cr_rdata_i
+    input  logic     [           31:0]                   cr_rdata_i,
+    input  logic     [ ThreadBits-1:0]                   dbg_thread_i,
+    input  logic     [            4:0]                   dbg_index_i,
+    input  logic                                         dbg_pred_i,
+    input  logic                                         dbg_we_i,
+    input  logic     [           31:0]                   dbg_wdata_i,
+    output logic     [           31:0]                   dbg_rdata_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -69,9 +75,19 @@ module gj_scalar
 
   assign kill = MaxThreads'(kill_i);
 
-  // Debug register access will drive these ports. Until run control has it they are tied off.
-  assign debug_swb = '0;
-  assign debug_pwb = '0;
+  // Debug writes from the control unit
+  assign debug_swb = '{
+          valid: dbg_we_i && !dbg_pred_i,
+          thread: dbg_thread_i,
+          idx: dbg_index_i,
+          data: dbg_wdata_i
+      };
+  assign debug_pwb = '{
+          valid: dbg_we_i && dbg_pred_i,
+          thread: dbg_thread_i,
+          idx: dbg_index_i[2:0],
+          data: dbg_wdata_i[0]
+      };
 
   // Collect write ports
   gj_swb_t [1:0] alu_wb;
@@ -173,6 +189,24 @@ module gj_scalar
       end
     end
   end
+
+  // Debug read, registered
+  logic [ThreadSel-1:0] dbg_thread;
+  logic [         31:0] dbg_rdata_q;
+
+  assign dbg_thread = dbg_thread_i[ThreadSel-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (!dbg_pred_i) begin
+      dbg_rdata_q <= sreg_q[dbg_thread][dbg_index_i];
+    end else if (dbg_index_i[2:0] == '0) begin
+      dbg_rdata_q <= 32'd1;
+    end else begin
+      dbg_rdata_q <= 32'(preg_q[dbg_thread][dbg_index_i[2:0]]);
+    end
+  end
+
+  assign dbg_rdata_o = dbg_rdata_q;
 
   // Operand service for every slot
   logic   [NumSlots-1:0]       ex1_valid_q;
@@ -368,6 +402,24 @@ module gj_scalar
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_o.valid |->
                    32'(ctl_o.thread) < Threads);
+
+  // A debug write meets no pipeline write or read of its thread, which is halted
+  for (genvar p = 0; p < SwbDebug; p++) begin : g_swb_debug
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i && swb_port[p].valid |->
+                     swb_port[p].thread != dbg_thread_i);
+  end
+
+  for (genvar p = 0; p < PwbDebug; p++) begin : g_pwb_debug
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i && pwb_port[p].valid |->
+                     pwb_port[p].thread != dbg_thread_i);
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_debug
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i && rd_op_i[s].valid |->
+                     rd_op_i[s].thread != dbg_thread_i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i && ex1_valid_q[s] |->
+                     ex1_op_q[s].thread != dbg_thread_i);
+  end
 `endif
 
 endmodule
