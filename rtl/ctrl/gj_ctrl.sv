@@ -41,7 +41,15 @@ module gj_ctrl
     input  logic           [            1:0]                  dma_beat_i,
     input  gj_sched_perf_t                                    sched_perf_i,
     input  gj_lsu_perf_t                                      lsu_perf_i,
-    output logic                                              perf_clear_o
+    output logic                                              perf_clear_o,
+    output logic           [ ThreadBits-1:0]                  dbg_thread_o,
+    output logic           [            4:0]                  dbg_index_o,
+    output logic                                              dbg_pred_o,
+    output logic                                              dbg_scalar_we_o,
+    output logic                                              dbg_agu_we_o,
+    output logic           [           31:0]                  dbg_wdata_o,
+    input  logic           [           31:0]                  dbg_scalar_rdata_i,
+    input  logic           [           31:0]                  dbg_agu_rdata_i
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -85,11 +93,22 @@ module gj_ctrl
   localparam logic [9:0] OffPerfOps = 10'h044;
   localparam logic [9:0] OffPerfSbStall = 10'h048;
   localparam logic [9:0] OffPerfCreditStall = 10'h04c;
+  localparam logic [9:0] OffDbgAddr = 10'h050;
+  localparam logic [9:0] OffDbgData = 10'h054;
+  localparam logic [9:0] OffDbgCtrl = 10'h058;
   localparam logic [9:0] OffRegionBase = 10'h080;
   localparam logic [9:0] OffBreakBase = 10'h100;
 
   localparam logic [7:0] ShareReset = 8'd0;
   localparam logic [7:0] WaitBoundReset = 8'd16;
+
+  // Register classes of DBG_ADDR
+  localparam logic [1:0] DbgScalar = 2'd0;
+  localparam logic [1:0] DbgPred = 2'd1;
+  localparam logic [1:0] DbgAddr = 2'd2;
+  localparam logic [1:0] DbgMod = 2'd3;
+
+  localparam logic [1:0] StateHalted = 2'd0;
 
   // Run control bits
   localparam int unsigned RunStart = 0;
@@ -107,6 +126,7 @@ module gj_ctrl
   logic [15:0] address;
   logic [31:0] read_data;
   logic        decode_error;
+  logic        dbg_refused;
 
   // Registers are written whole, so a partial write is refused
   logic        partial_write;
@@ -125,7 +145,7 @@ module gj_ctrl
       respond_q <= access;
       if (access) begin
         prdata_q  <= apb_req_i.pwrite ? '0 : read_data;
-        pslverr_q <= decode_error || partial_write;
+        pslverr_q <= decode_error || partial_write || dbg_refused;
       end
     end
   end
@@ -465,6 +485,125 @@ module gj_ctrl
     assign wait_bound_o[t] = wait_bound_q[t];
   end
 
+  // Debug register access
+  logic [   Threads-1:0][ 1:0] dbg_class_q;
+  logic [   Threads-1:0][ 4:0] dbg_index_q;
+  logic [   Threads-1:0][31:0] dbg_data_q;
+  logic [   Threads-1:0]       dbg_done_q;
+
+  logic                        dbg_start_read;
+  logic                        dbg_start_write;
+  logic                        dbg_index_ok;
+  logic                        dbg_accept;
+  logic                        dbg_pend_q;
+  logic                        dbg_pend_write_q;
+  logic [ThreadBits-1:0]       dbg_pend_thread_q;
+  logic [           1:0]       dbg_pend_class_q;
+  logic [           4:0]       dbg_pend_index_q;
+  logic [          31:0]       dbg_pend_wdata_q;
+  logic                        dbg_pend_halted;
+  logic                        dbg_fire;
+  logic                        dbg_capture_q;
+  logic [ThreadBits-1:0]       dbg_capture_thread_q;
+  logic                        dbg_capture_agu_q;
+  logic [          31:0]       dbg_rdata;
+
+  assign dbg_start_read = write && thread_hit && offset == OffDbgCtrl && apb_req_i.pwdata[0];
+  assign dbg_start_write = write && thread_hit && offset == OffDbgCtrl && apb_req_i.pwdata[1];
+  assign dbg_index_ok    = dbg_class_q[sel_index] == DbgScalar || dbg_index_q[sel_index] < 5'(NumAregs);
+
+  // Refuse a start for a thread that is not halted, a bad index, both starts at once or a busy port
+  assign dbg_refused = (dbg_start_read || dbg_start_write)
+                    && (state[sel_index] != StateHalted || !dbg_index_ok
+                        || (dbg_start_read && dbg_start_write) || dbg_pend_q || dbg_capture_q);
+  assign dbg_accept = (dbg_start_read || dbg_start_write) && !dbg_refused;
+
+  // Hold the access until the thread's replay buffer is empty, because a load accepted before
+  // the halt can still write back after it.
+  // An access whose thread leaves Halted before then is dropped.
+  assign dbg_pend_halted = state[IndexBits'(dbg_pend_thread_q)] == StateHalted;
+  assign dbg_fire = dbg_pend_q && dbg_pend_halted && replay_empty_i[IndexBits'(dbg_pend_thread_q)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_pend_q           <= 1'b0;
+      dbg_pend_write_q     <= 1'b0;
+      dbg_pend_thread_q    <= '0;
+      dbg_capture_q        <= 1'b0;
+      dbg_capture_agu_q    <= 1'b0;
+      dbg_capture_thread_q <= '0;
+    end else begin
+      if (dbg_accept) begin
+        dbg_pend_q        <= 1'b1;
+        dbg_pend_write_q  <= dbg_start_write;
+        dbg_pend_thread_q <= thread_sel;
+      end else if (dbg_fire || !dbg_pend_halted) begin
+        dbg_pend_q <= 1'b0;
+      end
+      dbg_capture_q        <= dbg_fire && !dbg_pend_write_q;
+      dbg_capture_agu_q    <= dbg_pend_class_q == DbgAddr || dbg_pend_class_q == DbgMod;
+      dbg_capture_thread_q <= dbg_pend_thread_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dbg_accept) begin
+      dbg_pend_class_q <= dbg_class_q[sel_index];
+      dbg_pend_index_q <= dbg_index_q[sel_index];
+      dbg_pend_wdata_q <= dbg_data_q[sel_index];
+    end
+  end
+
+  assign dbg_rdata = dbg_capture_agu_q ? dbg_agu_rdata_i : dbg_scalar_rdata_i;
+
+  for (genvar t = 0; t < Threads; t++) begin : g_dbg
+    logic dbg_write_here;
+
+    assign dbg_write_here = write && thread_hit && thread_sel == ThreadBits'(t);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dbg_class_q[t] <= '0;
+        dbg_index_q[t] <= '0;
+        dbg_data_q[t]  <= '0;
+        dbg_done_q[t]  <= 1'b0;
+      end else begin
+        if (dbg_write_here && offset == OffDbgAddr) begin
+          dbg_index_q[t] <= apb_req_i.pwdata[4:0];
+          dbg_class_q[t] <= apb_req_i.pwdata[9:8];
+        end
+        if (dbg_write_here && offset == OffDbgData) begin
+          dbg_data_q[t] <= apb_req_i.pwdata;
+        end
+        if (dbg_accept && thread_sel == ThreadBits'(t)) begin
+          dbg_done_q[t] <= 1'b0;
+        end else if (dbg_fire && dbg_pend_write_q && dbg_pend_thread_q == ThreadBits'(t)) begin
+          dbg_done_q[t] <= 1'b1;
+        end else if (dbg_capture_q && dbg_capture_thread_q == ThreadBits'(t)) begin
+          dbg_done_q[t] <= 1'b1;
+          dbg_data_q[t] <= dbg_rdata;
+        end
+      end
+    end
+  end
+
+  // Drive the register file ports
+  assign dbg_thread_o = dbg_pend_thread_q;
+  assign dbg_pred_o = dbg_pend_class_q == DbgPred;
+  assign dbg_wdata_o = dbg_pend_wdata_q;
+  assign dbg_scalar_we_o = dbg_fire && dbg_pend_write_q
+                        && (dbg_pend_class_q == DbgScalar || dbg_pend_class_q == DbgPred);
+  assign dbg_agu_we_o    = dbg_fire && dbg_pend_write_q
+                        && (dbg_pend_class_q == DbgAddr || dbg_pend_class_q == DbgMod);
+
+  always_comb begin
+    unique case (dbg_pend_class_q)
+      DbgAddr: dbg_index_o = {2'b00, dbg_pend_index_q[2:0]};
+      DbgMod:  dbg_index_o = {2'b01, dbg_pend_index_q[2:0]};
+      default: dbg_index_o = dbg_pend_index_q;
+    endcase
+  end
+
   // Semaphores: a thread takes and gives at commit, the host by test-and-set reads
   logic               sem_hit;
   logic [        3:0] sem_index;
@@ -594,6 +733,16 @@ module gj_ctrl
         OffPerfOps: read_data = perf_ops_q[sel_index];
         OffPerfSbStall: read_data = perf_sb_stall_q[sel_index];
         OffPerfCreditStall: read_data = perf_credit_stall_q[sel_index];
+        OffDbgAddr: read_data = {22'b0, dbg_class_q[sel_index], 3'b0, dbg_index_q[sel_index]};
+        OffDbgData: read_data = dbg_data_q[sel_index];
+        OffDbgCtrl:
+        read_data = {
+          28'b0,
+          (dbg_pend_q && dbg_pend_thread_q == thread_sel)
+              || (dbg_capture_q && dbg_capture_thread_q == thread_sel),
+          dbg_done_q[sel_index],
+          2'b00
+        };
         default: begin
           decode_error = 1'b1;
           for (int r = 0; r < NumRegions; r++) begin
@@ -704,6 +853,11 @@ module gj_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ctl_commit | ctl_withdraw));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     |(ctl_commit | ctl_withdraw) |-> ((ctl_commit | ctl_withdraw) >> ctl_thread) == 1);
+
+  // A debug access runs only on a halted thread, and one at a time
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dbg_fire |-> state[IndexBits'(dbg_pend_thread_q)] == StateHalted);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_accept |-> !dbg_pend_q && !dbg_capture_q);
 
   // A taken semaphore is not taken again by a thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)
