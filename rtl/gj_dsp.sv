@@ -63,6 +63,16 @@ module gj_dsp
   gj_region_t     [Threads-1:0][NumRegions-1:0] regions;
   logic                                       perf_clear;
 
+  // Debug register access
+  logic           [ThreadBits-1:0]            dbg_thread;
+  logic           [4:0]                       dbg_index;
+  logic                                       dbg_pred;
+  logic                                       dbg_scalar_we;
+  logic                                       dbg_agu_we;
+  logic           [31:0]                      dbg_wdata;
+  logic           [31:0]                      dbg_scalar_rdata;
+  logic           [31:0]                      dbg_agu_rdata;
+
   // Write-back
   gj_swb_t                                    v2_swb;
   gj_vwb_t        [1:0]                       mac_wb;
@@ -188,7 +198,13 @@ module gj_dsp
     .ctl_o        (ctl),
     .cr_rd_thread_o(cr_rd_thread),
     .cr_rd_num_o  (cr_rd_num),
-    .cr_rdata_i   (cr_rdata)
+    .cr_rdata_i   (cr_rdata),
+    .dbg_thread_i (dbg_thread),
+    .dbg_index_i  (dbg_index),
+    .dbg_pred_i   (dbg_pred),
+    .dbg_we_i     (dbg_scalar_we),
+    .dbg_wdata_i  (dbg_wdata),
+    .dbg_rdata_o  (dbg_scalar_rdata)
   );
 
   // Address generation
@@ -204,7 +220,12 @@ module gj_dsp
     .ex1_sb_i   (ex1_sb),
     .ex1_va_i   (ex1_va),
     .mreq_o     (mreq),
-    .mreq_data_o(mreq_data)
+    .mreq_data_o(mreq_data),
+    .dbg_thread_i(dbg_thread),
+    .dbg_index_i(dbg_index),
+    .dbg_we_i   (dbg_agu_we),
+    .dbg_wdata_i(dbg_wdata),
+    .dbg_rdata_o(dbg_agu_rdata)
   );
 
   // Vector register file
@@ -380,7 +401,15 @@ module gj_dsp
     .dma_beat_i    (dma_beat),
     .sched_perf_i  (sched_perf),
     .lsu_perf_i    (lsu_perf),
-    .perf_clear_o  (perf_clear)
+    .perf_clear_o  (perf_clear),
+    .dbg_thread_o  (dbg_thread),
+    .dbg_index_o   (dbg_index),
+    .dbg_pred_o    (dbg_pred),
+    .dbg_scalar_we_o(dbg_scalar_we),
+    .dbg_agu_we_o  (dbg_agu_we),
+    .dbg_wdata_o   (dbg_wdata),
+    .dbg_scalar_rdata_i(dbg_scalar_rdata),
+    .dbg_agu_rdata_i(dbg_agu_rdata)
   );
 
 endmodule
