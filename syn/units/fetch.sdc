@@ -14,7 +14,7 @@ set hold_input 0.05
 set early_ports [get_ports {redirect_i* regions_i* bundle_ready_i*}]
 
 # Run is gated by the control unit's kill, and the host request is combinational
-set late_ports [get_ports {run_i* pm_req_i* pm_wdata_i*}]
+set late_ports [get_ports {pm_req_i* pm_wdata_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports

@@ -14,7 +14,7 @@ set hold_input 0.05
 set early_ports [get_ports {bundle_i* redirect_i* share_i* wait_bound_i*}]
 
 # Kill, release and run follow the commit decision, and the memory reports follow bank arbitration
-set late_ports [get_ports {kill_i* ctl_release_i* run_i* mloss_i* mland_i* credit_ret_i*}]
+set late_ports [get_ports {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
