@@ -48,6 +48,9 @@
 #define GJ_PERF_OPS          0x044u
 #define GJ_PERF_SB_STALL     0x048u
 #define GJ_PERF_CREDIT_STALL 0x04cu
+#define GJ_DBG_ADDR          0x050u
+#define GJ_DBG_DATA          0x054u
+#define GJ_DBG_CTRL          0x058u
 
 #define GJ_REGION_BASE       0x080u
 #define GJ_REGION_STRIDE     0x010u
@@ -105,6 +108,21 @@
 /* SYS_CAUSE and SYS_ENABLE bits */
 #define GJ_SYS_HALTED        0x00000001u
 #define GJ_SYS_DMA_SHIFT     8u
+
+/* DBG_ADDR fields: register index in bits 4:0, class in bits 9:8 */
+#define GJ_DBG_INDEX_MASK    0x0000001fu
+#define GJ_DBG_CLASS_SHIFT   8u
+#define GJ_DBG_CLASS_SCALAR  0u
+#define GJ_DBG_CLASS_PRED    1u
+#define GJ_DBG_CLASS_ADDR    2u
+#define GJ_DBG_CLASS_MOD     3u
+#define GJ_DBG_ADDRESS(c, i) (((c) << GJ_DBG_CLASS_SHIFT) | ((i) & GJ_DBG_INDEX_MASK))
+
+/* DBG_CTRL bits: write READ or WRITE to start, read DONE and BUSY */
+#define GJ_DBG_READ          0x00000001u
+#define GJ_DBG_WRITE         0x00000002u
+#define GJ_DBG_DONE          0x00000004u
+#define GJ_DBG_BUSY          0x00000008u
 
 /* REGION_CTRL bits */
 #define GJ_REGION_ENABLE     0x00000001u

@@ -40,46 +40,93 @@ module tb_gj_ctrl;
   gj_lsu_perf_t                                     lsu_perf;
   logic                                             perf_clear;
 
+  logic           [ThreadBits-1:0]                  dbg_thread;
+  logic           [           4:0]                  dbg_index;
+  logic                                             dbg_pred;
+  logic                                             dbg_scalar_we;
+  logic                                             dbg_agu_we;
+  logic           [          31:0]                  dbg_wdata;
+  logic           [          31:0]                  dbg_scalar_rdata;
+  logic           [          31:0]                  dbg_agu_rdata;
+
   int unsigned                                      cycles;
   int unsigned                                      errors;
-  int unsigned                                      header       [string];
+  int unsigned                                      header           [string];
 
   gj_ctrl #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .apb_req_i     (apb_req),
-      .apb_rsp_o     (apb_rsp),
-      .irq_i         (irq),
-      .event_o       (event_out),
-      .is_info_i     (is_info),
-      .is_ready_i    (is_ready),
-      .rd_info_i     (rd_info),
-      .ctl_i         (ctl),
-      .mfault_i      (mfault),
-      .replay_empty_i(replay_empty),
-      .kill_o        (kill),
-      .redirect_o    (redirect),
-      .run_o         (run),
-      .ctl_release_o (ctl_release),
-      .crw_o         (crw),
-      .cr_rd_thread_i(cr_rd_thread),
-      .cr_rd_num_i   (cr_rd_num),
-      .cr_rdata_o    (cr_rdata),
-      .sat_i         (sat),
-      .gold_i        (gold),
-      .regions_o     (regions),
-      .share_o       (share),
-      .wait_bound_o  (wait_bound),
-      .dma_reg_req_o (dma_reg_req),
-      .dma_reg_rsp_i (dma_reg_rsp),
-      .dma_evt_i     (dma_evt),
-      .dma_beat_i    (dma_beat),
-      .sched_perf_i  (sched_perf),
-      .lsu_perf_i    (lsu_perf),
-      .perf_clear_o  (perf_clear)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apb_req_i         (apb_req),
+      .apb_rsp_o         (apb_rsp),
+      .irq_i             (irq),
+      .event_o           (event_out),
+      .is_info_i         (is_info),
+      .is_ready_i        (is_ready),
+      .rd_info_i         (rd_info),
+      .ctl_i             (ctl),
+      .mfault_i          (mfault),
+      .replay_empty_i    (replay_empty),
+      .kill_o            (kill),
+      .redirect_o        (redirect),
+      .run_o             (run),
+      .ctl_release_o     (ctl_release),
+      .crw_o             (crw),
+      .cr_rd_thread_i    (cr_rd_thread),
+      .cr_rd_num_i       (cr_rd_num),
+      .cr_rdata_o        (cr_rdata),
+      .sat_i             (sat),
+      .gold_i            (gold),
+      .regions_o         (regions),
+      .share_o           (share),
+      .wait_bound_o      (wait_bound),
+      .dma_reg_req_o     (dma_reg_req),
+      .dma_reg_rsp_i     (dma_reg_rsp),
+      .dma_evt_i         (dma_evt),
+      .dma_beat_i        (dma_beat),
+      .sched_perf_i      (sched_perf),
+      .lsu_perf_i        (lsu_perf),
+      .perf_clear_o      (perf_clear),
+      .dbg_thread_o      (dbg_thread),
+      .dbg_index_o       (dbg_index),
+      .dbg_pred_o        (dbg_pred),
+      .dbg_scalar_we_o   (dbg_scalar_we),
+      .dbg_agu_we_o      (dbg_agu_we),
+      .dbg_wdata_o       (dbg_wdata),
+      .dbg_scalar_rdata_i(dbg_scalar_rdata),
+      .dbg_agu_rdata_i   (dbg_agu_rdata)
   );
+
+  // Register files behind the debug port
+  logic        [31:0] model_sreg   [Threads][  NumSregs];
+  logic               model_preg   [Threads][  NumPregs];
+  logic        [31:0] model_areg   [Threads][2*NumAregs];
+  int unsigned        debug_writes;
+
+  initial begin
+    debug_writes = 0;
+    for (int t = 0; t < Threads; t++) begin
+      for (int r = 0; r < NumSregs; r++) model_sreg[t][r] = 32'h5000_0000 + 32'(256 * t + r);
+      for (int r = 0; r < NumPregs; r++) model_preg[t][r] = (r == 0) || r[0];
+      for (int r = 0; r < 2 * NumAregs; r++) model_areg[t][r] = 32'h0a00_0000 + 32'(256 * t + r);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    dbg_scalar_rdata <= dbg_pred ? 32'(model_preg[dbg_thread][dbg_index[2:0]])
+                                 : model_sreg[dbg_thread][dbg_index];
+    dbg_agu_rdata <= model_areg[dbg_thread][dbg_index[3:0]];
+    if (dbg_scalar_we) begin
+      debug_writes++;
+      if (!dbg_pred) model_sreg[dbg_thread][dbg_index] <= dbg_wdata;
+      else if (dbg_index[2:0] != 0) model_preg[dbg_thread][dbg_index[2:0]] <= dbg_wdata[0];
+    end
+    if (dbg_agu_we) begin
+      debug_writes++;
+      model_areg[dbg_thread][dbg_index[3:0]] <= dbg_wdata;
+    end
+  end
 
   initial begin
     clk_i = 1'b0;
@@ -198,11 +245,44 @@ module tb_gj_ctrl;
   endtask
 
   task automatic apb_expect_error(input bit write, input int unsigned address,
-                                  input logic [3:0] strobe = 4'hf);
+                                  input logic [3:0] strobe = 4'hf,
+                                  input logic [31:0] wdata = 32'h1234_5678);
     logic [31:0] rdata;
     logic        error;
-    apb_access(write, address, 32'h1234_5678, strobe, rdata, error);
+    apb_access(write, address, wdata, strobe, rdata, error);
     check(error, $sformatf("%s of %h gave no PSLVERR", write ? "write" : "read", address));
+  endtask
+
+  // Debug access to a halted thread through DBG_ADDR, DBG_DATA and DBG_CTRL
+  function automatic logic [31:0] debug_address(string class_name, int unsigned index);
+    return (reg_of(class_name) << reg_of("GJ_DBG_CLASS_SHIFT")) | index;
+  endfunction
+
+  task automatic debug_done(input int unsigned thread);
+    logic [31:0] rdata;
+    logic        error;
+    for (int unsigned poll = 0; poll < 20; poll++) begin
+      apb_access(1'b0, thread_reg(thread, "GJ_DBG_CTRL"), '0, '0, rdata, error);
+      check(!error, "DBG_CTRL read answered PSLVERR");
+      if (rdata & reg_of("GJ_DBG_DONE")) return;
+    end
+    check(1'b0, $sformatf("thread %0d debug access never done", thread));
+  endtask
+
+  task automatic debug_write(input int unsigned thread, input string class_name,
+                             input int unsigned index, input logic [31:0] value);
+    apb_write(thread_reg(thread, "GJ_DBG_ADDR"), debug_address(class_name, index));
+    apb_write(thread_reg(thread, "GJ_DBG_DATA"), value);
+    apb_write(thread_reg(thread, "GJ_DBG_CTRL"), reg_of("GJ_DBG_WRITE"));
+    debug_done(thread);
+  endtask
+
+  task automatic debug_expect(input int unsigned thread, input string class_name,
+                              input int unsigned index, input logic [31:0] expected);
+    apb_write(thread_reg(thread, "GJ_DBG_ADDR"), debug_address(class_name, index));
+    apb_write(thread_reg(thread, "GJ_DBG_CTRL"), reg_of("GJ_DBG_READ"));
+    debug_done(thread);
+    apb_expect(thread_reg(thread, "GJ_DBG_DATA"), expected);
   endtask
 
   function automatic logic [31:0] status_word(int unsigned state, int unsigned reason,
@@ -267,9 +347,10 @@ module tb_gj_ctrl;
   endtask
 
   initial begin
-    logic [31:0] rdata;
-    logic        error;
-    logic        killed;
+    logic        [31:0] rdata;
+    logic               error;
+    logic               killed;
+    int unsigned        writes_before;
 
     rst_ni        = 1'b0;
     redirect_seen = '0;
@@ -410,6 +491,71 @@ module tb_gj_ctrl;
     apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT"));
     repeat (3) @(posedge clk_i);
     apb_expect(thread_reg(2, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
+
+    // Debug register access: thread 2 is halted and thread 1 runs
+    $display("debug register access");
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_MOD", 6));
+    apb_expect(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_MOD", 6));
+    for (int unsigned r = 0; r < NumSregs; r += 5)
+    debug_expect(2, "GJ_DBG_CLASS_SCALAR", r, model_sreg[2][r]);
+    for (int unsigned r = 0; r < NumPregs; r++)
+    debug_expect(2, "GJ_DBG_CLASS_PRED", r, (r == 0) || r[0]);
+    for (int unsigned r = 0; r < NumAregs; r++) begin
+      debug_expect(2, "GJ_DBG_CLASS_ADDR", r, 32'h0a00_0200 + r);
+      debug_expect(2, "GJ_DBG_CLASS_MOD", r, 32'h0a00_0208 + r);
+    end
+    debug_write(2, "GJ_DBG_CLASS_SCALAR", 31, 32'hdead_beef);
+    debug_write(2, "GJ_DBG_CLASS_PRED", 4, 32'h1);
+    debug_write(2, "GJ_DBG_CLASS_PRED", 0, 32'h0);
+    debug_write(2, "GJ_DBG_CLASS_ADDR", 7, 32'h0000_1230);
+    debug_write(2, "GJ_DBG_CLASS_MOD", 2, 32'hffff_fffc);
+    check(
+        model_sreg[2][31] == 32'hdead_beef && model_preg[2][4] && model_preg[2][0] &&
+          model_areg[2][7] == 32'h1230 && model_areg[2][10] == 32'hffff_fffc &&
+          model_sreg[1][31] == 32'h5000_011f,
+        "debug writes did not reach the right registers");
+    debug_expect(2, "GJ_DBG_CLASS_SCALAR", 31, 32'hdead_beef);
+    debug_expect(2, "GJ_DBG_CLASS_PRED", 4, 32'h1);
+    debug_expect(2, "GJ_DBG_CLASS_PRED", 0, 32'h1);
+    debug_expect(2, "GJ_DBG_CLASS_ADDR", 7, 32'h0000_1230);
+    debug_expect(2, "GJ_DBG_CLASS_MOD", 2, 32'hffff_fffc);
+
+    // Refused starts leave the register files alone
+    $display("debug PSLVERR");
+    apb_write(thread_reg(3, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START"));
+    wait_redirect(3, 16'h01c0);
+    writes_before = debug_writes;
+    apb_write(thread_reg(3, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_SCALAR", 3));
+    apb_write(thread_reg(3, "GJ_DBG_DATA"), 32'h1111_2222);
+    apb_expect_error(1'b1, thread_reg(3, "GJ_DBG_CTRL"), 4'hf, reg_of("GJ_DBG_WRITE"));
+    apb_expect_error(1'b1, thread_reg(3, "GJ_DBG_CTRL"), 4'hf, reg_of("GJ_DBG_READ"));
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_ADDR", 9));
+    apb_expect_error(1'b1, thread_reg(2, "GJ_DBG_CTRL"), 4'hf, reg_of("GJ_DBG_WRITE"));
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_SCALAR", 9));
+    apb_expect_error(1'b1, thread_reg(2, "GJ_DBG_CTRL"), 4'hf, reg_of("GJ_DBG_WRITE") | reg_of(
+                     "GJ_DBG_READ"));
+    repeat (4) @(posedge clk_i);
+    check(debug_writes == writes_before, "a refused debug start wrote a register");
+    check(model_sreg[3][3] == 32'h5000_0303, "running thread 3 register changed");
+    apb_expect(thread_reg(3, "GJ_DBG_CTRL"), 32'h0, reg_of("GJ_DBG_BUSY") | reg_of("GJ_DBG_DONE"));
+    apb_write(thread_reg(3, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT"));
+    repeat (3) @(posedge clk_i);
+    apb_expect(thread_reg(3, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
+
+    // An access waits for the thread's replay buffer to empty
+    $display("debug access behind the replay buffer");
+    replay_empty[2] = 1'b0;
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_SCALAR", 9));
+    apb_write(thread_reg(2, "GJ_DBG_DATA"), 32'h0000_0999);
+    apb_write(thread_reg(2, "GJ_DBG_CTRL"), reg_of("GJ_DBG_WRITE"));
+    repeat (6) @(posedge clk_i);
+    apb_expect(thread_reg(2, "GJ_DBG_CTRL"), reg_of("GJ_DBG_BUSY"), reg_of("GJ_DBG_BUSY") | reg_of(
+               "GJ_DBG_DONE"));
+    check(model_sreg[2][9] == 32'h5000_0209, "debug write went ahead of the replay buffer");
+    #1;
+    replay_empty[2] = 1'b1;
+    debug_done(2);
+    check(model_sreg[2][9] == 32'h0000_0999, "held debug write did not land");
 
     // Branch taken at commit redirects the thread
     $display("branch");
