@@ -453,6 +453,29 @@ package gj_tests_pkg;
   endfunction
 
   // Test by name
+  // Taken branch inside a loop body, on every other iteration
+  function automatic gj_test_case branch_loop_case(gj_cfg_t cfg);
+    gj_test_case tc = new("sr2_branch_in_loop");
+    gj_program   prog = new(0);
+    int unsigned at;
+    int unsigned br;
+    zero_scalars(prog);
+    void'(prog.bundle('{s_movi(3, 6)}));
+    at = prog.bundle('{c_loop(0, 3, 0)});
+    void'(prog.bundle('{s_alui(SopAddi, 15, 15, 1)}));
+    void'(prog.bundle('{s_alui(SopAndi, 4, 15, 1)}));
+    void'(prog.bundle('{s_cmpi(SopCmpeqi, 1, 4, 1)}));
+    br = prog.bundle('{guard(c_br(0), 1)});
+    void'(prog.bundle('{s_alui(SopAddi, 16, 16, 1)}));
+    prog.patch(br, guard(c_br((prog.pc() - br) / 4), 1) | 32'h8000_0000);
+    void'(prog.bundle('{s_alui(SopAddi, 17, 17, 1)}));
+    prog.patch(at, c_loop(0, 3, (prog.pc() - at) / 4) | 32'h8000_0000);
+    void'(prog.bundle('{c_mfcr(21, CrLoopBase + 2)}));
+    dump_and_halt(prog, 32'h200);
+    tc.progs[0] = prog;
+    return tc;
+  endfunction
+
   function automatic gj_test_case build_case(string name, gj_cfg_t cfg, int unsigned seed);
     gj_test_case tc = select_case(name, cfg, seed);
     if (tc != null) tc.loaded_reads_only = 1'b1;
@@ -463,6 +486,7 @@ package gj_tests_pkg;
     case (name)
       "scalar_ops": return scalar_case(cfg);
       "control_ops": return control_case(cfg);
+      "sr2_branch_in_loop": return branch_loop_case(cfg);
       "memory_ops": return memory_case(cfg);
       "gold_ops": return gold_case(cfg);
       "dr1_slot_order": return slot_order_case(cfg);
@@ -481,7 +505,8 @@ package gj_tests_pkg;
     endcase
   endfunction
 
-  localparam string CaseNames[16] = '{
+  localparam string CaseNames[17] = '{
+      "sr2_branch_in_loop",
       "scalar_ops",
       "control_ops",
       "memory_ops",
