@@ -21,10 +21,11 @@ module gj_agu
     /* verilator lint_on UNUSEDSIGNAL */
     output gj_mreq_t [            1:0]                   mreq_o,
     output logic     [            1:0][Cfg.vec_bits-1:0] mreq_data_o,
-    input  logic     [ ThreadBits-1:0]                   dbg_thread_i,
-    input  logic     [            4:0]                   dbg_index_i,
-    input  logic                                         dbg_we_i,
-    input  logic     [           31:0]                   dbg_wdata_i,
+    // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
+    input  logic     [ ThreadBits-1:0]                   dbg_thread_i = '0,
+    input  logic     [            4:0]                   dbg_index_i = '0,
+    input  logic                                         dbg_we_i = '0,
+    input  logic     [           31:0]                   dbg_wdata_i = '0,
     output logic     [           31:0]                   dbg_rdata_o
 );
 

@@ -25,11 +25,12 @@ module gj_scalar
     output logic     [ ThreadBits-1:0]                   cr_rd_thread_o,
     output logic     [            7:0]                   cr_rd_num_o,
     input  logic     [           31:0]                   cr_rdata_i,
-    input  logic     [ ThreadBits-1:0]                   dbg_thread_i,
-    input  logic     [            4:0]                   dbg_index_i,
-    input  logic                                         dbg_pred_i,
-    input  logic                                         dbg_we_i,
-    input  logic     [           31:0]                   dbg_wdata_i,
+    // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
+    input  logic     [ ThreadBits-1:0]                   dbg_thread_i = '0,
+    input  logic     [            4:0]                   dbg_index_i = '0,
+    input  logic                                         dbg_pred_i = '0,
+    input  logic                                         dbg_we_i = '0,
+    input  logic     [           31:0]                   dbg_wdata_i = '0,
     output logic     [           31:0]                   dbg_rdata_o
 );
 
