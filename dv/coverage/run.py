@@ -12,7 +12,7 @@ RUN_TIMEOUT = 900
 COMPILE_OPTIONS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
-    "--x-initial", "unique", "--x-assign", "unique",
+    "--x-initial", "unique", "--x-assign", "unique", "--x-initial-edge",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-ENUMVALUE",
     "--build-jobs", "2",
 ]
@@ -29,9 +29,9 @@ def read_known_issues():
     return known
 
 
-def read_tests():
+def read_tests(listings):
     tests = []
-    for listing in sorted(Path("dv/tests").glob("*.list")):
+    for listing in listings:
         for number, line in enumerate(listing.read_text().splitlines(), 1):
             words = line.split("#", 1)[0].split()
             if not words:
@@ -98,6 +98,7 @@ def percent(covered, total):
 
 def main():
     build = Path(sys.argv[1] if len(sys.argv) > 1 else "build/coverage")
+    listings = [Path(name) for name in sys.argv[2:]] or sorted(Path("dv/tests").glob("*.list"))
     build.mkdir(parents=True, exist_ok=True)
     known = read_known_issues()
     exclusions = read_exclusions()
@@ -106,7 +107,7 @@ def main():
 
     # Build each testbench once and run its tests
     built = {}
-    for test in read_tests():
+    for test in read_tests(listings):
         sources = list_sources(test["list"])
         if not any(source.startswith("rtl/") and not source.endswith("_pkg.sv")
                    for source in sources):
@@ -129,8 +130,8 @@ def main():
 
         dat_file = build / f"{test['name']}.dat"
         plusargs = [word for word in test["plusargs"] if not word.startswith("+dut=")]
-        # Start from zero state. Verilator fires no edge for a reset held low from time zero, so
-        # from random state the asynchronous resets act only at the first clock edge.
+        # Start from zero state. From random state a reset that is low from time zero can leave
+        # registers unreset until the first clock edge, which the reset checks report.
         command = [str(obj_dir / "sim"), f"+verilator+seed+{test['seed']}",
                    "+verilator+rand+reset+0", f"+verilator+coverage+file+{dat_file}", *plusargs]
         log_file = build / f"{test['name']}.log"
