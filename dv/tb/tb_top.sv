@@ -468,6 +468,18 @@ module tb_top;
   endtask
 
 
+  // Run a debug register access case on the system case services
+  task automatic run_debug(string name, int seed);
+    tb_sys_env env = new();
+    bit        known;
+    gj_debug_tests_pkg::run_debug_case(name, env, seed, known);
+    if (!known) begin
+      $error("no debug case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
   // Kernel cases and the performance targets
 
   task automatic thread_reg_read(int unsigned thread, logic [15:0] offset,
@@ -746,6 +758,15 @@ module tb_top;
     apply_reset();
     if (name.len() > 4 && name.substr(0, 3) == "sys_") begin
       run_sys(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
+      run_debug(name, seed);
       if (errors != 0) begin
         $error("%0d errors", errors);
         $fatal(1, "TEST FAILED");
