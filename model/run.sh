@@ -16,47 +16,54 @@ for tool in rumur gcc timeout; do
 done
 
 start=$(date +%s)
-status=0
-for name in lsu_msg lsu_pipe; do
-  left=$((limit - ($(date +%s) - start)))
-  if [ "$left" -le 0 ]; then
-    echo "model: out of time before $name" >&2
-    exit 1
-  fi
 
-  # Generate and build the verifier
+# Generate, build and run one verifier within what is left of the limit
+check() {
+  local name=$1
+  local left
+  local rc
+
   echo "model: $name: generating verifier"
   if ! rumur --threads "$threads" --pack-state off --output "$out/$name.c" "$here/$name.m"; then
     echo "model: $name: rumur failed" >&2
-    exit 1
+    return 1
   fi
   if ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
     echo "model: $name: compile failed" >&2
-    exit 1
+    return 1
   fi
 
-  # Run it within what is left of the time limit
   left=$((limit - ($(date +%s) - start)))
   if [ "$left" -le 0 ]; then
-    echo "model: out of time before checking $name" >&2
-    exit 1
+    echo "model: $name: FAIL, out of time before checking" >&2
+    return 1
   fi
   echo "model: $name: checking (${left}s left)"
   timeout "$left" "$out/$name" > "$out/$name.log" 2>&1
   rc=$?
   if [ "$rc" -eq 124 ]; then
     echo "model: $name: FAIL, past the ${limit}s limit" >&2
-    exit 1
+    return 1
   fi
-  grep -A2 "^State Space Explored" "$out/$name.log" | tail -1
+  echo "model: $name: $(grep -A2 '^State Space Explored' "$out/$name.log" | tail -1 | sed 's/^\s*//')"
   if [ "$rc" -ne 0 ] || ! grep -q "No error found" "$out/$name.log"; then
     echo "model: $name: FAIL (log in $out/$name.log)" >&2
     grep -A3 "error trace for" "$out/$name.log" >&2
-    status=1
-  else
-    echo "model: $name: PASS"
+    return 1
   fi
-done
+  echo "model: $name: PASS after $(($(date +%s) - start))s"
+  return 0
+}
+
+# Both models run side by side, because one after the other they take about six minutes
+check lsu_msg &
+msg_pid=$!
+check lsu_pipe &
+pipe_pid=$!
+
+status=0
+wait "$msg_pid" || status=1
+wait "$pipe_pid" || status=1
 
 echo "model: done in $(($(date +%s) - start))s"
 exit $status
