@@ -139,15 +139,12 @@ module gj_lsu
   endfunction
 
   // Count set bits, saturating at the number of lanes
+  // A full popcount is taken and then clamped, because a running count that stops at the
+  // limit builds a 64-stage carry chain into the lane ranks.
   function automatic logic [LaneBits:0] count_lanes(input logic [AllEntries-1:0] bits);
-    logic [LaneBits:0] count;
-    count = '0;
-    for (int i = 0; i < AllEntries; i++) begin
-      if (bits[i] && count != (LaneBits + 1)'(ReturnLanes)) begin
-        count = count + 1'b1;
-      end
-    end
-    return count;
+    logic [EntryBits:0] total;
+    total = (EntryBits + 1)'($countones(bits));
+    return total > (EntryBits + 1)'(ReturnLanes) ? (LaneBits + 1)'(ReturnLanes) : total[LaneBits:0];
   endfunction
 
   // Replay and holding entries
