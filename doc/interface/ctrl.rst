@@ -21,26 +21,26 @@ checked.
 Global registers
 ----------------
 
-============ ================ ====== =============================================================
-Address      Name             Access Contents
-============ ================ ====== =============================================================
-0x0000       ID               R      bits 7:0 threads, 15:8 vector bits / 64, 31:16 0x474a
-0x0004       SEM_FLAGS        R      one bit per semaphore, 1 = taken
-0x0010       PERF_CTRL        W      bit 0 writes 1 to clear every counter
-0x0014       CYCLE_LO         R      cycle counter, bits 31:0
-0x0018       CYCLE_HI         R      cycle counter, bits 63:32
-0x001c       DMA_BEATS        R      AXI read and write data beats of the DMA
-0x0020       ISSUE_STALL      R      cycles in which a running thread had a ready bundle and no thread issued
-0x0024       REPLAYS          R      replayed accesses (kept in the LSU)
-0x0028       WAIT_SHORT       R      replays in the short wait bin (LSU)
-0x002c       WAIT_MID         R      replays in the middle wait bin (LSU)
-0x0030       WAIT_LONG        R      replays in the long wait bin (LSU)
-0x0034       WAIT_MAX         R      longest replay wait (LSU)
-0x0038       BANK_CONFLICTS   R      bank conflicts (LSU)
-0x0100 + 4n  SEMn (n 0-15)    R/W    read returns the flag and then takes it, write sets it to bit 0
-0x1000 + 0x400 t              thread t block, below
-0x8000       DMA window       R/W    forwarded to the DMA with address bits 11:0
-============ ================ ====== =============================================================
+================ ================ ====== =============================================================
+Address          Name             Access Contents
+================ ================ ====== =============================================================
+0x0000           ID               R      bits 7:0 threads, 15:8 vector bits / 64, 31:16 0x474a
+0x0004           SEM_FLAGS        R      one bit per semaphore, 1 = taken
+0x0010           PERF_CTRL        W      bit 0 writes 1 to clear every counter
+0x0014           CYCLE_LO         R      cycle counter, bits 31:0
+0x0018           CYCLE_HI         R      cycle counter, bits 63:32
+0x001c           DMA_BEATS        R      AXI read and write data beats of the DMA
+0x0020           ISSUE_STALL      R      cycles in which a running thread had a ready bundle and no thread issued
+0x0024           REPLAYS          R      replayed accesses (kept in the LSU)
+0x0028           WAIT_SHORT       R      replays in the short wait bin (LSU)
+0x002c           WAIT_MID         R      replays in the middle wait bin (LSU)
+0x0030           WAIT_LONG        R      replays in the long wait bin (LSU)
+0x0034           WAIT_MAX         R      longest replay wait (LSU)
+0x0038           BANK_CONFLICTS   R      bank conflicts (LSU)
+0x0100 + 4n      SEMn (n 0-15)    R/W    read returns the flag and then takes it, write sets it to bit 0
+0x1000 + 0x400 t                  \-     thread t block, below
+0x8000           DMA window       R/W    forwarded to the DMA with address bits 11:0
+================ ================ ====== =============================================================
 
 The LSU counts the replay figures and sets the bounds of the wait bins. The unit only maps them into the register space.
 
@@ -71,6 +71,9 @@ Offset         Name             Access Reset       Contents
 0x044          PERF_OPS         R      0           issued operations
 0x048          PERF_SB_STALL    R      0           scoreboard stall cycles
 0x04c          PERF_CREDIT      R      0           replay credit stall cycles
+0x050          DBG_ADDR         R/W    0           bits 4:0 register index, 9:8 register class
+0x054          DBG_DATA         R/W    0           data to write, or data of the last completed read
+0x058          DBG_CTRL         R/W    0           write: bit 0 read start, 1 write start; read: bit 2 done, 3 busy
 0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r
 0x084 + 16 r   REGIONr_LIMIT    R/W    see below   last byte of region r
 0x088 + 16 r   REGIONr_CTRL     R/W    see below   bit 0 enable, 1 read, 2 write, 3 execute
@@ -101,6 +104,54 @@ Step             4     a single step ended
 Halt operation   5     HALT
 Soft reset       6     RUN_CTRL soft reset
 ================ ===== ============================================
+
+Register access while halted
+----------------------------
+
+You can read and write a halted thread's scalar registers, predicates,
+address registers and modifier registers through its thread block. Select
+the register in DBG_ADDR, then write DBG_CTRL with bit 0 set to read it or
+with bit 1 set to write it with the value in DBG_DATA. When DBG_CTRL bit 2
+(done) reads as one, a read has placed the register's value in DBG_DATA and
+a write has reached the register file. Starting an access clears done.
+
+=========== ===== ======== =========================================
+Class       Value Indexes  Registers
+=========== ===== ======== =========================================
+Scalar      0     0 to 31  R0 to R31
+Predicate   1     0 to 7   P0 to P7 (bit 0 of DBG_DATA)
+Address     2     0 to 7   A0 to A7
+Modifier    3     0 to 7   M0 to M7
+=========== ===== ======== =========================================
+
+A write lands at the end of the cycle after the start. A read samples the
+register at the same point and reaches DBG_DATA one cycle later. Both wait while the thread's
+replay buffer still holds accesses, because a load accepted before the halt
+can still write back after it. DBG_CTRL bit 3 (busy) is set while the access
+waits or runs. Because every APB access takes two cycles, done is normally
+set by the time you can read DBG_CTRL again, but software should still poll
+it.
+
+The rules are these:
+
+- A start for a thread whose STATUS state is not Halted returns ``PSLVERR``
+  and changes nothing. Halt the thread first.
+- A start with both bits set, with an index past the class's last register,
+  or while an earlier access is still busy returns ``PSLVERR``.
+- P0 reads as one, and a write to it is dropped, as for an operation.
+- DBG_ADDR and DBG_DATA can be written in any state. A read of DBG_DATA
+  returns what was last written or read.
+- If the thread leaves Halted while its access still waits, the access is
+  dropped and done stays zero.
+- A written value is used by the thread's next bundle after resume, step or
+  start. The testbench's commit-trace points see these writes like
+  pipeline writes.
+
+The control unit drives one request port to the scalar unit (scalar and
+predicate classes) and the address unit (address and modifier classes).
+Each unit registers the selected register on every cycle and the control
+unit captures it into DBG_DATA. Assertions in both units check that a debug
+write never meets a write or an operation of the same thread in RD or EX1.
 
 Commit
 ------
@@ -203,17 +254,33 @@ checks the reset values, PSLVERR cases, the DMA window, register read-back and
 the outputs they drive, host semaphores, start, commit and the commit trace, a
 decode fault and a memory fault with their status and event, resume and host
 halt, a taken branch, MTCR broadcast and MFCR, an interrupt taken at the
-right vector with EPC and CAUSE, and MFCR of another thread's EPC, STATUS
-and THREADID. The system cases in ``dv/tests/system.list`` cover
+right vector with EPC and CAUSE, MFCR of another thread's EPC, STATUS
+and THREADID, and the debug register access: reads and writes of every
+class against a register model behind the ports, ``PSLVERR`` for a running
+thread, a bad index and both start bits, and an access held while the
+replay buffer is not empty. The system cases in ``dv/tests/system.list`` cover
 single-step (``sys_run_control``), interrupts in several threads
 (``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``). These items are not yet checked by any
 test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
 BARRIER and WAIT, RTI, loop stepping at commit and the performance counters.
 
+The top-level case ``dbg_regs`` (two seeds in ``dv/tests/debug.list``)
+halts a thread inside its loop, reads every register that the program has
+written and compares it with the reference model stepped to the same
+number of bundles. It reads every register of a thread that filled them all
+before its HALT, checks ``PSLVERR`` on a running thread, writes scalar,
+predicate, address and modifier registers of the halted thread, resumes it,
+and compares the commit trace, the stored data and the final registers with
+the model given the same writes. Registers are not reset, so a register
+that neither the program nor the host wrote is not compared.
+
 Limitations
 -----------
 
-Register access to a halted thread through APB is not implemented, because
-``gj_ctrl`` has no path to the register files in the top level. MFCR of a DMA
+Vector registers and accumulators cannot be read or written through the
+debug registers. Nor can the control registers (STATUS, EPC, loops) that MFCR
+reads. The PC can be set only through START_PC and start. MFCR of a DMA
 control register (0x40 to 0x7f) reads 0, because the DMA's registers reach
-the unit only through the APB window. No test covers either gap yet.
+the unit only through the APB window, and no test covers that gap. The case
+where a debug access waits for the replay buffer is checked only in the unit
+test, because no top-level case halts a thread with loads still waiting.
