@@ -93,9 +93,9 @@ module gj_ctrl
   localparam logic [9:0] OffPerfOps = 10'h044;
   localparam logic [9:0] OffPerfSbStall = 10'h048;
   localparam logic [9:0] OffPerfCreditStall = 10'h04c;
-  localparam logic [9:0] OffDbgAddr = 10'h050;
-  localparam logic [9:0] OffDbgData = 10'h054;
-  localparam logic [9:0] OffDbgCtrl = 10'h058;
+  localparam logic [9:0] OffDbgAddr = 10'h060;
+  localparam logic [9:0] OffDbgData = 10'h064;
+  localparam logic [9:0] OffDbgCtrl = 10'h068;
   localparam logic [9:0] OffRegionBase = 10'h080;
   localparam logic [9:0] OffBreakBase = 10'h100;
 
