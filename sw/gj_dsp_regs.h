@@ -48,9 +48,9 @@
 #define GJ_PERF_OPS          0x044u
 #define GJ_PERF_SB_STALL     0x048u
 #define GJ_PERF_CREDIT_STALL 0x04cu
-#define GJ_DBG_ADDR          0x050u
-#define GJ_DBG_DATA          0x054u
-#define GJ_DBG_CTRL          0x058u
+#define GJ_DBG_ADDR          0x060u
+#define GJ_DBG_DATA          0x064u
+#define GJ_DBG_CTRL          0x068u
 
 #define GJ_REGION_BASE       0x080u
 #define GJ_REGION_STRIDE     0x010u
