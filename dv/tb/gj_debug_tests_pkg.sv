@@ -7,9 +7,9 @@ package gj_debug_tests_pkg;
   import gj_tests_pkg::*;
   import gj_sys_tests_pkg::*;
 
-  localparam logic [15:0] RegDbgAddr = 16'h050;
-  localparam logic [15:0] RegDbgData = 16'h054;
-  localparam logic [15:0] RegDbgCtrl = 16'h058;
+  localparam logic [15:0] RegDbgAddr = 16'h060;
+  localparam logic [15:0] RegDbgData = 16'h064;
+  localparam logic [15:0] RegDbgCtrl = 16'h068;
 
   localparam logic [31:0] DbgRead = 32'h1;
   localparam logic [31:0] DbgWrite = 32'h2;
