@@ -71,9 +71,9 @@ Offset         Name             Access Reset       Contents
 0x044          PERF_OPS         R      0           issued operations
 0x048          PERF_SB_STALL    R      0           scoreboard stall cycles
 0x04c          PERF_CREDIT      R      0           replay credit stall cycles
-0x050          DBG_ADDR         R/W    0           bits 4:0 register index, 9:8 register class
-0x054          DBG_DATA         R/W    0           data to write, or data of the last completed read
-0x058          DBG_CTRL         R/W    0           write: bit 0 read start, 1 write start; read: bit 2 done, 3 busy
+0x060          DBG_ADDR         R/W    0           bits 4:0 register index, 9:8 register class
+0x064          DBG_DATA         R/W    0           data to write, or data of the last completed read
+0x068          DBG_CTRL         R/W    0           write: bit 0 read start, 1 write start; read: bit 2 done, 3 busy
 0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r
 0x084 + 16 r   REGIONr_LIMIT    R/W    see below   last byte of region r
 0x088 + 16 r   REGIONr_CTRL     R/W    see below   bit 0 enable, 1 read, 2 write, 3 execute
