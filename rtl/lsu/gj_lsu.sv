@@ -478,107 +478,75 @@ module gj_lsu
   assign host_gnt_o   = host_gnt;
 
   // Bank ports
-  logic     [NumBanks-1:0]              ram_req;
-  logic     [NumBanks-1:0]              ram_we;
-  logic     [NumBanks-1:0][RowBits-1:0] ram_addr;
-  mask_t    [NumBanks-1:0]              ram_be;
-  data_t    [NumBanks-1:0]              ram_wdata;
-  gj_memw_t [NumBanks-1:0]              bank_write;
+  logic     [AllEntries-1:0][LineBits-1:0] entry_line0;
+  logic     [AllEntries-1:0][LineBits-1:0] entry_line1;
+  mask_t    [AllEntries-1:0]               entry_mask0;
+  mask_t    [AllEntries-1:0]               entry_mask1;
+  logic     [           1:0]               new_use0_live;
+  logic     [           1:0]               new_use1_live;
+  logic     [           1:0]               new_store;
+  logic     [           1:0][LineBits-1:0] new_line0;
+  logic     [           1:0][LineBits-1:0] new_line1;
+  mask_t    [           1:0]               new_mask0;
+  mask_t    [           1:0]               new_mask1;
+  mask_t    [  NumBanks-1:0]               ram_be;
+  data_t    [  NumBanks-1:0]               ram_wdata;
+  gj_memw_t [  NumBanks-1:0]               bank_write;
 
   always_comb begin
-    ram_req = '0;
-    ram_we = '0;
-    ram_addr = '0;
-    ram_be = '0;
-    ram_wdata = '0;
-    bank_write = '0;
-    for (int b = 0; b < NumBanks; b++) begin
-      for (int e = 0; e < AllEntries; e++) begin
-        if ((use0[e] && bank_of(
-                entry_span[e].line0
-            ) == bank_t'(b)) || (use1[e] && bank_of(
-                entry_span[e].line1
-            ) == bank_t'(b))) begin
-          ram_req[b] = 1'b1;
-          ram_we[b] = store_q[e];
-          ram_addr[b] = ram_addr[b] | row_of(
-            use0[e] && bank_of(
-              entry_span[e].line0) == bank_t'(b) ? entry_span[e].line0 : entry_span[e].line1
-          );
-          ram_be[b] = ram_be[b] | (use0[e] && bank_of(entry_span[e].line0) == bank_t'(b) ?
-                                   entry_span[e].mask0 : entry_span[e].mask1);
-          ram_wdata[b] = ram_wdata[b] | data_q[e];
-          bank_write[b].source = SrcThread;
-          bank_write[b].thread = ThreadBits'(e / Entries);
-          bank_write[b].line = use0[e] && bank_of(entry_span[e].line0) == bank_t'(b) ?
-              entry_span[e].line0 : entry_span[e].line1;
-        end
-      end
-      for (int s = 0; s < 2; s++) begin
-        if (!killed[s] && ((new_use0[s] && bank_of(
-                new_span[s].line0
-            ) == bank_t'(b)) || (new_use1[s] && bank_of(
-                new_span[s].line1
-            ) == bank_t'(b)))) begin
-          ram_req[b] = 1'b1;
-          ram_we[b] = mreq_i[s].store;
-          ram_addr[b] = row_of(
-            new_use0[s] && bank_of(
-              new_span[s].line0) == bank_t'(b) ? new_span[s].line0 : new_span[s].line1
-          );
-          ram_be[b] = new_use0[s] && bank_of(new_span[s].line0) == bank_t'(b) ? new_span[s].mask0 :
-              new_span[s].mask1;
-          ram_wdata[b] = new_line_data[s];
-          bank_write[b].source = SrcThread;
-          bank_write[b].thread = new_thread[s];
-          bank_write[b].line = new_use0[s] && bank_of(new_span[s].line0) == bank_t'(b) ?
-              new_span[s].line0 : new_span[s].line1;
-        end
-      end
-      if (wr_gnt && wr_bank == bank_t'(b)) begin
-        ram_req[b] = 1'b1;
-        ram_we[b] = 1'b1;
-        ram_addr[b] = row_of(dma_wr_req_i.line);
-        ram_be[b] = dma_wr_mask_i;
-        ram_wdata[b] = dma_wr_data_i;
-        bank_write[b].source = SrcDma;
-        bank_write[b].thread = '0;
-        bank_write[b].line = dma_wr_req_i.line;
-      end
-      if (rd_gnt && rd_bank == bank_t'(b)) begin
-        ram_req[b]  = 1'b1;
-        ram_we[b]   = 1'b0;
-        ram_addr[b] = row_of(dma_rd_req_i.line);
-      end
-      if (host_gnt && host_bank == bank_t'(b)) begin
-        ram_req[b] = 1'b1;
-        ram_we[b] = host_req_i.write;
-        ram_addr[b] = row_of(host_req_i.line);
-        ram_be[b] = host_mask_i;
-        ram_wdata[b] = host_wdata_i;
-        bank_write[b].source = SrcHost;
-        bank_write[b].thread = '0;
-        bank_write[b].line = host_req_i.line;
-      end
-      bank_write[b].valid = ram_req[b] && ram_we[b];
+    for (int e = 0; e < AllEntries; e++) begin
+      entry_line0[e] = entry_span[e].line0;
+      entry_line1[e] = entry_span[e].line1;
+      entry_mask0[e] = entry_span[e].mask0;
+      entry_mask1[e] = entry_span[e].mask1;
+    end
+    for (int s = 0; s < 2; s++) begin
+      new_use0_live[s] = new_use0[s] && !killed[s];
+      new_use1_live[s] = new_use1[s] && !killed[s];
+      new_store[s] = mreq_i[s].store;
+      new_line0[s] = new_span[s].line0;
+      new_line1[s] = new_span[s].line1;
+      new_mask0[s] = new_span[s].mask0;
+      new_mask1[s] = new_span[s].mask1;
     end
   end
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    gj_ram_1rw #(
-        .Depth    (BankLines),
-        .Width    (VecBits),
-        .ByteWrite(1'b1)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[b]),
-        .we_i   (ram_we[b]),
-        .addr_i (ram_addr[b]),
-        .be_i   (ram_be[b]),
-        .wdata_i(ram_wdata[b]),
-        .rdata_o(ram_rdata[b])
-    );
-  end
+  gj_lsu_banks #(
+      .Cfg(Cfg)
+  ) u_banks (
+      .clk_i        (clk_i),
+      .entry_use0_i (use0),
+      .entry_use1_i (use1),
+      .entry_store_i(store_q),
+      .entry_line0_i(entry_line0),
+      .entry_line1_i(entry_line1),
+      .entry_mask0_i(entry_mask0),
+      .entry_mask1_i(entry_mask1),
+      .entry_data_i (data_q),
+      .new_use0_i   (new_use0_live),
+      .new_use1_i   (new_use1_live),
+      .new_store_i  (new_store),
+      .new_thread_i (new_thread),
+      .new_line0_i  (new_line0),
+      .new_line1_i  (new_line1),
+      .new_mask0_i  (new_mask0),
+      .new_mask1_i  (new_mask1),
+      .new_data_i   (new_line_data),
+      .dma_wr_gnt_i (wr_gnt),
+      .dma_wr_req_i (dma_wr_req_i),
+      .dma_wr_mask_i(dma_wr_mask_i),
+      .dma_wr_data_i(dma_wr_data_i),
+      .dma_rd_gnt_i (rd_gnt),
+      .dma_rd_req_i (dma_rd_req_i),
+      .host_gnt_i   (host_gnt),
+      .host_req_i   (host_req_i),
+      .host_mask_i  (host_mask_i),
+      .host_wdata_i (host_wdata_i),
+      .ram_rdata_o  (ram_rdata),
+      .bank_write_o (bank_write),
+      .ram_be_o     (ram_be),
+      .ram_wdata_o  (ram_wdata)
+  );
 
   // Commit trace of bank writes
   gj_memw_t [NumBanks-1:0]               trace_memw;
