@@ -85,17 +85,19 @@ Each MAC slot has one multiplier per lane, so 32 in the large build. A real
 operation uses multiplier i for lane i. A complex operation on half h feeds
 output lane m of the half from multipliers 2m and 2m+1, which form
 ``ar*br`` and ``ai*bi`` for a real lane and ``ar*bi`` and ``ai*br`` for an
-imaginary lane. The EX3 adder adds or subtracts both products to the
-accumulator or to zero. VAMOV multiplies by 1 and VACLR multiplies zero by
+imaginary lane. Both products are added or subtracted in EX2, and the EX3
+adder adds that sum to the accumulator or to zero. VAMOV multiplies by 1 and VACLR multiplies zero by
 zero, so every V0 and V1 operation takes the same path.
 
-The multiplier inputs are registered at the end of EX1 and the products at the
-end of EX2. In EX3 a slot reads its accumulator, adds, and writes it at the
-end of the cycle. A MAC issued one cycle later into the same accumulator reads
-the new value in its own EX3 without a bypass. Two operations of one bundle
-read the accumulator before either writes it.
+Each 16x16 product is split into four byte products, which are formed in EX1
+and registered at its end. EX2 adds them, pairs and signs the products, and
+reads the accumulator. In EX3 a slot adds and writes the accumulator at the
+end of the cycle. The EX2 read takes the EX3 writes of both slots through a
+bypass, lane by lane, so a MAC issued one cycle later into the same
+accumulator sees the new value. Two operations of one bundle read the
+accumulator before either writes it.
 
-VRD reads the accumulator in EX3. The value is shifted right arithmetically by
+VRD reads the accumulator in EX2 in the same way and uses it in EX3. The value is shifted right arithmetically by
 ``imm[5:0]`` and bit ``imm - 1`` of the accumulator is added as the rounding
 increment, which equals adding one half LSB before the shift. The result is
 saturated to 16 bits and registered for the write port. The ISA allows shifts

@@ -33,6 +33,8 @@ module gj_vmac
   acc_vec_t [ Threads-1:0][   NumAccs-1:0] acc_q;
   logic     [MacSlots-1:0][ThreadBits-1:0] rd_thread;
   logic     [MacSlots-1:0][           2:0] rd_acc;
+  logic     [MacSlots-1:0][ThreadBits-1:0] wr_thread;
+  logic     [MacSlots-1:0][           2:0] wr_acc;
   acc_vec_t [MacSlots-1:0]                 rd_data;
   logic     [MacSlots-1:0]                 we;
   logic     [MacSlots-1:0][     Lanes-1:0] lane_we;
@@ -53,9 +55,11 @@ module gj_vmac
         .ex1_sb_i     (ex1_sb_i[s][15:0]),
         .ex1_va_i     (ex1_va_i[s]),
         .ex1_vb_i     (ex1_vb_i[s]),
-        .ex3_thread_o (rd_thread[s]),
-        .ex3_acc_o    (rd_acc[s]),
-        .ex3_acc_i    (rd_data[s]),
+        .ex2_thread_o (rd_thread[s]),
+        .ex2_acc_o    (rd_acc[s]),
+        .ex2_acc_i    (rd_data[s]),
+        .ex3_thread_o (wr_thread[s]),
+        .ex3_acc_o    (wr_acc[s]),
         .acc_we_o     (we[s]),
         .acc_lane_we_o(lane_we[s]),
         .acc_wdata_o  (wr_data[s]),
@@ -64,7 +68,21 @@ module gj_vmac
         .wdata_o      (wdata_o[s])
     );
 
-    assign rd_data[s] = acc_q[TidBits'(rd_thread[s])][rd_acc[s]];
+    // Read in EX2 with a bypass of this cycle's EX3 writes, slot 0 last as it wins the write
+    always_comb begin
+      logic [MacSlots-1:0] bypass;
+      for (int w = 0; w < MacSlots; w++) begin
+        bypass[w] = we[w] && wr_thread[w] == rd_thread[s] && wr_acc[w] == rd_acc[s];
+      end
+      rd_data[s] = acc_q[TidBits'(rd_thread[s])][rd_acc[s]];
+      for (int w = MacSlots - 1; w >= 0; w--) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (bypass[w] && lane_we[w][lane]) begin
+            rd_data[s][lane] = wr_data[w][lane];
+          end
+        end
+      end
+    end
   end
 
   // Write accumulator entries at the end of EX3
@@ -73,7 +91,7 @@ module gj_vmac
       logic [MacSlots-1:0] hit;
 
       for (genvar s = 0; s < MacSlots; s++) begin : g_hit
-        assign hit[s] = we[s] && rd_thread[s] == ThreadBits'(t) && rd_acc[s] == 3'(a);
+        assign hit[s] = we[s] && wr_thread[s] == ThreadBits'(t) && wr_acc[s] == 3'(a);
       end
 
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane

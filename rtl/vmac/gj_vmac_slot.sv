@@ -20,9 +20,11 @@ module gj_vmac_slot
     input  logic    [          15:0]              ex1_sb_i,
     input  logic    [   VecBits-1:0]              ex1_va_i,
     input  logic    [   VecBits-1:0]              ex1_vb_i,
+    output logic    [ThreadBits-1:0]              ex2_thread_o,
+    output logic    [           2:0]              ex2_acc_o,
+    input  logic    [     Lanes-1:0][AccBits-1:0] ex2_acc_i,
     output logic    [ThreadBits-1:0]              ex3_thread_o,
     output logic    [           2:0]              ex3_acc_o,
-    input  logic    [     Lanes-1:0][AccBits-1:0] ex3_acc_i,
     output logic                                  acc_we_o,
     output logic    [     Lanes-1:0]              acc_lane_we_o,
     output logic    [     Lanes-1:0][AccBits-1:0] acc_wdata_o,
@@ -34,11 +36,24 @@ module gj_vmac_slot
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
   localparam int unsigned HalfLanes = Lanes / 2;
   localparam int unsigned ProdBits = 32;
+  localparam int unsigned PartBits = 16;
   localparam int unsigned ShiftBits = 6;
   localparam int unsigned WideBits = 1 << ShiftBits;
 
   typedef logic signed [15:0] lane_t;
   typedef logic signed [ProdBits-1:0] prod_t;
+  typedef logic signed [ProdBits:0] sum_t;
+  typedef logic signed [7:0] high_byte_t;
+  typedef logic signed [8:0] low_byte_t;
+  typedef logic [PartBits-1:0] part_t;
+
+  // Byte products of one lane, each exact in 16 bits
+  typedef struct packed {
+    part_t high_high;
+    part_t high_low;
+    part_t low_high;
+    part_t low_low;
+  } parts_t;
   typedef logic signed [AccBits-1:0] acc_t;
 
   typedef enum logic [1:0] {
@@ -46,6 +61,14 @@ module gj_vmac_slot
     KindComplex,
     KindRead
   } kind_e;
+
+  typedef enum logic [2:0] {
+    RouteVector,
+    RouteScalar,
+    RouteZero,
+    RouteOne,
+    RouteComplex
+  } route_e;
 
   // Product signs per lane, set to subtract
   typedef struct packed {
@@ -77,6 +100,7 @@ module gj_vmac_slot
 
   logic                     ex1_valid_q;
   ex1_op_t                  ex1_q;
+  route_e                   ex1_route_q;
   logic                     ex1_fire;
   logic                     ex1_known;
   ctl_t                     ex1_ctl;
@@ -86,15 +110,22 @@ module gj_vmac_slot
   lane_t   [     Lanes-1:0] mul_b;
   lane_t   [     Lanes-1:0] complex_a;
   lane_t   [     Lanes-1:0] complex_b;
+  parts_t  [     Lanes-1:0] ex1_parts;
 
   logic                     ex2_valid_q;
   ctl_t                     ex2_q;
-  lane_t   [     Lanes-1:0] ex2_a_q;
-  lane_t   [     Lanes-1:0] ex2_b_q;
+  parts_t  [     Lanes-1:0] ex2_parts_q;
+
+  prod_t   [     Lanes-1:0] ex2_prod;
+  sum_t    [     Lanes-1:0] ex2_sum;
 
   logic                     ex3_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The product signs are applied in EX2, and synthesis drops their EX3 copy
   ctl_t                     ex3_q;
-  prod_t   [     Lanes-1:0] ex3_prod_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sum_t    [     Lanes-1:0] ex3_sum_q;
+  acc_t    [     Lanes-1:0] ex3_acc_q;
   logic    [     Lanes-1:0] lane_sat;
   lane_t   [     Lanes-1:0] read_lanes;
 
@@ -103,6 +134,17 @@ module gj_vmac_slot
   logic    [           3:0] ex4_vd_q;
   logic    [   VecBits-1:0] ex4_data_q;
   logic    [     Lanes-1:0] ex4_sat_q;
+
+  // Choose the multiplier operands in RD, which keeps the opcode decode off the EX1 multiply
+  function automatic route_e operand_route(input gj_macop_e opc);
+    case (opc)
+      MacMuls, MacMacs, MacMsus: return RouteScalar;
+      MacClr: return RouteZero;
+      MacMov: return RouteOne;
+      MacCmul, MacCmac, MacCmsu, MacCmacj, MacCmulj: return RouteComplex;
+      default: return RouteVector;
+    endcase
+  endfunction
 
   // Capture the RD operation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,6 +162,7 @@ module gj_vmac_slot
     ex1_q.a      <= rd_op_i.a[2:0];
     ex1_q.half   <= rd_op_i.c[0];
     ex1_q.shift  <= rd_op_i.imm[ShiftBits-1:0];
+    ex1_route_q  <= operand_route(gj_macop_e'(rd_op_i.opc));
   end
 
   assign va = ex1_va_i;
@@ -208,23 +251,23 @@ module gj_vmac_slot
       mul_a[j] = va[j];
       mul_b[j] = vb[j];
     end
-    case (ex1_q.opc)
-      MacMuls, MacMacs, MacMsus: begin
+    case (ex1_route_q)
+      RouteScalar: begin
         for (int j = 0; j < Lanes; j++) begin
           mul_b[j] = ex1_sb_i;
         end
       end
       // Zero both inputs so that VACLR never depends on the register it does not read
-      MacClr: begin
+      RouteZero: begin
         mul_a = '0;
         mul_b = '0;
       end
-      MacMov: begin
+      RouteOne: begin
         for (int j = 0; j < Lanes; j++) begin
           mul_b[j] = 16'sd1;
         end
       end
-      MacCmul, MacCmac, MacCmsu, MacCmacj, MacCmulj: begin
+      RouteComplex: begin
         mul_a = complex_a;
         mul_b = complex_b;
       end
@@ -232,7 +275,26 @@ module gj_vmac_slot
     endcase
   end
 
-  // Register the multiplier inputs
+  // Multiply the byte pairs in EX1 and add them in EX2. EX1 has the time because its operands
+  // come from registers through the bypass, while a whole 16x16 product misses the cycle in EX2.
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      high_byte_t a_high;
+      high_byte_t b_high;
+      low_byte_t  a_low;
+      low_byte_t  b_low;
+      a_high = mul_a[j][15:8];
+      b_high = mul_b[j][15:8];
+      a_low = {1'b0, mul_a[j][7:0]};
+      b_low = {1'b0, mul_b[j][7:0]};
+      ex1_parts[j].high_high = part_t'(a_high * b_high);
+      ex1_parts[j].high_low = part_t'(a_high * b_low);
+      ex1_parts[j].low_high = part_t'(a_low * b_high);
+      ex1_parts[j].low_low = part_t'(a_low * b_low);
+    end
+  end
+
+  // Register the partial products
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex2_valid_q <= 1'b0;
@@ -242,12 +304,15 @@ module gj_vmac_slot
   end
 
   always_ff @(posedge clk_i) begin
-    ex2_q   <= ex1_ctl;
-    ex2_a_q <= mul_a;
-    ex2_b_q <= mul_b;
+    ex2_q       <= ex1_ctl;
+    ex2_parts_q <= ex1_parts;
   end
 
-  // Multiply and register the products
+  // Read the accumulator in EX2
+  assign ex2_thread_o = ex2_q.thread;
+  assign ex2_acc_o = ex2_q.acc;
+
+  // Add the partial products and register the full products
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex3_valid_q <= 1'b0;
@@ -256,11 +321,44 @@ module gj_vmac_slot
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    ex3_q <= ex2_q;
+  always_comb begin
     for (int j = 0; j < Lanes; j++) begin
-      ex3_prod_q[j] <= ex2_a_q[j] * ex2_b_q[j];
+      ex2_prod[j] = (prod_t'($signed(ex2_parts_q[j].high_high)) <<< 16) +
+          (prod_t'($signed(ex2_parts_q[j].high_low)) <<< 8) +
+          (prod_t'($signed(ex2_parts_q[j].low_high)) <<< 8) + prod_t'(ex2_parts_q[j].low_low);
     end
+  end
+
+  // Pair and sign the products in EX2, so that EX3 adds one term to the accumulator
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      sum_t first;
+      sum_t second;
+      logic odd;
+      int unsigned m;
+      odd = lane % 2 == 1;
+      m   = lane % HalfLanes;
+      if (ex2_q.kind == KindComplex) begin
+        first  = sum_t'(ex2_prod[2*m]);
+        second = sum_t'(ex2_prod[2*m+1]);
+      end else begin
+        first  = sum_t'(ex2_prod[lane]);
+        second = '0;
+      end
+      if (odd ? ex2_q.signs.odd_first : ex2_q.signs.even_first) begin
+        first = -first;
+      end
+      if (odd ? ex2_q.signs.odd_second : ex2_q.signs.even_second) begin
+        second = -second;
+      end
+      ex2_sum[lane] = first + second;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex3_q     <= ex2_q;
+    ex3_acc_q <= ex2_acc_i;
+    ex3_sum_q <= ex2_sum;
   end
 
   assign ex3_thread_o = ex3_q.thread;
@@ -271,29 +369,13 @@ module gj_vmac_slot
     acc_we_o = ex3_valid_q && ex3_q.kind != KindRead;
     for (int lane = 0; lane < Lanes; lane++) begin
       acc_t base;
-      acc_t first;
-      acc_t second;
-      logic odd;
-      int unsigned m;
-      odd = lane % 2 == 1;
-      m = lane % HalfLanes;
-      base = ex3_q.accumulate ? acc_t'(ex3_acc_i[lane]) : '0;
+      base = ex3_q.accumulate ? ex3_acc_q[lane] : '0;
       if (ex3_q.kind == KindComplex) begin
-        first = acc_t'(ex3_prod_q[2*m]);
-        second = acc_t'(ex3_prod_q[2*m+1]);
         acc_lane_we_o[lane] = (lane >= HalfLanes) == ex3_q.half;
       end else begin
-        first = acc_t'(ex3_prod_q[lane]);
-        second = '0;
         acc_lane_we_o[lane] = 1'b1;
       end
-      if (odd ? ex3_q.signs.odd_first : ex3_q.signs.even_first) begin
-        first = -first;
-      end
-      if (odd ? ex3_q.signs.odd_second : ex3_q.signs.even_second) begin
-        second = -second;
-      end
-      acc_wdata_o[lane] = base + first + second;
+      acc_wdata_o[lane] = base + acc_t'(ex3_sum_q[lane]);
     end
   end
 
@@ -303,7 +385,7 @@ module gj_vmac_slot
       logic signed [WideBits-1:0] wide;
       logic signed [   AccBits:0] shifted;
       logic                       round_bit;
-      wide = WideBits'($signed(ex3_acc_i[lane]));
+      wide = WideBits'(ex3_acc_q[lane]);
       round_bit = (ex3_q.shift == '0) ? 1'b0 : wide[ShiftBits'(ex3_q.shift-1)];
       shifted = (AccBits + 1)'(wide >>> ex3_q.shift) + (AccBits + 1)'(round_bit);
       lane_sat[lane] = 1'b0;
