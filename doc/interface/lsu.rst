@@ -221,6 +221,15 @@ tests and the longest wait grows by one cycle. Neither meets the target, and
 both depart from the arbitration order above, so the arbiter is kept as
 built.
 
+At the top level, ``kern_replay`` reports 3 issue-stall cycles with seed 1.
+None of them is a thread short of credits. A probe of that run (not part of
+the project) saw the scheduler's credit-stall flag stay low throughout, and
+found that the control unit's issue-stall counter adds a cycle whenever some
+thread is ready and the scheduler's issue report, which is registered one
+cycle late, is empty. One count comes from the first issue of the run and
+two from the end, where the last running thread waits behind a control
+bundle.
+
 Directed tests
 --------------
 
@@ -268,8 +277,9 @@ Known limits
 * The 99th percentile of the replay wait misses its target (see Results).
 * An assertion bounds every replay at 64 cycles. This bound has not been
   derived.
-* ``gj_lsu.sv`` still holds about 830 lines of logic. The DMA and host ports
-  (``gj_lsu_agents``), the return lanes (``gj_lsu_return``), the counters
+* ``gj_lsu.sv`` still holds about 790 lines of logic. The DMA and host ports
+  (``gj_lsu_agents``), the bank port selection and RAM instances
+  (``gj_lsu_banks``), the return lanes (``gj_lsu_return``), the counters
   (``gj_lsu_perf``) and the protection check (``gj_lsu_prot``) are in their
   own files. The replay entries, arbitration and ordering share one set of
   entry types and functions and are not split yet.
