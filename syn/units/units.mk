@@ -1,6 +1,7 @@
 # Synthesis of one unit with its own constraints
 #   make -f syn/units/units.mk UNIT=fetch
 #   make -f syn/units/units.mk UNIT=issue
+#   make -f syn/units/units.mk UNIT=vmac
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
@@ -12,13 +13,14 @@ include tools/tools.mk
 
 top_fetch := gj_fetch
 top_issue := gj_issue_unit
+top_vmac := gj_vmac
 TOP := $(top_$(UNIT))
 OUT := $(BUILD)/units/$(UNIT)
 
 .PHONY: synth-unit
 
 synth-unit:
-	$(if $(TOP),,$(error UNIT must be fetch or issue))
+	$(if $(TOP),,$(error UNIT must be fetch, issue or vmac))
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts for the ASAP7 libraries))
 	@mkdir -p $(OUT)
 	@echo "synthesize $(TOP) into $(OUT)"
