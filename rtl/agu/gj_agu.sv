@@ -48,6 +48,7 @@ module gj_agu
   assign kill = MaxThreads'(kill_i);
 
   // Debug writes from the control unit, index 0-7 address and 8-15 modifier
+  // The bypass leaves this port out, because its thread is halted and has no reader in RD or EX1.
   assign debug_awb = '{
           valid: dbg_we_i,
           thread: dbg_thread_i,
@@ -134,7 +135,7 @@ module gj_agu
     always_comb begin
       rd_areg = areg_q[thread][a_idx[3:0]];
       rd_mreg = areg_q[thread][m_idx[3:0]];
-      for (int p = 0; p < NumAwb; p++) begin
+      for (int p = 0; p < AwbDebug; p++) begin
         if (awb_port[p].valid && awb_port[p].thread == op.thread) begin
           if (awb_port[p].idx == a_idx) rd_areg = awb_port[p].data;
           if (awb_port[p].idx == m_idx) rd_mreg = awb_port[p].data;
@@ -163,7 +164,7 @@ module gj_agu
     always_comb begin
       ex1_areg = ex1_areg_q;
       ex1_mreg = ex1_mreg_q;
-      for (int p = 0; p < NumAwb; p++) begin
+      for (int p = 0; p < AwbDebug; p++) begin
         if (awb_port[p].valid && awb_port[p].thread == ex1_op_q.thread) begin
           if (awb_port[p].idx == ex1_a_idx) ex1_areg = awb_port[p].data;
           if (awb_port[p].idx == ex1_m_idx) ex1_mreg = awb_port[p].data;

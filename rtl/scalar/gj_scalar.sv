@@ -77,6 +77,7 @@ module gj_scalar
   assign kill = MaxThreads'(kill_i);
 
   // Debug writes from the control unit
+  // The bypass leaves this port out, because its thread is halted and has no reader in RD or EX1.
   assign debug_swb = '{
           valid: dbg_we_i && !dbg_pred_i,
           thread: dbg_thread_i,
@@ -232,13 +233,13 @@ module gj_scalar
       rd_sa   = sreg_q[thread][op.sa];
       rd_sb   = sreg_q[thread][op.sb];
       rd_pred = (op.gpred == '0) ? 1'b1 : preg_q[thread][op.gpred];
-      for (int p = 0; p < NumSwb; p++) begin
+      for (int p = 0; p < SwbDebug; p++) begin
         if (swb_port[p].valid && swb_port[p].thread == op.thread) begin
           if (swb_port[p].idx == op.sa) rd_sa = swb_port[p].data;
           if (swb_port[p].idx == op.sb) rd_sb = swb_port[p].data;
         end
       end
-      for (int p = 0; p < NumPwb; p++) begin
+      for (int p = 0; p < PwbDebug; p++) begin
         if (pwb_port[p].valid && pwb_port[p].thread == op.thread && pwb_port[p].idx == op.gpred &&
             op.gpred != '0) begin
           rd_pred = pwb_port[p].data;
@@ -266,13 +267,13 @@ module gj_scalar
       ex1_sa_o[s] = ex1_sa_q[s];
       ex1_sb_o[s] = ex1_sb_q[s];
       ex1_pred    = ex1_pred_q[s];
-      for (int p = 0; p < NumSwb; p++) begin
+      for (int p = 0; p < SwbDebug; p++) begin
         if (swb_port[p].valid && swb_port[p].thread == ex1_op_q[s].thread) begin
           if (swb_port[p].idx == ex1_op_q[s].sa) ex1_sa_o[s] = swb_port[p].data;
           if (swb_port[p].idx == ex1_op_q[s].sb) ex1_sb_o[s] = swb_port[p].data;
         end
       end
-      for (int p = 0; p < NumPwb; p++) begin
+      for (int p = 0; p < PwbDebug; p++) begin
         if (pwb_port[p].valid && pwb_port[p].thread == ex1_op_q[s].thread &&
             pwb_port[p].idx == ex1_op_q[s].gpred && ex1_op_q[s].gpred != '0) begin
           ex1_pred = pwb_port[p].data;
@@ -301,7 +302,7 @@ module gj_scalar
   always_comb begin
     rd_pa = (ctl_pa_idx == '0) ? 1'b1 : preg_q[ctl_thread[ThreadSel-1:0]][ctl_pa_idx];
     rd_pb = (ctl_pb_idx == '0) ? 1'b1 : preg_q[ctl_thread[ThreadSel-1:0]][ctl_pb_idx];
-    for (int p = 0; p < NumPwb; p++) begin
+    for (int p = 0; p < PwbDebug; p++) begin
       if (pwb_port[p].valid && pwb_port[p].thread == ctl_thread) begin
         if (pwb_port[p].idx == ctl_pa_idx && ctl_pa_idx != '0) rd_pa = pwb_port[p].data;
         if (pwb_port[p].idx == ctl_pb_idx && ctl_pb_idx != '0) rd_pb = pwb_port[p].data;
@@ -317,7 +318,7 @@ module gj_scalar
   always_comb begin
     ex1_pa = ctl_pa_q;
     ex1_pb = ctl_pb_q;
-    for (int p = 0; p < NumPwb; p++) begin
+    for (int p = 0; p < PwbDebug; p++) begin
       if (pwb_port[p].valid && pwb_port[p].thread == ex1_op_q[SlotControl].thread) begin
         if (pwb_port[p].idx == ex1_op_q[SlotControl].a[2:0] && ex1_op_q[SlotControl].a[2:0] != '0)
           ex1_pa = pwb_port[p].data;
