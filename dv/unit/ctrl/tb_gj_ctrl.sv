@@ -557,6 +557,23 @@ module tb_gj_ctrl;
     debug_done(2);
     check(model_sreg[2][9] == 32'h0000_0999, "held debug write did not land");
 
+    // A held access is dropped when its thread leaves Halted
+    $display("debug access dropped on resume");
+    replay_empty[2] = 1'b0;
+    writes_before   = debug_writes;
+    apb_write(thread_reg(2, "GJ_DBG_DATA"), 32'h0000_0777);
+    apb_write(thread_reg(2, "GJ_DBG_CTRL"), reg_of("GJ_DBG_WRITE"));
+    apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_RESUME"));
+    wait_redirect(2, 16'h0180);
+    #1;
+    replay_empty[2] = 1'b1;
+    repeat (4) @(posedge clk_i);
+    apb_expect(thread_reg(2, "GJ_DBG_CTRL"), 32'h0, reg_of("GJ_DBG_BUSY") | reg_of("GJ_DBG_DONE"));
+    check(debug_writes == writes_before, "a dropped debug write reached a register");
+    apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT"));
+    repeat (3) @(posedge clk_i);
+    apb_expect(thread_reg(2, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
+
     // Branch taken at commit redirects the thread
     $display("branch");
     apb_write(thread_reg(0, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START"));
