@@ -257,8 +257,8 @@ halt, a taken branch, MTCR broadcast and MFCR, an interrupt taken at the
 right vector with EPC and CAUSE, MFCR of another thread's EPC, STATUS
 and THREADID, and the debug register access: reads and writes of every
 class against a register model behind the ports, ``PSLVERR`` for a running
-thread, a bad index and both start bits, and an access held while the
-replay buffer is not empty. The system cases in ``dv/tests/system.list`` cover
+thread, a bad index and both start bits, an access held while the replay
+buffer is not empty, and a held access dropped when its thread resumes. The system cases in ``dv/tests/system.list`` cover
 single-step (``sys_run_control``), interrupts in several threads
 (``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``). These items are not yet checked by any
 test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
@@ -282,5 +282,6 @@ debug registers. Nor can the control registers (STATUS, EPC, loops) that MFCR
 reads. The PC can be set only through START_PC and start. MFCR of a DMA
 control register (0x40 to 0x7f) reads 0, because the DMA's registers reach
 the unit only through the APB window, and no test covers that gap. The case
-where a debug access waits for the replay buffer is checked only in the unit
-test, because no top-level case halts a thread with loads still waiting.
+where a debug access waits for the replay buffer, and its drop on resume, are
+checked only in the unit test, because no top-level case halts a thread with
+loads still waiting.
