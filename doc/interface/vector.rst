@@ -207,6 +207,6 @@ saturation, argmax ties, kill or guard) was never exercised.
 
 The testbench does not cover VSPLAT, VRMAX or VEXT in directed form, only in
 the random part, and it does not issue an operation in the same bundle as the
-producer of one of its sources. No make target synthesizes the three units on
-their own, so their timing is first measured by ``make synth`` on the whole
-block.
+producer of one of its sources. Of the three units only ``gj_vmac`` has a
+synthesis target of its own (``make -f syn/units/units.mk UNIT=vmac``). The
+other two are first timed by ``make synth`` on the whole block.
