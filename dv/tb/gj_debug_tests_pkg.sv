@@ -238,12 +238,64 @@ package gj_debug_tests_pkg;
     compare_registers(env, busy, run.models[busy], "busy thread end", 8);
   endtask
 
+  // Breakpoint, write and single steps ---------------------------------------
+
+  task automatic case_step(gj_sys_env env);
+    gj_run               run = new();
+    int unsigned         body;
+    logic         [15:0] bp;
+    logic         [15:0] pcs         [$];
+    gj_ref_thread        model;
+    bit                  reached;
+
+    run.add(0, work_program(0, data_base(0), 40, code_base(0), 1'b0, 0, body));
+    run.model_all(env.cfg);
+    load_run(env, run);
+    bp = 16'(body + 4);
+    reg_wr(env, treg(0, RegBreakBase + 16'h8), 32'(bp));
+    reg_wr(env, treg(0, RegBreakBase + 16'hc), 1);
+    start_run(env, run);
+
+    // Stop at the breakpoint and read the state there
+    $display("dbg: thread 0 at its breakpoint");
+    wait_state(env, 0, StateHalted, 20000, reached);
+    expect_halt(env, 0, ReasonBreak, 0, "breakpoint");
+    reg_expect(env, treg(0, RegPc), 32'(bp), "PC at breakpoint");
+    env.trace_pcs(0, pcs);
+    model = model_prefix(env.cfg, 0, run.progs[0], pcs.size());
+    compare_registers(env, 0, model, "breakpoint", 8);
+
+    // Change the running sum, then step and read after every bundle
+    debug_write_both(env, 0, model, ClassScalar, 2, 32'h0040_0000);
+    debug_write_both(env, 0, model, ClassScalar, 1, 32'h0000_1000);
+    reg_wr(env, treg(0, RegBreakBase + 16'hc), 0);
+    for (int unsigned step = 0; step < 5; step++) begin
+      run_cmd(env, 0, RunStep);
+      wait_state(env, 0, StateHalted, 2000, reached);
+      env.clocks(4);
+      expect_halt(env, 0, ReasonStep, 0, "step");
+      model.step();
+      reg_expect(env, treg(0, RegPc), 32'(model.pc), $sformatf("PC after step %0d", step));
+      compare_registers(env, 0, model, $sformatf("step %0d", step), 8);
+    end
+
+    // Run to the end with the written values
+    void'(model.run(50000));
+    run_cmd(env, 0, RunResume);
+    wait_halted(env, run.mask, 100000);
+    expect_halt(env, 0, ReasonHaltOp, 0, "end of run");
+    void'(compare_thread(env, 0, model));
+    compare_memory(env, model, data_base(0), data_base(0) + 32'h1000);
+    compare_registers(env, 0, model, "end of run", 10);
+  endtask
+
   // Case by name
   task automatic run_debug_case(input string name, input gj_sys_env env, input int unsigned seed,
                                 output bit known);
     known = 1'b1;
     case (name)
       "dbg_regs": case_regs(env);
+      "dbg_step": case_step(env);
       default: known = 1'b0;
     endcase
   endtask
