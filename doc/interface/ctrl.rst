@@ -271,8 +271,11 @@ number of bundles. It reads every register of a thread that filled them all
 before its HALT, checks ``PSLVERR`` on a running thread, writes scalar,
 predicate, address and modifier registers of the halted thread, resumes it,
 and compares the commit trace, the stored data and the final registers with
-the model given the same writes. Registers are not reset, so a register
-that neither the program nor the host wrote is not compared.
+the model given the same writes. The case ``dbg_step`` stops a thread at a
+breakpoint, writes two scalar registers, takes five single steps and after
+each one compares the PC and the registers with the model, then runs to the
+end and compares the trace and the stored data. Registers are not reset, so
+a register that neither the program nor the host wrote is not compared.
 
 Limitations
 -----------
