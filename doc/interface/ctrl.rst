@@ -125,12 +125,12 @@ Modifier    3     0 to 7   M0 to M7
 =========== ===== ======== =========================================
 
 A write lands at the end of the cycle after the start. A read samples the
-register at the same point and reaches DBG_DATA one cycle later. Both wait while the thread's
-replay buffer still holds accesses, because a load accepted before the halt
-can still write back after it. DBG_CTRL bit 3 (busy) is set while the access
-waits or runs. Because every APB access takes two cycles, done is normally
-set by the time you can read DBG_CTRL again, but software should still poll
-it.
+register at the same point and reaches DBG_DATA one cycle later. Both wait
+while the thread's replay buffer still holds accesses, because a load
+accepted before the halt can still write back after it. DBG_CTRL bit 3
+(busy) is set while the access waits or runs. Because every APB access takes
+two cycles, done is normally set by the time you can read DBG_CTRL again,
+but you should still poll it.
 
 The rules are these:
 
@@ -150,8 +150,10 @@ The rules are these:
 The control unit drives one request port to the scalar unit (scalar and
 predicate classes) and the address unit (address and modifier classes).
 Each unit registers the selected register on every cycle and the control
-unit captures it into DBG_DATA. Assertions in both units check that a debug
-write never meets a write or an operation of the same thread in RD or EX1.
+unit captures it into DBG_DATA. The debug write port is left out of the
+operand bypass, because a halted thread has no operation in RD or EX1.
+Assertions in both units check that a debug write never meets a write or an
+operation of the same thread.
 
 Commit
 ------
