@@ -154,7 +154,10 @@ assertion checks it. An MTCR write wins over both.
 ``gold[t]`` carries the same bypass, so it shows the GGEN update and the jump
 result in the cycle in which they land. MFCR of GOLDX1 or GOLDX2 reads
 ``gold`` in EX1 and therefore sees a GGEN one bundle older, or a GINIT or
-GJMP four bundles older, without a stall.
+GJMP four bundles older, without a stall. Note that ``gold[t]`` does not
+wait for ``kill``, to keep the late kill off the MFCR read path. In a cycle in
+which thread t is killed it can show a GGEN update that is then dropped, and
+it shows the written state again from the next cycle.
 
 The matrices are generated constants in ``rtl/valu/gj_gold_pkg.sv``. You
 regenerate them with ``python3 rtl/valu/gen_gold_tables.py`` from the
