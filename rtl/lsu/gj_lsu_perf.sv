@@ -33,6 +33,30 @@ module gj_lsu_perf
   assign conflict = conflict_i;
   assign wait_q = wait_i;
 
+  // Sort the finished entries into the wait bins and find the longest wait
+  // The bins are popcounts and the maximum is a tree, because a per-entry running update
+  // chains 64 compares and increments into one path.
+  logic [AllEntries-1:0]               short_hit;
+  logic [AllEntries-1:0]               mid_hit;
+  logic [AllEntries-1:0]               long_hit;
+  logic [AllEntries-1:0][WaitBits-1:0] longest;
+
+  always_comb begin
+    for (int e = 0; e < AllEntries; e++) begin
+      logic [WaitBits-1:0] waited;
+      waited = wait_q[e] + 1'b1;
+      short_hit[e] = finished_q[e] && waited <= WaitBits'(ShortWait);
+      mid_hit[e] = finished_q[e] && waited > WaitBits'(ShortWait) && waited <= WaitBits'(MidWait);
+      long_hit[e] = finished_q[e] && waited > WaitBits'(MidWait);
+      longest[e] = finished_q[e] ? waited : '0;
+    end
+    for (int span = AllEntries >> 1; span > 0; span = span >> 1) begin
+      for (int i = 0; i < span; i++) begin
+        longest[i] = longest[2*i] > longest[2*i+1] ? longest[2*i] : longest[2*i+1];
+      end
+    end
+  end
+
   // Count one cycle behind the events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -47,21 +71,12 @@ module gj_lsu_perf
       if (perf_clear_i) begin
         perf_o <= '0;
       end else begin
-        gj_lsu_perf_t next;
-        next = perf_o;
-        next.replays = next.replays + 32'($countones(replays_q));
-        next.bank_conflicts = next.bank_conflicts + 32'($countones(conflict_q));
-        for (int e = 0; e < AllEntries; e++) begin
-          if (finished_q[e]) begin
-            logic [WaitBits-1:0] waited;
-            waited = wait_q[e] + 1'b1;
-            if (waited <= WaitBits'(ShortWait)) next.wait_short = next.wait_short + 1'b1;
-            else if (waited <= WaitBits'(MidWait)) next.wait_mid = next.wait_mid + 1'b1;
-            else next.wait_long = next.wait_long + 1'b1;
-            if (waited > next.wait_max) next.wait_max = waited;
-          end
-        end
-        perf_o <= next;
+        perf_o.replays <= perf_o.replays + 32'($countones(replays_q));
+        perf_o.bank_conflicts <= perf_o.bank_conflicts + 32'($countones(conflict_q));
+        perf_o.wait_short <= perf_o.wait_short + 32'($countones(short_hit));
+        perf_o.wait_mid <= perf_o.wait_mid + 32'($countones(mid_hit));
+        perf_o.wait_long <= perf_o.wait_long + 32'($countones(long_hit));
+        if (longest[0] > perf_o.wait_max) perf_o.wait_max <= longest[0];
       end
     end
   end
