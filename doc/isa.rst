@@ -119,7 +119,7 @@ ordinary register. Shifts use the low 5 bits of the amount.
    0x05   XOR      R      Rd = Ra ^ Rb                             1
    0x06   SHL      R      Rd = Ra << Rb[4:0]                       1
    0x07   SHR      R      Rd = Ra >> Rb[4:0], logical              1
-   0x08   SRA      R      Rd = Ra >>> Rb[4:0], arithmetic         1
+   0x08   SRA      R      Rd = Ra >>> Rb[4:0], arithmetic          1
    0x09   MIN      R      Rd = signed minimum of Ra, Rb            1
    0x0a   MAX      R      Rd = signed maximum of Ra, Rb            1
    0x0c   MUL      R      Rd = low 32 bits of Ra * Rb              2
