@@ -1,6 +1,7 @@
 # Synthesis of one unit with its own constraints
 #   make -f syn/units/units.mk UNIT=fetch
 #   make -f syn/units/units.mk UNIT=issue
+#   make -f syn/units/units.mk UNIT=lsu
 #   make -f syn/units/units.mk UNIT=vmac
 
 SHELL := /bin/bash
@@ -13,6 +14,7 @@ include tools/tools.mk
 
 top_fetch := gj_fetch
 top_issue := gj_issue_unit
+top_lsu := gj_lsu
 top_vmac := gj_vmac
 TOP := $(top_$(UNIT))
 OUT := $(BUILD)/units/$(UNIT)
@@ -20,7 +22,7 @@ OUT := $(BUILD)/units/$(UNIT)
 .PHONY: synth-unit
 
 synth-unit:
-	$(if $(TOP),,$(error UNIT must be fetch, issue or vmac))
+	$(if $(TOP),,$(error UNIT must be fetch, issue, lsu or vmac))
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts for the ASAP7 libraries))
 	@mkdir -p $(OUT)
 	@echo "synthesize $(TOP) into $(OUT)"
