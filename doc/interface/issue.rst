@@ -163,10 +163,9 @@ A thread is urgent when it has issued fewer than ``share_i[t]`` bundles in the
 current window, or when it has been eligible without issuing for at least
 ``wait_bound_i[t]`` consecutive cycles. Windows are aligned 256-cycle periods
 counted from reset. Urgent threads come first and the others follow. Within
-each group the order rotates by one thread every cycle. Note that the
-architecture chapter asks for the lowest thread first among urgent threads.
-That order lets threads 0 and 1 take turns forever while threads 2 and 3 wait,
-so the rotating order is used instead. The order for a cycle is computed in
+each group the order rotates by one thread every cycle, because a fixed
+order among urgent threads would let threads 0 and 1 take turns forever while
+threads 2 and 3 wait. The order for a cycle is computed in
 the cycle before from that cycle's counters, so urgency reacts one cycle late.
 
 Bundles are placed in priority order and a bundle is placed when all its slots
