@@ -275,7 +275,7 @@ Known limits
 ------------
 
 * The 99th percentile of the replay wait misses its target (see Results).
-* Synthesized alone at 2.5 ns, the unit misses timing by more than 8 ns
+* Synthesized alone at 2.5 ns, the unit misses timing by 3.7 ns
   (``make -f syn/units/units.mk UNIT=lsu``). ``syn/units/README.rst`` gives
   the worst paths and what was changed. EX2 has not been pipelined.
 * An assertion bounds every replay at 64 cycles. This bound has not been
