@@ -376,8 +376,6 @@ module gj_dsp
     .apb_rsp_o     (apb_rsp_o),
     .irq_i         (irq_i),
     .event_o       (event_o),
-    .is_info_i     (is_info),
-    .is_ready_i    (is_ready),
     .rd_info_i     (rd_info),
     .ctl_i         (ctl),
     .mfault_i      (mfault),

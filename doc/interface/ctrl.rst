@@ -30,7 +30,7 @@ Address          Name             Access Contents
 0x0014           CYCLE_LO         R      cycle counter, bits 31:0
 0x0018           CYCLE_HI         R      cycle counter, bits 63:32
 0x001c           DMA_BEATS        R      AXI read and write data beats of the DMA
-0x0020           ISSUE_STALL      R      cycles in which a running thread had a ready bundle and no thread issued
+0x0020           ISSUE_STALL      R      cycles in which a ready bundle was held back for lack of replay credits
 0x0024           REPLAYS          R      replayed accesses (kept in the LSU)
 0x0028           WAIT_SHORT       R      replays in the short wait bin (LSU)
 0x002c           WAIT_MID         R      replays in the middle wait bin (LSU)

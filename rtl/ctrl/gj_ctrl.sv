@@ -16,8 +16,6 @@ module gj_ctrl
     output apb_rsp_t                                          apb_rsp_o,
     input  logic           [    NumIrqs-1:0]                  irq_i,
     output logic           [Cfg.threads-1:0]                  event_o,
-    input  gj_binfo_t      [Cfg.threads-1:0]                  is_info_i,
-    input  logic           [Cfg.threads-1:0]                  is_ready_i,
     input  gj_binfo_t      [Cfg.threads-1:0]                  rd_info_i,
     input  gj_ctl_t                                           ctl_i,
     input  gj_mfault_t     [            1:0]                  mfault_i,
@@ -659,18 +657,13 @@ module gj_ctrl
     end
   end
 
-  // Global counters
-  logic any_ready;
-  logic any_issue;
+  // Global counters. An issue-stall cycle is one in which a thread's ready
+  // bundle was held back for lack of replay credits, the only way memory can
+  // stop issue. The scheduler's events arrive one cycle late, which a count
+  // does not mind.
+  logic any_credit_stall;
 
-  always_comb begin
-    any_ready = 1'b0;
-    for (int t = 0; t < Threads; t++) begin
-      if (is_ready_i[t] && is_info_i[t].valid && run_o[t]) any_ready = 1'b1;
-    end
-  end
-
-  assign any_issue = |sched_perf_i.bundle;
+  assign any_credit_stall = |sched_perf_i.credit_stall;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -687,7 +680,7 @@ module gj_ctrl
       end else begin
         cycle_q       <= cycle_q + 64'd1;
         dma_beats_q   <= dma_beats_q + 32'(dma_beat_i[0]) + 32'(dma_beat_i[1]);
-        issue_stall_q <= issue_stall_q + 32'(any_ready && !any_issue);
+        issue_stall_q <= issue_stall_q + 32'(any_credit_stall);
       end
     end
   end

@@ -13,8 +13,6 @@ module tb_gj_ctrl;
   gj_apb_rsp_t                                      apb_rsp;
   logic           [   NumIrqs-1:0]                  irq;
   logic           [   Threads-1:0]                  event_out;
-  gj_binfo_t      [   Threads-1:0]                  is_info;
-  logic           [   Threads-1:0]                  is_ready;
   gj_binfo_t      [   Threads-1:0]                  rd_info;
   gj_ctl_t                                          ctl;
   gj_mfault_t     [           1:0]                  mfault;
@@ -62,8 +60,6 @@ module tb_gj_ctrl;
       .apb_rsp_o         (apb_rsp),
       .irq_i             (irq),
       .event_o           (event_out),
-      .is_info_i         (is_info),
-      .is_ready_i        (is_ready),
       .rd_info_i         (rd_info),
       .ctl_i             (ctl),
       .mfault_i          (mfault),
@@ -356,8 +352,6 @@ module tb_gj_ctrl;
     redirect_seen = '0;
     apb_req       = '0;
     irq           = '0;
-    is_info       = '0;
-    is_ready      = '0;
     rd_info       = '0;
     ctl           = '0;
     mfault        = '0;
