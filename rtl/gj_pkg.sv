@@ -11,17 +11,17 @@ package gj_pkg;
   } gj_cfg_t;
 
   localparam gj_cfg_t GjLargeCfg = '{
-    threads: 4,
-    vec_bits: 512,
-    dmem_bytes: 262144,
-    axi_data_bits: 512
+      threads: 4,
+      vec_bits: 512,
+      dmem_bytes: 262144,
+      axi_data_bits: 512
   };
 
   localparam gj_cfg_t GjSmallCfg = '{
-    threads: 2,
-    vec_bits: 256,
-    dmem_bytes: 131072,
-    axi_data_bits: 256
+      threads: 2,
+      vec_bits: 256,
+      dmem_bytes: 131072,
+      axi_data_bits: 256
   };
 
   // Sizes common to both builds
@@ -161,21 +161,21 @@ package gj_pkg;
 
   // Vector MAC slots V0 and V1
   typedef enum logic [5:0] {
-    MacNop    = 6'h00,
-    MacMul    = 6'h01,
-    MacMac    = 6'h02,
-    MacMsu    = 6'h03,
-    MacMuls   = 6'h04,
-    MacMacs   = 6'h05,
-    MacMsus   = 6'h06,
-    MacCmul   = 6'h08,
-    MacCmac   = 6'h09,
-    MacCmsu   = 6'h0a,
-    MacCmacj  = 6'h0b,
-    MacCmulj  = 6'h0c,
-    MacRd     = 6'h10,
-    MacClr    = 6'h11,
-    MacMov    = 6'h12
+    MacNop   = 6'h00,
+    MacMul   = 6'h01,
+    MacMac   = 6'h02,
+    MacMsu   = 6'h03,
+    MacMuls  = 6'h04,
+    MacMacs  = 6'h05,
+    MacMsus  = 6'h06,
+    MacCmul  = 6'h08,
+    MacCmac  = 6'h09,
+    MacCmsu  = 6'h0a,
+    MacCmacj = 6'h0b,
+    MacCmulj = 6'h0c,
+    MacRd    = 6'h10,
+    MacClr   = 6'h11,
+    MacMov   = 6'h12
   } gj_macop_e;
 
   // Vector ALU and permute slot V2
@@ -277,12 +277,12 @@ package gj_pkg;
 
   // Bundle from align to decode
   typedef struct packed {
-    logic                                valid;
-    logic [PcBits-1:0]                   pc;
-    logic [PcBits-1:0]                   next_pc;
-    logic [3:0]                          num_ops;
-    gj_fault_e                           fault;
-    logic [PacketOps-1:0][31:0]          ops;
+    logic                       valid;
+    logic [PcBits-1:0]          pc;
+    logic [PcBits-1:0]          next_pc;
+    logic [3:0]                 num_ops;
+    gj_fault_e                  fault;
+    logic [PacketOps-1:0][31:0] ops;
   } gj_fe_bundle_t;
 
   // Decoded operation on one slot
@@ -406,9 +406,9 @@ package gj_pkg;
 
   // Program memory port of the host
   typedef struct packed {
-    logic                             valid;
-    logic                             write;
-    logic [$clog2(PmemPackets)-1:0]   packet;
+    logic                           valid;
+    logic                           write;
+    logic [$clog2(PmemPackets)-1:0] packet;
   } gj_pm_req_t;
 
   // Control-flow outcome of the C slot, valid in EX2
@@ -449,9 +449,9 @@ package gj_pkg;
 
   // Front-end restart
   typedef struct packed {
-    logic                            valid;
-    logic [PcBits-1:0]               pc;
-    gj_loop_t [LoopLevels-1:0]       loops;
+    logic                      valid;
+    logic [PcBits-1:0]         pc;
+    gj_loop_t [LoopLevels-1:0] loops;
   } gj_redirect_t;
 
   // Control register write after commit
