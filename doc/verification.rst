@@ -11,27 +11,43 @@ agree however the threads interleave.
 Environment
 -----------
 
-.. table:: Testbench components
+.. list-table:: Testbench components
+   :header-rows: 1
+   :widths: 18 30 52
 
-   ==================== ======================== =============================================================
-   Component            File                     Contents
-   ==================== ======================== =============================================================
-   AXI4 memory          ``dv/bfm/gj_axi_mem_bfm.sv``  DMA subordinate at either width, random ready on AW, W and
-                                                 AR, random valid gaps on R and B, 20 to 200 cycles per burst,
-                                                 SLVERR on a chosen address range, out-of-order reads across IDs
-   AXI4 host            ``dv/bfm/gj_axi_host_bfm.sv`` 64-bit manager with INCR, WRAP and FIXED bursts, narrow
-                                                 strobes and random BREADY and RREADY
-   APB4 manager         ``dv/bfm/gj_apb_bfm.sv``      read and write tasks that return PSLVERR
-   Interrupt sources    ``dv/bfm/gj_irq_bfm.sv``      pulses on ``irq_i`` by task or at random
-   Assembler            ``dv/tb/gj_asm_pkg.sv``       one encoding function per operation class, bundle builder,
-                                                 packing into 256-bit fetch packets
-   Reference model      ``dv/model/gj_ref_pkg.sv``    one thread per object, commit trace and memory image
-   Vector generator     ``dv/model/ref_vectors.py``   py3gpp Gold sequences and NumPy fixed-point kernel results,
-                                                 written under ``build/`` when a test starts
-   Program generator    ``dv/gen/gj_gen_pkg.sv``      random latency-honoring schedules from fixed seeds
-   Test cases           ``dv/tb/gj_tests_pkg.sv``     directed programs and random mixes, selected by ``+test=``
-   Trace monitor        ``dv/tb/gj_trace_mon.sv``     commit-trace collection and comparison per thread
-   ==================== ======================== =============================================================
+   * - Component
+     - File
+     - Contents
+   * - AXI4 memory
+     - ``dv/bfm/gj_axi_mem_bfm.sv``
+     - DMA subordinate at either width, random ready on AW, W and AR, random valid gaps on R and B, 20 to 200 cycles per burst, SLVERR on a chosen address range, out-of-order reads across IDs
+   * - AXI4 host
+     - ``dv/bfm/gj_axi_host_bfm.sv``
+     - 64-bit manager with INCR, WRAP and FIXED bursts, narrow strobes and random BREADY and RREADY
+   * - APB4 manager
+     - ``dv/bfm/gj_apb_bfm.sv``
+     - read and write tasks that return PSLVERR
+   * - Interrupt sources
+     - ``dv/bfm/gj_irq_bfm.sv``
+     - pulses on ``irq_i`` by task or at random
+   * - Assembler
+     - ``dv/tb/gj_asm_pkg.sv``
+     - one encoding function per operation class, bundle builder, packing into 256-bit fetch packets
+   * - Reference model
+     - ``dv/model/gj_ref_pkg.sv``
+     - one thread per object, commit trace and memory image
+   * - Vector generator
+     - ``dv/model/ref_vectors.py``
+     - py3gpp Gold sequences and NumPy fixed-point kernel results, written under ``build/`` when a test starts
+   * - Program generator
+     - ``dv/gen/gj_gen_pkg.sv``
+     - random latency-honoring schedules from fixed seeds
+   * - Test cases
+     - ``dv/tb/gj_tests_pkg.sv``
+     - directed programs and random mixes, selected by ``+test=``
+   * - Trace monitor
+     - ``dv/tb/gj_trace_mon.sv``
+     - commit-trace collection and comparison per thread
 
 Every bus model checks its handshakes with concurrent assertions: payloads
 hold while valid waits for ready, the APB access phase follows a single
@@ -179,16 +195,15 @@ Cover points
 Status
 ------
 
-The design does not yet elaborate, because several units have no RTL, so no
-case of ``tb_top`` has run and none is registered in ``dv/tests/top.list``.
-The APB register offsets and host windows in ``tb_top`` are placeholders
-until the interface chapter gives them. The zero-stall checks read a
-per-thread stall counter at a placeholder offset for the same reason. These
-are not written yet: a DMA case with error injection, the interrupt on the
-last bundle of a buffered loop, the protection fault with MACs in flight and
-other threads replaying, reset of the whole block in mid-traffic with an
-access in the first cycle after it, and a checker that the generated
-programs honor the latencies on every executed path.
+Every case in the table above runs on the design and is registered in
+``dv/tests/top.list``, together with a taken branch inside a loop body
+(``top_sr2_branch_in_loop``), a second seed of ``random_t4`` and three cases
+of the small build. The DMA with error injection, the interrupt on the last
+bundle of a buffered loop, the protection fault with MACs in flight and the
+reset of the whole block in mid-traffic are system cases (see below). A
+checker that the generated programs honor the latencies on every executed
+path exists only for the kernels (``kernels_on_model``), not for the random
+generator.
 
 Model and bus-model checks
 --------------------------

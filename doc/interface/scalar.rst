@@ -111,24 +111,69 @@ reported as a branch, like BR, although the ISA gives its link write a
 latency. Decode must mark a bundle with BRL as a control bundle, or the
 thread would issue past the branch.
 
-.. table:: Fields of ``ctl_o`` by operation
+.. list-table:: Fields of ``ctl_o`` by operation
+   :header-rows: 1
 
-   ============= ================ ========================= ========================================== ======================
-   Operation     ``kind``         ``target``                ``loop_level``, ``loop_end``, ``loop_count`` ``num``, ``data``
-   ============= ================ ========================= ========================================== ======================
-   BR, BRL       ``CtlBranch``    PC + 4 * imm18            0                                          0
-   JR            ``CtlBranch``    Ra[15:0]                  0                                          0
-   LOOP          ``CtlLoop``      next PC (body start)      bits 17:16, PC + 4 * bits 10:0, Ra[15:0]   0
-   LOOPI         ``CtlLoop``      next PC (body start)      bits 17:16, PC + 4 * bits 7:0, bits 15:8   0
-   RTI           ``CtlRti``       0                         0                                          0
-   MTCR          ``CtlMtcr``      0                         0                                          imm8, Ra
-   SEMTAKE       ``CtlSemTake``   0                         0                                          imm8[3:0]
-   SEMGIVE       ``CtlSemGive``   0                         0                                          imm8[3:0]
-   BARRIER       ``CtlBarrier``   0                         0                                          imm8[3:0] (mask)
-   EVENT         ``CtlEvent``     0                         0                                          imm8[4:0]
-   WAIT, HALT    ``CtlWait``,     0                         0                                          0
-                 ``CtlHalt``
-   ============= ================ ========================= ========================================== ======================
+   * - Operation
+     - ``kind``
+     - ``target``
+     - ``loop_level``, ``loop_end``, ``loop_count``
+     - ``num``, ``data``
+   * - BR, BRL
+     - ``CtlBranch``
+     - PC + 4 * imm18
+     - 0
+     - 0
+   * - JR
+     - ``CtlBranch``
+     - Ra[15:0]
+     - 0
+     - 0
+   * - LOOP
+     - ``CtlLoop``
+     - next PC (body start)
+     - bits 17:16, PC + 4 * bits 10:0, Ra[15:0]
+     - 0
+   * - LOOPI
+     - ``CtlLoop``
+     - next PC (body start)
+     - bits 17:16, PC + 4 * bits 7:0, bits 15:8
+     - 0
+   * - RTI
+     - ``CtlRti``
+     - 0
+     - 0
+     - 0
+   * - MTCR
+     - ``CtlMtcr``
+     - 0
+     - 0
+     - imm8, Ra
+   * - SEMTAKE
+     - ``CtlSemTake``
+     - 0
+     - 0
+     - imm8[3:0]
+   * - SEMGIVE
+     - ``CtlSemGive``
+     - 0
+     - 0
+     - imm8[3:0]
+   * - BARRIER
+     - ``CtlBarrier``
+     - 0
+     - 0
+     - imm8[3:0] (mask)
+   * - EVENT
+     - ``CtlEvent``
+     - 0
+     - 0
+     - imm8[4:0]
+   * - WAIT, HALT
+     - ``CtlWait``, ``CtlHalt``
+     - 0
+     - 0
+     - 0
 
 ``taken`` is the guard for every kind. All PC arithmetic wraps at 16 bits.
 ``data`` carries Ra for every kind, and only MTCR gives it a meaning.
