@@ -127,7 +127,7 @@ requirements' figures.
 | Issue stage at 2.5 ns | slack at least 0 | -95.6 ps | `make -f syn/units/units.mk UNIT=issue` |
 | Vector MAC at 2.5 ns | slack at least 0 | +3.8 ps | `make -f syn/units/units.mk UNIT=vmac` |
 | Load-store unit at 2.5 ns | slack at least 0 | -3,740.6 ps | `make -f syn/units/units.mk UNIT=lsu` |
-| Whole block at 2.5 ns | slack at least 0 | see known issues | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -2,980.7 ps, 397,070 µm² with the RAM macros; worst path in the load-store unit, from its replay state to a bank write enable | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
 corner, with the port budgets in `syn/units/README.rst`. The issue-stall
