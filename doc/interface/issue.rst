@@ -255,29 +255,14 @@ test is run by ``make test`` in both builds.
 Timing
 ------
 
-The IS stage was synthesized with ``gj_dec`` and ``gj_sched`` together at
-2.5 ns on ASAP7 (slow corner, RVT cells) by a one-off run that is not yet a
-make target. Its constraints assume that ``kill_i``, ``mloss_i``, ``mland_i``,
-``credit_ret_i`` and ``ctl_release_i`` arrive at 60% of the cycle and the
-other inputs, which come from registers, at 20%. Three changes came out of
-the runs: the priority order, the urgency flags and the events are
-registered, and placement evaluates every position for all outcomes of the
-positions above it.
-
-.. table:: Last synthesis run
-
-   ======================================== ==========================
-   Measure                                  Result
-   ======================================== ==========================
-   Cells (registers)                        93,227 (9,080)
-   Worst setup slack, layout estimate       +13 ps
-   Worst setup slack, netlist timing        -309 ps
-   Worst path                               ``bundle_i`` through decode and legality into the IS register
-   ======================================== ==========================
-
-The IS stage now fits, and the worst path is in DE. It will close when the
-legality result is registered beside the decoded bundle and applied at the IS
-output, which takes the pairwise conflict checks off the path into IS.
+The issue stage is synthesized with ``gj_dec`` and ``gj_sched`` together by
+``make -f syn/units/units.mk UNIT=issue``, with the port budgets in
+``syn/units/README.rst``. The priority order, the urgency flags and the events
+are registered, placement evaluates every position for all outcomes of the
+positions above it, and decode registers a bundle's legality beside it and
+applies it at the IS output. The last run misses 2.5 ns by 95.6 ps. Its worst
+path starts at the late ``kill_i``, which gates ``issue``, and fans out to the
+IS register enables of the thread.
 
 Throughput with four threads
 ----------------------------
