@@ -88,7 +88,8 @@ When requests meet
                                                     on its own.
    APB writes to a running thread's registers       A start PC write is used at the next start. Protection region and
                                                     breakpoint writes apply from the next cycle. Debug register access
-                                                    requires the thread to be halted.
+                                                    and a PC write require the thread to be halted, and return PSLVERR
+                                                    otherwise.
    APB and a thread's MTCR writing one DMA          Both are applied, the APB write first, so the MTCR value
    register in one cycle                            remains.
    ================================================ ===================================================================

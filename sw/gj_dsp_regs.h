@@ -34,7 +34,7 @@
 #define GJ_RUN_CTRL          0x004u
 #define GJ_STATUS            0x008u
 #define GJ_FAULT_PC          0x00cu
-#define GJ_PC                0x010u
+#define GJ_PC                0x010u  /* written only while halted */
 #define GJ_IRQ_ENABLE        0x014u
 #define GJ_IRQ_PENDING       0x018u
 #define GJ_VECTOR_BASE       0x01cu
@@ -109,14 +109,54 @@
 #define GJ_SYS_HALTED        0x00000001u
 #define GJ_SYS_DMA_SHIFT     8u
 
-/* DBG_ADDR fields: register index in bits 4:0, class in bits 9:8 */
+/* DBG_ADDR fields: register index in bits 4:0, class in bits 10:8, word in bits 21:16 */
 #define GJ_DBG_INDEX_MASK    0x0000001fu
 #define GJ_DBG_CLASS_SHIFT   8u
+#define GJ_DBG_CLASS_MASK    0x00000700u
+#define GJ_DBG_WORD_SHIFT    16u
+#define GJ_DBG_WORD_MASK     0x003f0000u
 #define GJ_DBG_CLASS_SCALAR  0u
 #define GJ_DBG_CLASS_PRED    1u
 #define GJ_DBG_CLASS_ADDR    2u
 #define GJ_DBG_CLASS_MOD     3u
+#define GJ_DBG_CLASS_VECTOR  4u
+#define GJ_DBG_CLASS_ACC     5u
+#define GJ_DBG_CLASS_CTRL    6u
 #define GJ_DBG_ADDRESS(c, i) (((c) << GJ_DBG_CLASS_SHIFT) | ((i) & GJ_DBG_INDEX_MASK))
+#define GJ_DBG_ADDRESS_WORD(c, i, w) \
+  (GJ_DBG_ADDRESS(c, i) | (((w) << GJ_DBG_WORD_SHIFT) & GJ_DBG_WORD_MASK))
+
+/* Register counts per thread; a vector register has vector bits / 32 words */
+#define GJ_DBG_SCALAR_COUNT  32u
+#define GJ_DBG_PRED_COUNT    8u
+#define GJ_DBG_ADDR_COUNT    8u
+#define GJ_DBG_VECTOR_COUNT  16u
+#define GJ_DBG_ACC_COUNT     8u
+#define GJ_DBG_ACC_LANE_BITS 40u
+
+/* Accumulator words: lane l bits 31:0 at word 2l, bits 39:32 at word 2l + 1 */
+#define GJ_DBG_ACC_LOW(l)    (2u * (l))
+#define GJ_DBG_ACC_HIGH(l)   (2u * (l) + 1u)
+
+/* Control register numbers, the INDEX of the control class */
+#define GJ_CR_STATUS         0x00u
+#define GJ_CR_EPC            0x01u
+#define GJ_CR_CAUSE          0x02u
+#define GJ_CR_IMASK          0x03u
+#define GJ_CR_THREADID       0x04u
+#define GJ_CR_CYCLE          0x05u
+#define GJ_CR_LOOP_BASE      0x08u
+#define GJ_CR_LOOP_LEVELS    3u
+#define GJ_CR_LS(l)          (GJ_CR_LOOP_BASE + 3u * (l))
+#define GJ_CR_LE(l)          (GJ_CR_LOOP_BASE + 3u * (l) + 1u)
+#define GJ_CR_LC(l)          (GJ_CR_LOOP_BASE + 3u * (l) + 2u)
+#define GJ_CR_GOLDX1         0x14u
+#define GJ_CR_GOLDX2         0x15u
+#define GJ_CR_STATUS_SAT     0x00000001u
+#define GJ_CR_STATUS_IE      0x00000002u
+
+/* Cycles a thread must have been halted before a debug access runs */
+#define GJ_DBG_HALT_CYCLES   4u
 
 /* DBG_CTRL bits: write READ or WRITE to start, read DONE and BUSY */
 #define GJ_DBG_READ          0x00000001u

@@ -57,7 +57,7 @@ Offset         Name             Access Reset       Contents
 0x004          RUN_CTRL         W      \-          bit 0 start, 1 halt, 2 resume, 3 step, 4 soft reset
 0x008          STATUS           R      0           bits 1:0 state, 3 interrupts enabled, 6:4 fault cause, 10:8 halt reason
 0x00c          FAULT_PC         R      0           PC of the bundle that faulted or hit a breakpoint
-0x010          PC               R      0           architectural PC, the next bundle to commit
+0x010          PC               R/W    0           architectural PC, the next bundle to commit
 0x014          IRQ_ENABLE       R/W    0           one enable per interrupt line (IMASK)
 0x018          IRQ_PENDING      R/W1C  0           pending lines of the thread
 0x01c          VECTOR_BASE      R/W    0           interrupt vector base
@@ -71,7 +71,7 @@ Offset         Name             Access Reset       Contents
 0x044          PERF_OPS         R      0           issued operations
 0x048          PERF_SB_STALL    R      0           scoreboard stall cycles
 0x04c          PERF_CREDIT      R      0           replay credit stall cycles
-0x060          DBG_ADDR         R/W    0           bits 4:0 register index, 9:8 register class
+0x060          DBG_ADDR         R/W    0           bits 4:0 register index, 10:8 class, 21:16 word
 0x064          DBG_DATA         R/W    0           data to write, or data of the last completed read
 0x068          DBG_CTRL         R/W    0           write: bit 0 read start, 1 write start; read: bit 2 done, 3 busy
 0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r
@@ -108,52 +108,148 @@ Soft reset       6     RUN_CTRL soft reset
 Register access while halted
 ----------------------------
 
-You can read and write a halted thread's scalar registers, predicates,
-address registers and modifier registers through its thread block. Select
-the register in DBG_ADDR, then write DBG_CTRL with bit 0 set to read it or
-with bit 1 set to write it with the value in DBG_DATA. When DBG_CTRL bit 2
-(done) reads as one, a read has placed the register's value in DBG_DATA and
-a write has reached the register file. Starting an access clears done.
+You can read and write every architectural register of a halted thread
+through its thread block: the scalar, predicate, address and modifier
+registers, the vector registers, the accumulators, the control registers
+that MFCR and MTCR reach, and the PC. Select the register in DBG_ADDR, then
+write DBG_CTRL with bit 0 set to read it or with bit 1 set to write it with
+the value in DBG_DATA. When DBG_CTRL bit 2 (done) reads as one, a read has
+placed the value in DBG_DATA and a write has reached the register. Starting
+an access clears done. The PC is not a class. It is read and written
+directly at offset 0x010.
 
-=========== ===== ======== =========================================
-Class       Value Indexes  Registers
-=========== ===== ======== =========================================
-Scalar      0     0 to 31  R0 to R31
-Predicate   1     0 to 7   P0 to P7 (bit 0 of DBG_DATA)
-Address     2     0 to 7   A0 to A7
-Modifier    3     0 to 7   M0 to M7
-=========== ===== ======== =========================================
+================ ======= ========================================================
+DBG_ADDR field   Bits    Contents
+================ ======= ========================================================
+INDEX            4:0     register number within the class
+CLASS            10:8    register class, below
+WORD             21:16   32-bit word of a vector register or accumulator
+================ ======= ========================================================
 
-A write lands at the end of the cycle after the start. A read samples the
-register at the same point and reaches DBG_DATA one cycle later. Both wait
-while the thread's replay buffer still holds accesses, because a load
-accepted before the halt can still write back after it. DBG_CTRL bit 3
-(busy) is set while the access waits or runs. Because every APB access takes
-two cycles, done is normally set by the time you can read DBG_CTRL again,
-but you should still poll it.
+The other bits of DBG_ADDR read as zero and are ignored on write. WORD is
+ignored for the classes whose registers are 32 bits wide or less, and reads
+back as written.
 
-The rules are these:
+=========== ===== ============ ===================== =========================================
+Class       Value INDEX        WORD                  Registers
+=========== ===== ============ ===================== =========================================
+Scalar      0     0 to 31      ignored               R0 to R31
+Predicate   1     0 to 7       ignored               P0 to P7 (bit 0 of DBG_DATA)
+Address     2     0 to 7       ignored               A0 to A7
+Modifier    3     0 to 7       ignored               M0 to M7
+Vector      4     0 to 15      0 to 15 (small 0-7)   V0 to V15, one 32-bit word per access
+Accumulator 5     0 to 7       0 to 63 (small 0-31)  ACC0 to ACC7, one half lane per access
+Control     6     CR number    ignored               STATUS to GOLDX2, table below
+=========== ===== ============ ===================== =========================================
 
-- A start for a thread whose STATUS state is not Halted returns ``PSLVERR``
-  and changes nothing. Halt the thread first.
-- A start with both bits set, with an index past the class's last register,
-  or while an earlier access is still busy returns ``PSLVERR``.
-- P0 reads as one, and a write to it is dropped, as for an operation.
-- DBG_ADDR and DBG_DATA can be written in any state. A read of DBG_DATA
-  returns what was last written or read.
-- If the thread leaves Halted while its access still waits, the access is
-  dropped and done stays zero.
-- A written value is used by the thread's next bundle after resume, step or
-  start. The testbench's commit-trace points see these writes like
-  pipeline writes.
+Class 7 is undefined. A vector register is 512 bits in the large build and
+256 bits in the small build, so it takes 16 or 8 words. Word w holds bits
+32w+31 to 32w, which are lane 2w in bits 15:0 and lane 2w+1 in bits 31:16,
+with lane 0 at the lowest address of a vector load. An accumulator has one
+40-bit value per lane (32 lanes in the large build, 16 in the small). Word
+2l holds bits 31:0 of lane l, and word 2l+1 holds bits 39:32 of lane l in
+DBG_DATA bits 7:0. Bits 31:8 of an odd word read as zero and are ignored on
+write. A write changes only the word it names.
 
-The control unit drives one request port to the scalar unit (scalar and
-predicate classes) and the address unit (address and modifier classes).
-Each unit registers the selected register on every cycle and the control
-unit captures it into DBG_DATA. The debug write port is left out of the
-operand bypass, because a halted thread has no operation in RD or EX1.
-Assertions in both units check that a debug write never meets a write or an
-operation of the same thread.
+The control class uses the control register number of the instruction set
+as INDEX. Only these numbers are defined:
+
+======= ========== ====== ==========================================================
+Number  Name       Access Bits used
+======= ========== ====== ==========================================================
+0x00    STATUS     R/W    bit 0 sticky saturation, bit 1 interrupts enabled
+0x01    EPC        R/W    bits 15:0
+0x02    CAUSE      R/W    bits 4:0
+0x03    IMASK      R/W    bits 31:0, the same register as IRQ_ENABLE
+0x04    THREADID   R      the thread number, a write is dropped
+0x05    CYCLE      R      bits 31:0 of the cycle counter, a write is dropped
+0x08+3l LSl        R/W    bits 15:0, start PC of loop level l (l 0 to 2)
+0x09+3l LEl        R/W    bits 15:0, end PC of loop level l
+0x0a+3l LCl        R/W    bits 15:0, remaining count of loop level l
+0x14    GOLDX1     R/W    bits 30:0, Gold register x1
+0x15    GOLDX2     R/W    bits 30:0, Gold register x2
+======= ========== ====== ==========================================================
+
+Bits outside those used read as zero and are ignored on write. Writing LCl
+makes level l active when the value is above zero and inactive when it is
+zero, as MTCR does. The DMA channel registers (0x40 to 0x7f) are not thread
+state and cannot be given as INDEX, and you reach them through the DMA
+window.
+
+Timing of an access
+~~~~~~~~~~~~~~~~~~~
+
+An accepted access waits until all of these hold:
+
+- the thread's STATUS state is Halted and has been for at least four cycles,
+  so that the results of bundles committed before the halt have landed;
+- the thread's replay buffer is empty, because a load accepted before the
+  halt can still write back after it;
+- for the control class, no MTCR is in the commit stage of another thread,
+  because both use the control register write broadcast.
+
+In the first cycle in which they hold, the access runs. A read samples the
+register at the end of that cycle. A write of the scalar, predicate,
+address, modifier, vector or accumulator class lands at the end of that
+cycle, and a write of the control class lands one cycle later. In both
+cases done is set, and a read's value is in DBG_DATA, at the end of the
+cycle after the access runs. DBG_CTRL bit 3 (busy) is set from the start
+until done is set. For a thread that has been halted a while, done is set
+three cycles after the access phase of the DBG_CTRL write, so it is normally
+set by the time you can read DBG_CTRL again, but you should still poll it.
+
+Outcomes
+~~~~~~~~
+
+============================================== ======== ===================================================
+Access                                         PSLVERR  Outcome
+============================================== ======== ===================================================
+read or write start, thread Halted, valid      no       runs as above, done set when complete
+read or write start, thread not Halted         yes      nothing changes, done keeps its value
+start with both bits 0 and 1 set               yes      nothing changes
+start with class 7                             yes      nothing changes
+start with INDEX past the class's last         yes      nothing changes
+register, or an undefined control number
+start with WORD past the register's last word  yes      nothing changes
+(vector and accumulator classes)
+start while an access of any thread is busy    yes      nothing changes
+write of THREADID or CYCLE                     no       dropped, done set
+read of P0                                     no       one
+write of P0                                    no       dropped, done set
+thread leaves Halted while its access waits    \-       the access is dropped and done stays zero
+write of PC, thread Halted                     no       PC takes the value at once
+write of PC, thread not Halted                 yes      dropped
+write of DBG_ADDR or DBG_DATA, any state       no       stored, read back as written
+============================================== ======== ===================================================
+
+Bit 0 of a PC write is ignored, as PCs are even, and bits 31:16 are
+ignored too. A read of DBG_DATA returns what was last written to it or the
+value of the last completed read. A thread that is started, resumed or
+stepped after a write uses the written value from its next bundle, with
+these exceptions. Start and soft reset set the PC to START_PC and clear the
+loop registers, so a start overrides written PC and loop values. Resume and
+step continue at the PC register and pass a breakpoint at that PC once.
+
+The commit-trace points of the testbench see scalar, predicate, address and
+modifier writes like pipeline writes. Vector and accumulator writes and
+control register writes do not appear in the trace.
+
+Ports to the register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The control unit drives one request to all register files: ``dbg_thread_o``,
+``dbg_index_o``, ``dbg_word_o``, ``dbg_wdata_o`` and one write enable per
+unit (``dbg_scalar_we_o``, ``dbg_agu_we_o``, ``dbg_vector_we_o``,
+``dbg_acc_we_o``). Each unit registers the selected register, or the
+selected word of it, on every cycle, and the control unit captures the
+value into DBG_DATA in the next cycle. A write of the control class is sent
+on ``crw_o`` like a committed MTCR, so the vector MAC (saturation) and the
+Gold generator take it without a port of their own. The control unit
+writes the thread's own control registers (STATUS bit 1, EPC, CAUSE, IMASK
+and the loops) in the same cycle as the broadcast. The debug write ports are
+left out of every operand bypass, because a halted thread has no operation
+in the pipeline. Assertions in the units check that a debug write never
+meets a write or an operation of the same thread.
 
 Commit
 ------
@@ -282,11 +378,8 @@ a register that neither the program nor the host wrote is not compared.
 Limitations
 -----------
 
-Vector registers and accumulators cannot be read or written through the
-debug registers. Nor can the control registers (STATUS, EPC, loops) that MFCR
-reads. The PC can be set only through START_PC and start. MFCR of a DMA
-control register (0x40 to 0x7f) reads 0, because the DMA's registers reach
-the unit only through the APB window, and no test covers that gap. The case
-where a debug access waits for the replay buffer, and its drop on resume, are
-checked only in the unit test, because no top-level case halts a thread with
-loads still waiting.
+MFCR of a DMA control register (0x40 to 0x7f) reads 0, because the DMA's
+registers reach the unit only through the APB window, and no test covers
+that gap. The case where a debug access waits for the replay buffer, and its
+drop on resume, are checked only in the unit test, because no top-level case
+halts a thread with loads still waiting.

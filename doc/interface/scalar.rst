@@ -71,11 +71,11 @@ Write ports
    4            R    C slot, BRL link and MFCR        r + 2 (EX2)      in RD, EX1 and EX2
    5            R    ``v2_swb_i``                     as driven        by the V2 unit
    6 to 9       R    ``lane_i[0]`` to ``lane_i[3]``   as driven        by the LSU
-   10           R    debug access, tied off           none             none
+   10           R    debug access                     as driven        none
    0            P    S0 compares                      r + 2 (EX2)      in RD, EX1 and EX2
    1            P    S1 compares                      r + 2 (EX2)      in RD, EX1 and EX2
    2            P    C slot predicate logic           r + 2 (EX2)      in RD, EX1 and EX2
-   3            P    debug access, tied off           none             none
+   3            P    debug access                     as driven        none
    ============ ==== ================================ ================ =====================
 
 An operation whose guard is false uses no write port. The multiply forms four
@@ -84,10 +84,11 @@ valid in the cycle after EX2 and is already gated by the kill of its EX2
 cycle. A kill in that later cycle belongs to a younger bundle and leaves the
 multiply result alone.
 
-Register access from debug is later work. The register files already take one
-more write port each (index 10 of the scalar file, 3 of the predicate file,
-2 of the address file), and these ports are tied off until the control unit
-drives them.
+The debug ports (index 10 of the scalar file, 3 of the predicate file and 2
+of the address file) are driven by the control unit while the thread is
+halted, as the control unit's section describes. The three register files
+are instances of one module, ``gj_regfile``, with a single write block that
+takes every port and a registered read of one entry for debug.
 
 The commit-trace points ``trace_swb`` (11 elements) and ``trace_pwb``
 (4 elements) carry the ports in the index order above, after the commit

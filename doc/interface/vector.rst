@@ -78,6 +78,12 @@ The commit trace is read at ``u_vrf.trace_vwb`` and ``u_vrf.trace_vdata`` with
 these eight entries. The scoreboard must keep two ports from writing one
 register in the same cycle, and an assertion checks it.
 
+The debug port (``dbg_thread_i``, ``dbg_index_i``, ``dbg_word_i``,
+``dbg_we_i``, ``dbg_wdata_i``) writes one 32-bit word of one register at the
+end of the cycle, and ``dbg_rdata_o`` holds the selected word one cycle
+after the request. It is used only for a halted thread, so it is left out of
+the bypass and the commit trace.
+
 Vector MAC
 ----------
 
@@ -116,6 +122,13 @@ before the MTCR sets the flag in the same cycle, and the MTCR wins because it
 is younger. A saturating VRD in the same bundle as an MTCR to STATUS sets the
 flag after the MTCR. Accumulators are not reset, so software clears them with
 VACLR before use.
+
+The accumulator debug port takes the same request as the vector register
+file's, with ``dbg_acc_we_i`` as its write enable. Word 2l is bits 31:0 of
+lane l and word 2l+1 is bits 39:32 of it, and a write changes only that part
+of the lane. ``dbg_rdata_o`` holds the selected word one cycle after the
+request. A debug write of STATUS or of the Gold registers arrives on
+``crw_i`` like an MTCR.
 
 Vector ALU and permute
 ----------------------
