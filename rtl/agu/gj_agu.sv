@@ -68,41 +68,40 @@ module gj_agu
   assign trace_awb = awb_write;
 
   // Address and modifier registers, index 0-7 address and 8-15 modifier
-  logic [31:0] areg_q[Threads][2*NumAregs];
+  logic [NumAwb-1:0]                                awb_we;
+  logic [NumAwb-1:0][ThreadBits-1:0]                awb_thread;
+  logic [NumAwb-1:0][           4:0]                awb_index;
+  logic [NumAwb-1:0][          31:0]                awb_data;
+  logic [Threads-1:0][2*NumAregs-1:0][31:0]         areg_q;
 
-  for (genvar t = 0; t < Threads; t++) begin : g_thread
-    for (genvar r = 0; r < 2 * NumAregs; r++) begin : g_reg
-      logic        write_en;
-      logic [31:0] write_data;
-
-      always_comb begin
-        write_en   = 1'b0;
-        write_data = '0;
-        for (int p = 0; p < NumAwb; p++) begin
-          if (awb_write[p].valid && awb_write[p].thread == ThreadBits'(t) &&
-              awb_write[p].idx == 5'(r)) begin
-            write_en   = 1'b1;
-            write_data = write_data | awb_write[p].data;
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (write_en) begin
-          areg_q[t][r] <= write_data;
-        end
-      end
+  always_comb begin
+    for (int p = 0; p < NumAwb; p++) begin
+      awb_we[p]     = awb_write[p].valid;
+      awb_thread[p] = awb_write[p].thread;
+      awb_index[p]  = awb_write[p].idx;
+      awb_data[p]   = awb_write[p].data;
     end
   end
 
-  // Debug read, registered
-  logic [31:0] dbg_rdata_q;
-
-  always_ff @(posedge clk_i) begin
-    dbg_rdata_q <= areg_q[dbg_thread_i[ThreadSel-1:0]][dbg_index_i[3:0]];
-  end
-
-  assign dbg_rdata_o = dbg_rdata_q;
+  gj_regfile #(
+      .Threads   (Threads),
+      .Entries   (2 * NumAregs),
+      .Width     (32),
+      .Ports     (NumAwb),
+      .IndexBits (5),
+      .ThreadBits(ThreadBits)
+  ) u_aregs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .we_i         (awb_we),
+      .thread_i     (awb_thread),
+      .index_i      (awb_index),
+      .data_i       (awb_data),
+      .regs_o       (areg_q),
+      .read_thread_i(dbg_thread_i),
+      .read_index_i ({1'b0, dbg_index_i[3:0]}),
+      .read_data_o  (dbg_rdata_o)
+  );
 
   // M0 and M1
   for (genvar m = 0; m < 2; m++) begin : g_slot

@@ -3,3 +3,4 @@ rtl/common/gj_fifo.sv
 rtl/common/gj_rr_arb.sv
 rtl/common/gj_ram_1rw.sv
 rtl/common/gj_ram_1r1w.sv
+rtl/common/gj_regfile.sv

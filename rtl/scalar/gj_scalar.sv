@@ -141,74 +141,94 @@ module gj_scalar
   assign trace_pwb = pwb_write;
 
   // Register files
-  logic [31:0] sreg_q[Threads][NumSregs];
-  logic [NumPregs-1:1] preg_q[Threads];
+  logic [NumSwb-1:0]                             swb_we;
+  logic [NumSwb-1:0][ThreadBits-1:0]             swb_thread;
+  logic [NumSwb-1:0][           4:0]             swb_index;
+  logic [NumSwb-1:0][          31:0]             swb_data;
+  logic [NumPwb-1:0]                             pwb_we;
+  logic [NumPwb-1:0][ThreadBits-1:0]             pwb_thread;
+  logic [NumPwb-1:0][           2:0]             pwb_index;
+  logic [NumPwb-1:0]                             pwb_data;
+  logic [Threads-1:0][NumSregs-1:0][31:0]        sreg_q;
+  logic [Threads-1:0][NumPregs-1:0][ 0:0]        preg_q;
+  logic [          31:0]                         dbg_sreg_rdata;
+  logic                                          dbg_preg_rdata;
 
-  for (genvar t = 0; t < Threads; t++) begin : g_thread
-    for (genvar r = 0; r < NumSregs; r++) begin : g_sreg
-      logic        write_en;
-      logic [31:0] write_data;
-
-      always_comb begin
-        write_en   = 1'b0;
-        write_data = '0;
-        for (int p = 0; p < NumSwb; p++) begin
-          if (swb_write[p].valid && swb_write[p].thread == ThreadBits'(t) &&
-              swb_write[p].idx == 5'(r)) begin
-            write_en   = 1'b1;
-            write_data = write_data | swb_write[p].data;
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (write_en) begin
-          sreg_q[t][r] <= write_data;
-        end
-      end
+  always_comb begin
+    for (int p = 0; p < NumSwb; p++) begin
+      swb_we[p]     = swb_write[p].valid;
+      swb_thread[p] = swb_write[p].thread;
+      swb_index[p]  = swb_write[p].idx;
+      swb_data[p]   = swb_write[p].data;
     end
-
-    for (genvar r = 1; r < NumPregs; r++) begin : g_preg
-      logic write_en;
-      logic write_data;
-
-      always_comb begin
-        write_en   = 1'b0;
-        write_data = 1'b0;
-        for (int p = 0; p < NumPwb; p++) begin
-          if (pwb_write[p].valid && pwb_write[p].thread == ThreadBits'(t) &&
-              pwb_write[p].idx == 3'(r)) begin
-            write_en   = 1'b1;
-            write_data = write_data | pwb_write[p].data;
-          end
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (write_en) begin
-          preg_q[t][r] <= write_data;
-        end
-      end
+    for (int p = 0; p < NumPwb; p++) begin
+      pwb_we[p]     = pwb_write[p].valid;
+      pwb_thread[p] = pwb_write[p].thread;
+      pwb_index[p]  = pwb_write[p].idx;
+      pwb_data[p]   = pwb_write[p].data;
     end
   end
 
-  // Debug read, registered
-  logic [ThreadSel-1:0] dbg_thread;
-  logic [         31:0] dbg_rdata_q;
+  gj_regfile #(
+      .Threads   (Threads),
+      .Entries   (NumSregs),
+      .Width     (32),
+      .Ports     (NumSwb),
+      .IndexBits (5),
+      .ThreadBits(ThreadBits)
+  ) u_sregs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .we_i         (swb_we),
+      .thread_i     (swb_thread),
+      .index_i      (swb_index),
+      .data_i       (swb_data),
+      .regs_o       (sreg_q),
+      .read_thread_i(dbg_thread_i),
+      .read_index_i (dbg_index_i),
+      .read_data_o  (dbg_sreg_rdata)
+  );
 
-  assign dbg_thread = dbg_thread_i[ThreadSel-1:0];
+  // P0 has no storage and reads as one
+  gj_regfile #(
+      .Threads   (Threads),
+      .Entries   (NumPregs),
+      .FirstEntry(1),
+      .Width     (1),
+      .Ports     (NumPwb),
+      .IndexBits (3),
+      .ThreadBits(ThreadBits)
+  ) u_pregs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .we_i         (pwb_we),
+      .thread_i     (pwb_thread),
+      .index_i      (pwb_index),
+      .data_i       (pwb_data),
+      .regs_o       (preg_q),
+      .read_thread_i(dbg_thread_i),
+      .read_index_i (dbg_index_i[2:0]),
+      .read_data_o  (dbg_preg_rdata)
+  );
+
+  // Debug read, registered in the register files
+  logic dbg_pred_q;
+  logic dbg_p0_q;
 
   always_ff @(posedge clk_i) begin
-    if (!dbg_pred_i) begin
-      dbg_rdata_q <= sreg_q[dbg_thread][dbg_index_i];
-    end else if (dbg_index_i[2:0] == '0) begin
-      dbg_rdata_q <= 32'd1;
-    end else begin
-      dbg_rdata_q <= 32'(preg_q[dbg_thread][dbg_index_i[2:0]]);
-    end
+    dbg_pred_q <= dbg_pred_i;
+    dbg_p0_q   <= dbg_index_i[2:0] == '0;
   end
 
-  assign dbg_rdata_o = dbg_rdata_q;
+  always_comb begin
+    if (!dbg_pred_q) begin
+      dbg_rdata_o = dbg_sreg_rdata;
+    end else if (dbg_p0_q) begin
+      dbg_rdata_o = 32'd1;
+    end else begin
+      dbg_rdata_o = 32'(dbg_preg_rdata);
+    end
+  end
 
   // Operand service for every slot
   logic   [NumSlots-1:0]       ex1_valid_q;

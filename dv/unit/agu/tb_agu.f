@@ -1,4 +1,5 @@
 rtl/gj_pkg.sv
+rtl/common/gj_regfile.sv
 rtl/agu/gj_agu_addr.sv
 rtl/agu/gj_agu.sv
 dv/unit/agu/tb_agu.sv

@@ -1,4 +1,5 @@
 rtl/gj_pkg.sv
+rtl/common/gj_regfile.sv
 rtl/scalar/gj_scalar_alu.sv
 rtl/scalar/gj_scalar_ctl.sv
 rtl/scalar/gj_scalar.sv
