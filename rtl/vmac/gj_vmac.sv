@@ -7,26 +7,37 @@ module gj_vmac
     localparam int unsigned Threads = Cfg.threads,
     localparam int unsigned VecBits = Cfg.vec_bits
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the two MAC slots are used
-    input  gj_op_t  [NumSlots-1:0]              rd_op_i,
-    input  logic    [ Threads-1:0]              kill_i,
-    input  logic    [NumSlots-1:0]              ex1_guard_i,
-    input  logic    [NumSlots-1:0][       31:0] ex1_sb_i,
-    input  logic    [NumSlots-1:0][VecBits-1:0] ex1_va_i,
-    input  logic    [NumSlots-1:0][VecBits-1:0] ex1_vb_i,
-    input  gj_crw_t                             crw_i,
+    input  gj_op_t  [  NumSlots-1:0]              rd_op_i,
+    input  logic    [   Threads-1:0]              kill_i,
+    input  logic    [  NumSlots-1:0]              ex1_guard_i,
+    input  logic    [  NumSlots-1:0][       31:0] ex1_sb_i,
+    input  logic    [  NumSlots-1:0][VecBits-1:0] ex1_va_i,
+    input  logic    [  NumSlots-1:0][VecBits-1:0] ex1_vb_i,
+    input  gj_crw_t                               crw_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output gj_vwb_t [         1:0]              wb_o,
-    output logic    [         1:0][VecBits-1:0] wdata_o,
-    output logic    [ Threads-1:0]              sat_o
+    output gj_vwb_t [           1:0]              wb_o,
+    output logic    [           1:0][VecBits-1:0] wdata_o,
+    output logic    [   Threads-1:0]              sat_o,
+    // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
+    input  logic    [ThreadBits-1:0]              dbg_thread_i = '0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The index has room for the scalar file, and the small build's word one bit less
+    input  logic    [           4:0]              dbg_index_i = '0,
+    input  logic    [           5:0]              dbg_word_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                  dbg_we_i = '0,
+    input  logic    [          31:0]              dbg_wdata_i = '0,
+    output logic    [          31:0]              dbg_rdata_o
 );
 
   localparam int unsigned Lanes = VecBits / 16;
   localparam int unsigned MacSlots = 2;
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned LaneBits = $clog2(Lanes);
 
   typedef logic [Lanes-1:0][AccBits-1:0] acc_vec_t;
 
@@ -94,12 +105,25 @@ module gj_vmac
         assign hit[s] = we[s] && wr_thread[s] == ThreadBits'(t) && wr_acc[s] == 3'(a);
       end
 
+      logic debug_hit;
+
+      assign debug_hit = dbg_we_i && dbg_thread_i == ThreadBits'(t) && dbg_index_i[2:0] == 3'(a);
+
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+        logic debug_lane;
+
+        assign debug_lane = debug_hit && dbg_word_i[LaneBits:1] == LaneBits'(lane);
+
+        // Debug writes one half of a lane, low 32 bits at even words
         always_ff @(posedge clk_i) begin
           if (hit[0] && lane_we[0][lane]) begin
             acc_q[t][a][lane] <= wr_data[0][lane];
           end else if (hit[1] && lane_we[1][lane]) begin
             acc_q[t][a][lane] <= wr_data[1][lane];
+          end else if (debug_lane && dbg_word_i[0]) begin
+            acc_q[t][a][lane][AccBits-1:32] <= dbg_wdata_i[AccBits-33:0];
+          end else if (debug_lane) begin
+            acc_q[t][a][lane][31:0] <= dbg_wdata_i;
           end
         end
       end
@@ -108,9 +132,24 @@ module gj_vmac
       a_one_writer :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(&hit))
       else $error("both MAC slots write ACC%0d of thread %0d", a, t);
+
+      a_debug_alone :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(debug_hit && |hit))
+      else $error("a debug write meets a MAC write of ACC%0d of thread %0d", a, t);
 `endif
     end
   end
+
+  // Debug read of one lane, registered, then its half
+  logic [AccBits-1:0] dbg_lane_q;
+  logic               dbg_high_q;
+
+  always_ff @(posedge clk_i) begin
+    dbg_lane_q <= acc_q[dbg_thread_i[TidBits-1:0]][dbg_index_i[2:0]][dbg_word_i[LaneBits:1]];
+    dbg_high_q <= dbg_word_i[0];
+  end
+
+  assign dbg_rdata_o = dbg_high_q ? 32'(dbg_lane_q[AccBits-1:32]) : dbg_lane_q[31:0];
 
   // Set sticky saturation with the VRD write. An MTCR of STATUS in the same cycle is younger and wins.
   for (genvar t = 0; t < Threads; t++) begin : g_sat

@@ -23,11 +23,23 @@ module gj_vrf
     // Scalar load lanes carry a 5-bit index, of which the vector file uses four bits
     input  gj_lane_t [ReturnLanes-1:0]              lane_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [ReturnLanes-1:0][VecBits-1:0] lane_data_i
+    input  logic     [ReturnLanes-1:0][VecBits-1:0] lane_data_i,
+    // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
+    input  logic     [ ThreadBits-1:0]              dbg_thread_i = '0,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The index has room for the scalar file and the word for accumulators
+    input  logic     [            4:0]              dbg_index_i = '0,
+    input  logic     [            5:0]              dbg_word_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                    dbg_we_i = '0,
+    input  logic     [           31:0]              dbg_wdata_i = '0,
+    output logic     [           31:0]              dbg_rdata_o
 );
 
   localparam int unsigned Ports = 4 + ReturnLanes;
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
+  localparam int unsigned Words = VecBits / 32;
+  localparam int unsigned WordBits = $clog2(Words);
 
   // Read ports exist for va on V0, V1, V2, M0 and M1 and for vb on V0, V1 and V2
   localparam logic [NumSlots-1:0] VaSlots = 8'b0001_1111;
@@ -83,9 +95,20 @@ module gj_vrf
         end
       end
 
+      logic debug_hit;
+
+      assign debug_hit = dbg_we_i && dbg_thread_i == ThreadBits'(t) && dbg_index_i[3:0] == 4'(r);
+
+      // Write the whole register from a pipeline port, or one word from debug
       always_ff @(posedge clk_i) begin
         if (|hit) begin
           regs_q[t][r] <= data;
+        end else if (debug_hit) begin
+          for (int w = 0; w < Words; w++) begin
+            if (dbg_word_i[WordBits-1:0] == WordBits'(w)) begin
+              regs_q[t][r][32*w+:32] <= dbg_wdata_i;
+            end
+          end
         end
       end
 
@@ -93,9 +116,22 @@ module gj_vrf
       a_one_writer :
       assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit))
       else $error("two writes to V%0d of thread %0d in one cycle", r, t);
+
+      a_debug_alone :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !(debug_hit && |hit))
+      else $error("a debug write meets a pipeline write of V%0d of thread %0d", r, t);
 `endif
     end
   end
+
+  // Debug read of one word, registered
+  logic [31:0] dbg_rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    dbg_rdata_q <= regs_q[dbg_thread_i[TidBits-1:0]][dbg_index_i[3:0]][32*dbg_word_i[WordBits-1:0]+:32];
+  end
+
+  assign dbg_rdata_o = dbg_rdata_q;
 
   // Serve the read ports
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
