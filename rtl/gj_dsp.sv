@@ -66,12 +66,17 @@ module gj_dsp
   // Debug register access
   logic           [ ThreadBits-1:0]                  dbg_thread;
   logic           [            4:0]                  dbg_index;
+  logic           [            5:0]                  dbg_word;
   logic                                              dbg_pred;
   logic                                              dbg_scalar_we;
   logic                                              dbg_agu_we;
+  logic                                              dbg_vector_we;
+  logic                                              dbg_acc_we;
   logic           [           31:0]                  dbg_wdata;
   logic           [           31:0]                  dbg_scalar_rdata;
   logic           [           31:0]                  dbg_agu_rdata;
+  logic           [           31:0]                  dbg_vector_rdata;
+  logic           [           31:0]                  dbg_acc_rdata;
 
   // Write-back
   gj_swb_t                                           v2_swb;
@@ -232,35 +237,47 @@ module gj_dsp
   gj_vrf #(
       .Cfg(Cfg)
   ) u_vrf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .rd_op_i    (rd_op),
-      .ex1_va_o   (ex1_va),
-      .ex1_vb_o   (ex1_vb),
-      .mac_wb_i   (mac_wb),
-      .mac_wdata_i(mac_wdata),
-      .alu_wb_i   (alu_wb),
-      .alu_wdata_i(alu_wdata),
-      .lane_i     (lane),
-      .lane_data_i(lane_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .rd_op_i     (rd_op),
+      .ex1_va_o    (ex1_va),
+      .ex1_vb_o    (ex1_vb),
+      .mac_wb_i    (mac_wb),
+      .mac_wdata_i (mac_wdata),
+      .alu_wb_i    (alu_wb),
+      .alu_wdata_i (alu_wdata),
+      .lane_i      (lane),
+      .lane_data_i (lane_data),
+      .dbg_thread_i(dbg_thread),
+      .dbg_index_i (dbg_index),
+      .dbg_word_i  (dbg_word),
+      .dbg_we_i    (dbg_vector_we),
+      .dbg_wdata_i (dbg_wdata),
+      .dbg_rdata_o (dbg_vector_rdata)
   );
 
   // Vector MAC slots V0 and V1
   gj_vmac #(
       .Cfg(Cfg)
   ) u_vmac (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .rd_op_i    (rd_op),
-      .kill_i     (kill),
-      .ex1_guard_i(ex1_guard),
-      .ex1_sb_i   (ex1_sb),
-      .ex1_va_i   (ex1_va),
-      .ex1_vb_i   (ex1_vb),
-      .wb_o       (mac_wb),
-      .wdata_o    (mac_wdata),
-      .crw_i      (crw),
-      .sat_o      (sat_flag)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .rd_op_i     (rd_op),
+      .kill_i      (kill),
+      .ex1_guard_i (ex1_guard),
+      .ex1_sb_i    (ex1_sb),
+      .ex1_va_i    (ex1_va),
+      .ex1_vb_i    (ex1_vb),
+      .wb_o        (mac_wb),
+      .wdata_o     (mac_wdata),
+      .crw_i       (crw),
+      .sat_o       (sat_flag),
+      .dbg_thread_i(dbg_thread),
+      .dbg_index_i (dbg_index),
+      .dbg_word_i  (dbg_word),
+      .dbg_we_i    (dbg_acc_we),
+      .dbg_wdata_i (dbg_wdata),
+      .dbg_rdata_o (dbg_acc_rdata)
   );
 
   // Vector ALU, permute and code generator in V2
@@ -402,12 +419,17 @@ module gj_dsp
       .perf_clear_o      (perf_clear),
       .dbg_thread_o      (dbg_thread),
       .dbg_index_o       (dbg_index),
+      .dbg_word_o        (dbg_word),
       .dbg_pred_o        (dbg_pred),
       .dbg_scalar_we_o   (dbg_scalar_we),
       .dbg_agu_we_o      (dbg_agu_we),
+      .dbg_vector_we_o   (dbg_vector_we),
+      .dbg_acc_we_o      (dbg_acc_we),
       .dbg_wdata_o       (dbg_wdata),
       .dbg_scalar_rdata_i(dbg_scalar_rdata),
-      .dbg_agu_rdata_i   (dbg_agu_rdata)
+      .dbg_agu_rdata_i   (dbg_agu_rdata),
+      .dbg_vector_rdata_i(dbg_vector_rdata),
+      .dbg_acc_rdata_i   (dbg_acc_rdata)
   );
 
 endmodule

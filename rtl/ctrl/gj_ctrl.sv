@@ -42,12 +42,17 @@ module gj_ctrl
     output logic                                              perf_clear_o,
     output logic           [ ThreadBits-1:0]                  dbg_thread_o,
     output logic           [            4:0]                  dbg_index_o,
+    output logic           [            5:0]                  dbg_word_o,
     output logic                                              dbg_pred_o,
     output logic                                              dbg_scalar_we_o,
     output logic                                              dbg_agu_we_o,
+    output logic                                              dbg_vector_we_o,
+    output logic                                              dbg_acc_we_o,
     output logic           [           31:0]                  dbg_wdata_o,
     input  logic           [           31:0]                  dbg_scalar_rdata_i,
-    input  logic           [           31:0]                  dbg_agu_rdata_i
+    input  logic           [           31:0]                  dbg_agu_rdata_i,
+    input  logic           [           31:0]                  dbg_vector_rdata_i,
+    input  logic           [           31:0]                  dbg_acc_rdata_i
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -101,10 +106,20 @@ module gj_ctrl
   localparam logic [7:0] WaitBoundReset = 8'd16;
 
   // Register classes of DBG_ADDR
-  localparam logic [1:0] DbgScalar = 2'd0;
-  localparam logic [1:0] DbgPred = 2'd1;
-  localparam logic [1:0] DbgAddr = 2'd2;
-  localparam logic [1:0] DbgMod = 2'd3;
+  localparam logic [2:0] DbgScalar = 3'd0;
+  localparam logic [2:0] DbgPred = 3'd1;
+  localparam logic [2:0] DbgAddr = 3'd2;
+  localparam logic [2:0] DbgMod = 3'd3;
+  localparam logic [2:0] DbgVector = 3'd4;
+  localparam logic [2:0] DbgAcc = 3'd5;
+  localparam logic [2:0] DbgCtrl = 3'd6;
+
+  // Words of a vector register and half lanes of an accumulator
+  localparam int unsigned VectorWords = Cfg.vec_bits / 32;
+  localparam int unsigned AccWords = 2 * (Cfg.vec_bits / 16);
+
+  // Cycles a thread stays halted before a debug access, covering the latest result after commit
+  localparam logic [2:0] HaltSettle = 3'd4;
 
   localparam logic [1:0] StateHalted = 2'd0;
 
@@ -125,6 +140,7 @@ module gj_ctrl
   logic [31:0] read_data;
   logic        decode_error;
   logic        dbg_refused;
+  logic        pc_refused;
 
   // Registers are written whole, so a partial write is refused
   logic        partial_write;
@@ -143,7 +159,7 @@ module gj_ctrl
       respond_q <= access;
       if (access) begin
         prdata_q  <= apb_req_i.pwrite ? '0 : read_data;
-        pslverr_q <= decode_error || partial_write || dbg_refused;
+        pslverr_q <= decode_error || partial_write || dbg_refused || pc_refused;
       end
     end
   end
@@ -193,6 +209,10 @@ module gj_ctrl
   logic       [   Threads-1:0][              31:0]             perf_ops_q;
   logic       [   Threads-1:0][              31:0]             perf_sb_stall_q;
   logic       [   Threads-1:0][              31:0]             perf_credit_stall_q;
+
+  // Direct PC write and debug control register write, both to a halted thread
+  logic                                                        pc_write;
+  logic                                                        dbg_crw_q;
 
   // Thread outputs
   logic       [   Threads-1:0]                                 ctl_commit;
@@ -346,6 +366,11 @@ module gj_ctrl
                         && offset == OffIrqPending) ? apb_req_i.pwdata : '0),
         .bp_enable_i(bp_enable_q[t]),
         .bp_pc_i(bp_pc_q[t]),
+        .pc_we_i(pc_write && thread_sel == ThreadBits'(t)),
+        .pc_wdata_i(apb_req_i.pwdata[PcBits-1:0]),
+        .dbg_cr_we_i(dbg_crw_q && crw_o.thread == ThreadBits'(t)),
+        .dbg_cr_num_i(crw_o.crn),
+        .dbg_cr_data_i(crw_o.data),
         .kill_o(kill_o[t]),
         .run_o(run_o[t]),
         .redirect_o(redirect_o[t]),
@@ -484,10 +509,12 @@ module gj_ctrl
   end
 
   // Debug register access
-  logic [   Threads-1:0][ 1:0] dbg_class_q;
+  logic [   Threads-1:0][ 2:0] dbg_class_q;
   logic [   Threads-1:0][ 4:0] dbg_index_q;
+  logic [   Threads-1:0][ 5:0] dbg_word_q;
   logic [   Threads-1:0][31:0] dbg_data_q;
   logic [   Threads-1:0]       dbg_done_q;
+  logic [   Threads-1:0][ 2:0] halt_age_q;
 
   logic                        dbg_start_read;
   logic                        dbg_start_write;
@@ -496,19 +523,44 @@ module gj_ctrl
   logic                        dbg_pend_q;
   logic                        dbg_pend_write_q;
   logic [ThreadBits-1:0]       dbg_pend_thread_q;
-  logic [           1:0]       dbg_pend_class_q;
+  logic [           2:0]       dbg_pend_class_q;
   logic [           4:0]       dbg_pend_index_q;
+  logic [           5:0]       dbg_pend_word_q;
   logic [          31:0]       dbg_pend_wdata_q;
   logic                        dbg_pend_halted;
+  logic                        dbg_pend_settled;
+  logic                        dbg_pend_cr_free;
   logic                        dbg_fire;
   logic                        dbg_capture_q;
+  logic                        dbg_capture_read_q;
   logic [ThreadBits-1:0]       dbg_capture_thread_q;
-  logic                        dbg_capture_agu_q;
+  logic [           2:0]       dbg_capture_class_q;
+  logic [          31:0]       dbg_cr_rdata;
+  logic [          31:0]       dbg_cr_rdata_q;
   logic [          31:0]       dbg_rdata;
 
-  assign dbg_start_read = write && thread_hit && offset == OffDbgCtrl && apb_req_i.pwdata[0];
+  assign dbg_start_read  = write && thread_hit && offset == OffDbgCtrl && apb_req_i.pwdata[0];
   assign dbg_start_write = write && thread_hit && offset == OffDbgCtrl && apb_req_i.pwdata[1];
-  assign dbg_index_ok    = dbg_class_q[sel_index] == DbgScalar || dbg_index_q[sel_index] < 5'(NumAregs);
+
+  // Check the index and word against the class
+  always_comb begin
+    logic [4:0] index;
+    logic [5:0] word;
+    index = dbg_index_q[sel_index];
+    word  = dbg_word_q[sel_index];
+    unique case (dbg_class_q[sel_index])
+      DbgScalar: dbg_index_ok = 1'b1;
+      DbgPred: dbg_index_ok = index < 5'(NumPregs);
+      DbgAddr, DbgMod: dbg_index_ok = index < 5'(NumAregs);
+      DbgVector: dbg_index_ok = index < 5'(NumVregs) && 7'(word) < 7'(VectorWords);
+      DbgAcc: dbg_index_ok = index < 5'(NumAccs) && 7'(word) < 7'(AccWords);
+      DbgCtrl:
+      dbg_index_ok = index <= CrCycle[4:0]
+          || (index >= CrLoopBase[4:0] && index < CrLoopBase[4:0] + 5'(3 * LoopLevels))
+          || index == CrGoldX1[4:0] || index == CrGoldX2[4:0];
+      default: dbg_index_ok = 1'b0;
+    endcase
+  end
 
   // Refuse a start for a thread that is not halted, a bad index, both starts at once or a busy port
   assign dbg_refused = (dbg_start_read || dbg_start_write)
@@ -516,11 +568,33 @@ module gj_ctrl
                         || (dbg_start_read && dbg_start_write) || dbg_pend_q || dbg_capture_q);
   assign dbg_accept = (dbg_start_read || dbg_start_write) && !dbg_refused;
 
+  // The PC is written directly, and only while halted
+  assign pc_write = write && thread_hit && offset == OffPc && state[sel_index] == StateHalted;
+  assign pc_refused = write && thread_hit && offset == OffPc && state[sel_index] != StateHalted;
+
+  // Count the cycles since each thread halted
+  for (genvar t = 0; t < Threads; t++) begin : g_halt_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        halt_age_q[t] <= '0;
+      end else if (state[t] != StateHalted) begin
+        halt_age_q[t] <= '0;
+      end else if (halt_age_q[t] != HaltSettle) begin
+        halt_age_q[t] <= halt_age_q[t] + 3'd1;
+      end
+    end
+  end
+
   // Hold the access until the thread's replay buffer is empty, because a load accepted before
-  // the halt can still write back after it.
+  // the halt can still write back after it, and until the thread has been halted long enough
+  // for MAC and Gold results of its last bundles to land.
+  // A control register write also waits out an MTCR in EX2, which owns the broadcast next cycle.
   // An access whose thread leaves Halted before then is dropped.
   assign dbg_pend_halted = state[IndexBits'(dbg_pend_thread_q)] == StateHalted;
-  assign dbg_fire = dbg_pend_q && dbg_pend_halted && replay_empty_i[IndexBits'(dbg_pend_thread_q)];
+  assign dbg_pend_settled = halt_age_q[IndexBits'(dbg_pend_thread_q)] == HaltSettle;
+  assign dbg_pend_cr_free = dbg_pend_class_q != DbgCtrl || ctl_i.kind != CtlMtcr;
+  assign dbg_fire = dbg_pend_q && dbg_pend_halted && dbg_pend_settled && dbg_pend_cr_free
+                 && replay_empty_i[IndexBits'(dbg_pend_thread_q)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,8 +602,10 @@ module gj_ctrl
       dbg_pend_write_q     <= 1'b0;
       dbg_pend_thread_q    <= '0;
       dbg_capture_q        <= 1'b0;
-      dbg_capture_agu_q    <= 1'b0;
+      dbg_capture_read_q   <= 1'b0;
+      dbg_capture_class_q  <= '0;
       dbg_capture_thread_q <= '0;
+      dbg_crw_q            <= 1'b0;
     end else begin
       if (dbg_accept) begin
         dbg_pend_q        <= 1'b1;
@@ -538,9 +614,11 @@ module gj_ctrl
       end else if (dbg_fire || !dbg_pend_halted) begin
         dbg_pend_q <= 1'b0;
       end
-      dbg_capture_q        <= dbg_fire && !dbg_pend_write_q;
-      dbg_capture_agu_q    <= dbg_pend_class_q == DbgAddr || dbg_pend_class_q == DbgMod;
+      dbg_capture_q        <= dbg_fire;
+      dbg_capture_read_q   <= !dbg_pend_write_q;
+      dbg_capture_class_q  <= dbg_pend_class_q;
       dbg_capture_thread_q <= dbg_pend_thread_q;
+      dbg_crw_q            <= dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgCtrl;
     end
   end
 
@@ -548,11 +626,21 @@ module gj_ctrl
     if (dbg_accept) begin
       dbg_pend_class_q <= dbg_class_q[sel_index];
       dbg_pend_index_q <= dbg_index_q[sel_index];
+      dbg_pend_word_q  <= dbg_word_q[sel_index];
       dbg_pend_wdata_q <= dbg_data_q[sel_index];
     end
+    dbg_cr_rdata_q <= dbg_cr_rdata;
   end
 
-  assign dbg_rdata = dbg_capture_agu_q ? dbg_agu_rdata_i : dbg_scalar_rdata_i;
+  always_comb begin
+    unique case (dbg_capture_class_q)
+      DbgScalar, DbgPred: dbg_rdata = dbg_scalar_rdata_i;
+      DbgAddr, DbgMod: dbg_rdata = dbg_agu_rdata_i;
+      DbgVector: dbg_rdata = dbg_vector_rdata_i;
+      DbgAcc: dbg_rdata = dbg_acc_rdata_i;
+      default: dbg_rdata = dbg_cr_rdata_q;
+    endcase
+  end
 
   for (genvar t = 0; t < Threads; t++) begin : g_dbg
     logic dbg_write_here;
@@ -563,23 +651,25 @@ module gj_ctrl
       if (!rst_ni) begin
         dbg_class_q[t] <= '0;
         dbg_index_q[t] <= '0;
+        dbg_word_q[t]  <= '0;
         dbg_data_q[t]  <= '0;
         dbg_done_q[t]  <= 1'b0;
       end else begin
         if (dbg_write_here && offset == OffDbgAddr) begin
           dbg_index_q[t] <= apb_req_i.pwdata[4:0];
-          dbg_class_q[t] <= apb_req_i.pwdata[9:8];
+          dbg_class_q[t] <= apb_req_i.pwdata[10:8];
+          dbg_word_q[t]  <= apb_req_i.pwdata[21:16];
         end
         if (dbg_write_here && offset == OffDbgData) begin
           dbg_data_q[t] <= apb_req_i.pwdata;
         end
         if (dbg_accept && thread_sel == ThreadBits'(t)) begin
           dbg_done_q[t] <= 1'b0;
-        end else if (dbg_fire && dbg_pend_write_q && dbg_pend_thread_q == ThreadBits'(t)) begin
-          dbg_done_q[t] <= 1'b1;
         end else if (dbg_capture_q && dbg_capture_thread_q == ThreadBits'(t)) begin
           dbg_done_q[t] <= 1'b1;
-          dbg_data_q[t] <= dbg_rdata;
+          if (dbg_capture_read_q) begin
+            dbg_data_q[t] <= dbg_rdata;
+          end
         end
       end
     end
@@ -587,12 +677,15 @@ module gj_ctrl
 
   // Drive the register file ports
   assign dbg_thread_o = dbg_pend_thread_q;
+  assign dbg_word_o = dbg_pend_word_q;
   assign dbg_pred_o = dbg_pend_class_q == DbgPred;
   assign dbg_wdata_o = dbg_pend_wdata_q;
   assign dbg_scalar_we_o = dbg_fire && dbg_pend_write_q
                         && (dbg_pend_class_q == DbgScalar || dbg_pend_class_q == DbgPred);
   assign dbg_agu_we_o    = dbg_fire && dbg_pend_write_q
                         && (dbg_pend_class_q == DbgAddr || dbg_pend_class_q == DbgMod);
+  assign dbg_vector_we_o = dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgVector;
+  assign dbg_acc_we_o = dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgAcc;
 
   always_comb begin
     unique case (dbg_pend_class_q)
@@ -726,7 +819,10 @@ module gj_ctrl
         OffPerfOps: read_data = perf_ops_q[sel_index];
         OffPerfSbStall: read_data = perf_sb_stall_q[sel_index];
         OffPerfCreditStall: read_data = perf_credit_stall_q[sel_index];
-        OffDbgAddr: read_data = {22'b0, dbg_class_q[sel_index], 3'b0, dbg_index_q[sel_index]};
+        OffDbgAddr:
+        read_data = {
+          10'b0, dbg_word_q[sel_index], 5'b0, dbg_class_q[sel_index], 3'b0, dbg_index_q[sel_index]
+        };
         OffDbgData: read_data = dbg_data_q[sel_index];
         OffDbgCtrl:
         read_data = {
@@ -795,10 +891,17 @@ module gj_ctrl
     if (!rst_ni) begin
       crw_o <= '0;
     end else begin
-      crw_o.valid <= |ctl_commit && ctl_i.kind == CtlMtcr;
-      crw_o.thread <= ctl_thread;
-      crw_o.crn <= ctl_i.num;
-      crw_o.data <= ctl_i.data;
+      crw_o.valid <= |ctl_commit && ctl_i.kind == CtlMtcr
+          || dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgCtrl;
+      if (dbg_fire && dbg_pend_class_q == DbgCtrl) begin
+        crw_o.thread <= dbg_pend_thread_q;
+        crw_o.crn    <= 8'(dbg_pend_index_q);
+        crw_o.data   <= dbg_pend_wdata_q;
+      end else begin
+        crw_o.thread <= ctl_thread;
+        crw_o.crn    <= ctl_i.num;
+        crw_o.data   <= ctl_i.data;
+      end
     end
   end
 
@@ -831,6 +934,39 @@ module gj_ctrl
     endcase
   end
 
+  // Control register reads for debug, from the same sources
+  logic [IndexBits-1:0] dbg_cr_index;
+  logic [          7:0] dbg_cr_num;
+
+  assign dbg_cr_index = IndexBits'(dbg_pend_thread_q);
+  assign dbg_cr_num   = 8'(dbg_pend_index_q);
+
+  always_comb begin
+    dbg_cr_rdata = '0;
+    unique case (dbg_cr_num)
+      CrStatus:   dbg_cr_rdata = {30'b0, ie[dbg_cr_index], sat_i[dbg_cr_index]};
+      CrEpc:      dbg_cr_rdata = 32'(epc[dbg_cr_index]);
+      CrCause:    dbg_cr_rdata = 32'(cause[dbg_cr_index]);
+      CrImask:    dbg_cr_rdata = imask[dbg_cr_index];
+      CrThreadId: dbg_cr_rdata = 32'(dbg_pend_thread_q);
+      CrCycle:    dbg_cr_rdata = cycle_q[31:0];
+      CrGoldX1:   dbg_cr_rdata = {1'b0, gold_i[dbg_cr_index][30:0]};
+      CrGoldX2:   dbg_cr_rdata = {1'b0, gold_i[dbg_cr_index][61:31]};
+      default: begin
+        for (int l = 0; l < LoopLevels; l++) begin
+          if (dbg_cr_num == CrLoopBase + 8'(3 * l))
+            dbg_cr_rdata = 32'(loops[dbg_cr_index][l].start);
+          if (dbg_cr_num == CrLoopBase + 8'(3 * l + 1)) begin
+            dbg_cr_rdata = 32'(loops[dbg_cr_index][l].end_pc);
+          end
+          if (dbg_cr_num == CrLoopBase + 8'(3 * l + 2)) begin
+            dbg_cr_rdata = 32'(loops[dbg_cr_index][l].count);
+          end
+        end
+      end
+    endcase
+  end
+
 `ifndef SYNTHESIS
   // APB handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
@@ -851,6 +987,10 @@ module gj_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dbg_fire |-> state[IndexBits'(dbg_pend_thread_q)] == StateHalted);
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_accept |-> !dbg_pend_q && !dbg_capture_q);
+
+  // A debug control register write never shares the broadcast with an MTCR
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dbg_fire && dbg_pend_class_q == DbgCtrl |-> !(|ctl_commit && ctl_i.kind == CtlMtcr));
 
   // A taken semaphore is not taken again by a thread
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -34,6 +34,11 @@ module gj_ctrl_thread
     input  logic         [       NumIrqs-1:0]             pending_clear_i,
     input  logic         [NumBreakpoints-1:0]             bp_enable_i,
     input  logic         [NumBreakpoints-1:0][PcBits-1:0] bp_pc_i,
+    input  logic                                          pc_we_i,
+    input  logic         [        PcBits-1:0]             pc_wdata_i,
+    input  logic                                          dbg_cr_we_i,
+    input  logic         [               7:0]             dbg_cr_num_i,
+    input  logic         [              31:0]             dbg_cr_data_i,
     output logic                                          kill_o,
     output logic                                          run_o,
     output gj_redirect_t                                  redirect_o,
@@ -320,6 +325,32 @@ module gj_ctrl_thread
         ie_q <= 1'b1;
       end
 
+      // Debug writes of a halted thread's PC and control registers
+      if (pc_we_i) begin
+        pc_q <= pc_wdata_i;
+      end
+      if (dbg_cr_we_i) begin
+        unique case (dbg_cr_num_i)
+          CrStatus: ie_q <= dbg_cr_data_i[1];
+          CrEpc:    epc_q <= dbg_cr_data_i[PcBits-1:0];
+          CrCause:  cause_q <= dbg_cr_data_i[4:0];
+          CrImask:  imask_q <= dbg_cr_data_i;
+          default: ;
+        endcase
+        for (int l = 0; l < LoopLevels; l++) begin
+          if (dbg_cr_num_i == CrLoopBase + 8'(3 * l)) begin
+            loops_q[l].start <= dbg_cr_data_i[PcBits-1:0];
+          end
+          if (dbg_cr_num_i == CrLoopBase + 8'(3 * l + 1)) begin
+            loops_q[l].end_pc <= dbg_cr_data_i[PcBits-1:0];
+          end
+          if (dbg_cr_num_i == CrLoopBase + 8'(3 * l + 2)) begin
+            loops_q[l].count  <= dbg_cr_data_i[15:0];
+            loops_q[l].active <= dbg_cr_data_i[15:0] != '0;
+          end
+        end
+      end
+
       // Commit
       if (commit) begin
         pc_q      <= pc_next;
@@ -497,6 +528,9 @@ module gj_ctrl_thread
   assign trace_pc_o = ex2_q.pc;
 
 `ifndef SYNTHESIS
+  // Debug writes reach only a halted thread
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pc_we_i || dbg_cr_we_i |-> state_q == StHalted);
+
   // A stopped thread issues nothing
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StRunning |-> !run_o);
 
