@@ -6,6 +6,8 @@ module tb_gj_ctrl;
   localparam gj_cfg_t Cfg = GjLargeCfg;
   localparam int unsigned Threads = Cfg.threads;
   localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned VectorWords = Cfg.vec_bits / 32;
+  localparam int unsigned Lanes = Cfg.vec_bits / 16;
 
   logic                                             clk_i;
   logic                                             rst_ni;
@@ -40,12 +42,17 @@ module tb_gj_ctrl;
 
   logic           [ThreadBits-1:0]                  dbg_thread;
   logic           [           4:0]                  dbg_index;
+  logic           [           5:0]                  dbg_word;
   logic                                             dbg_pred;
   logic                                             dbg_scalar_we;
   logic                                             dbg_agu_we;
+  logic                                             dbg_vector_we;
+  logic                                             dbg_acc_we;
   logic           [          31:0]                  dbg_wdata;
   logic           [          31:0]                  dbg_scalar_rdata;
   logic           [          31:0]                  dbg_agu_rdata;
+  logic           [          31:0]                  dbg_vector_rdata;
+  logic           [          31:0]                  dbg_acc_rdata;
 
   int unsigned                                      cycles;
   int unsigned                                      errors;
@@ -86,19 +93,28 @@ module tb_gj_ctrl;
       .perf_clear_o      (perf_clear),
       .dbg_thread_o      (dbg_thread),
       .dbg_index_o       (dbg_index),
+      .dbg_word_o        (dbg_word),
       .dbg_pred_o        (dbg_pred),
       .dbg_scalar_we_o   (dbg_scalar_we),
       .dbg_agu_we_o      (dbg_agu_we),
+      .dbg_vector_we_o   (dbg_vector_we),
+      .dbg_acc_we_o      (dbg_acc_we),
       .dbg_wdata_o       (dbg_wdata),
       .dbg_scalar_rdata_i(dbg_scalar_rdata),
-      .dbg_agu_rdata_i   (dbg_agu_rdata)
+      .dbg_agu_rdata_i   (dbg_agu_rdata),
+      .dbg_vector_rdata_i(dbg_vector_rdata),
+      .dbg_acc_rdata_i   (dbg_acc_rdata)
   );
 
   // Register files behind the debug port
-  logic        [31:0] model_sreg   [Threads][  NumSregs];
-  logic               model_preg   [Threads][  NumPregs];
-  logic        [31:0] model_areg   [Threads][2*NumAregs];
+  logic        [31:0] model_sreg    [Threads][  NumSregs];
+  logic               model_preg    [Threads][  NumPregs];
+  logic        [31:0] model_areg    [Threads][2*NumAregs];
+  logic        [31:0] model_vreg    [Threads][  NumVregs] [VectorWords];
+  logic        [31:0] model_acc_low [Threads][   NumAccs] [      Lanes];
+  logic        [ 7:0] model_acc_high[Threads][   NumAccs] [      Lanes];
   int unsigned        debug_writes;
+  int unsigned        cr_writes;
 
   initial begin
     debug_writes = 0;
@@ -106,6 +122,17 @@ module tb_gj_ctrl;
       for (int r = 0; r < NumSregs; r++) model_sreg[t][r] = 32'h5000_0000 + 32'(256 * t + r);
       for (int r = 0; r < NumPregs; r++) model_preg[t][r] = (r == 0) || r[0];
       for (int r = 0; r < 2 * NumAregs; r++) model_areg[t][r] = 32'h0a00_0000 + 32'(256 * t + r);
+      for (int r = 0; r < NumVregs; r++) begin
+        for (int w = 0; w < VectorWords; w++) begin
+          model_vreg[t][r][w] = 32'h7000_0000 + 32'(4096 * t + 256 * r + w);
+        end
+      end
+      for (int a = 0; a < NumAccs; a++) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          model_acc_low[t][a][lane]  = 32'hacc0_0000 + 32'(4096 * t + 256 * a + lane);
+          model_acc_high[t][a][lane] = 8'(16 * t + a);
+        end
+      end
     end
   end
 
@@ -121,6 +148,28 @@ module tb_gj_ctrl;
     if (dbg_agu_we) begin
       debug_writes++;
       model_areg[dbg_thread][dbg_index[3:0]] <= dbg_wdata;
+    end
+    dbg_vector_rdata <= model_vreg[dbg_thread][dbg_index[3:0]][dbg_word[3:0]];
+    dbg_acc_rdata <= dbg_word[0] ? 32'(model_acc_high[dbg_thread][dbg_index[2:0]][dbg_word[5:1]])
+                                 : model_acc_low[dbg_thread][dbg_index[2:0]][dbg_word[5:1]];
+    if (dbg_vector_we) begin
+      debug_writes++;
+      model_vreg[dbg_thread][dbg_index[3:0]][dbg_word[3:0]] <= dbg_wdata;
+    end
+    if (dbg_acc_we) begin
+      debug_writes++;
+      if (dbg_word[0]) model_acc_high[dbg_thread][dbg_index[2:0]][dbg_word[5:1]] <= dbg_wdata[7:0];
+      else model_acc_low[dbg_thread][dbg_index[2:0]][dbg_word[5:1]] <= dbg_wdata;
+    end
+  end
+
+  // Saturation and Gold state take control register writes from the broadcast, as their units do
+  always @(posedge clk_i) begin
+    if (rst_ni && crw.valid) begin
+      cr_writes++;
+      if (crw.crn == CrStatus) sat[crw.thread] <= crw.data[0];
+      if (crw.crn == CrGoldX1) gold[crw.thread][30:0] <= crw.data[30:0];
+      if (crw.crn == CrGoldX2) gold[crw.thread][61:31] <= crw.data[30:0];
     end
   end
 
@@ -186,6 +235,35 @@ module tb_gj_ctrl;
     return header[name];
   endfunction
 
+  // Check the header's debug map against the design's sizes and the specified layout
+  task automatic check_header();
+    $display("header check");
+    check(reg_of("GJ_DBG_ADDR") == 32'h060 && reg_of("GJ_DBG_DATA") == 32'h064 && reg_of(
+          "GJ_DBG_CTRL") == 32'h068 && reg_of("GJ_PC") == 32'h010, "debug register offsets");
+    check(reg_of("GJ_DBG_INDEX_MASK") == 32'h1f, "GJ_DBG_INDEX_MASK");
+    check(reg_of("GJ_DBG_CLASS_MASK") == 32'h7 << reg_of("GJ_DBG_CLASS_SHIFT") && reg_of(
+          "GJ_DBG_CLASS_SHIFT") == 8, "GJ_DBG_CLASS field");
+    check(reg_of("GJ_DBG_WORD_MASK") == 32'h3f << reg_of("GJ_DBG_WORD_SHIFT") && reg_of(
+          "GJ_DBG_WORD_SHIFT") == 16, "GJ_DBG_WORD field");
+    check(reg_of("GJ_DBG_CLASS_SCALAR") == 0 && reg_of("GJ_DBG_CLASS_PRED") == 1 && reg_of(
+          "GJ_DBG_CLASS_ADDR") == 2 && reg_of("GJ_DBG_CLASS_MOD") == 3 && reg_of(
+          "GJ_DBG_CLASS_VECTOR") == 4 && reg_of("GJ_DBG_CLASS_ACC") == 5 && reg_of(
+          "GJ_DBG_CLASS_CTRL") == 6, "class values");
+    check(reg_of("GJ_DBG_READ") == 1 && reg_of("GJ_DBG_WRITE") == 2 && reg_of("GJ_DBG_DONE"
+          ) == 4 && reg_of("GJ_DBG_BUSY") == 8, "DBG_CTRL bits");
+    check(reg_of("GJ_DBG_SCALAR_COUNT") == NumSregs && reg_of("GJ_DBG_PRED_COUNT"
+          ) == NumPregs && reg_of("GJ_DBG_ADDR_COUNT") == NumAregs && reg_of("GJ_DBG_VECTOR_COUNT"
+          ) == NumVregs && reg_of("GJ_DBG_ACC_COUNT") == NumAccs && reg_of("GJ_DBG_ACC_LANE_BITS"
+          ) == AccBits, "register counts");
+    check(reg_of("GJ_CR_STATUS") == CrStatus && reg_of("GJ_CR_EPC") == CrEpc && reg_of("GJ_CR_CAUSE"
+          ) == CrCause && reg_of("GJ_CR_IMASK") == CrImask && reg_of("GJ_CR_THREADID"
+          ) == CrThreadId && reg_of("GJ_CR_CYCLE") == CrCycle && reg_of("GJ_CR_LOOP_BASE"
+          ) == CrLoopBase && reg_of("GJ_CR_LOOP_LEVELS") == LoopLevels && reg_of("GJ_CR_GOLDX1"
+          ) == CrGoldX1 && reg_of("GJ_CR_GOLDX2") == CrGoldX2, "control register numbers");
+    check(reg_of("GJ_CR_STATUS_SAT") == 1 && reg_of("GJ_CR_STATUS_IE") == 2, "STATUS bits");
+    check(reg_of("GJ_DBG_HALT_CYCLES") == 4, "GJ_DBG_HALT_CYCLES");
+  endtask
+
   function automatic int unsigned thread_reg(int unsigned thread, string name);
     return reg_of("GJ_THREAD_BASE") + reg_of("GJ_THREAD_STRIDE") * thread + reg_of(name);
   endfunction
@@ -250,9 +328,27 @@ module tb_gj_ctrl;
   endtask
 
   // Debug access to a halted thread through DBG_ADDR, DBG_DATA and DBG_CTRL
-  function automatic logic [31:0] debug_address(string class_name, int unsigned index);
-    return (reg_of(class_name) << reg_of("GJ_DBG_CLASS_SHIFT")) | index;
+  function automatic logic [31:0] debug_address(string class_name, int unsigned index,
+                                                int unsigned word = 0);
+    return (reg_of(class_name) << reg_of("GJ_DBG_CLASS_SHIFT")) | index |
+        (word << reg_of("GJ_DBG_WORD_SHIFT"));
   endfunction
+
+  // Start an access that must be refused, and check that nothing was written
+  task automatic debug_refused(input int unsigned thread, input string class_name,
+                               input int unsigned index, input int unsigned word,
+                               input string what);
+    int unsigned writes_before;
+    int unsigned cr_before;
+    writes_before = debug_writes;
+    cr_before     = cr_writes;
+    apb_write(thread_reg(thread, "GJ_DBG_ADDR"), debug_address(class_name, index, word));
+    apb_expect_error(1'b1, thread_reg(thread, "GJ_DBG_CTRL"), 4'hf, reg_of("GJ_DBG_WRITE"));
+    apb_expect_error(1'b1, thread_reg(thread, "GJ_DBG_CTRL"), 4'hf, reg_of("GJ_DBG_READ"));
+    repeat (6) @(posedge clk_i);
+    check(debug_writes == writes_before && cr_writes == cr_before, {
+          "refused debug start wrote a register: ", what});
+  endtask
 
   task automatic debug_done(input int unsigned thread);
     logic [31:0] rdata;
@@ -266,16 +362,18 @@ module tb_gj_ctrl;
   endtask
 
   task automatic debug_write(input int unsigned thread, input string class_name,
-                             input int unsigned index, input logic [31:0] value);
-    apb_write(thread_reg(thread, "GJ_DBG_ADDR"), debug_address(class_name, index));
+                             input int unsigned index, input logic [31:0] value,
+                             input int unsigned word = 0);
+    apb_write(thread_reg(thread, "GJ_DBG_ADDR"), debug_address(class_name, index, word));
     apb_write(thread_reg(thread, "GJ_DBG_DATA"), value);
     apb_write(thread_reg(thread, "GJ_DBG_CTRL"), reg_of("GJ_DBG_WRITE"));
     debug_done(thread);
   endtask
 
   task automatic debug_expect(input int unsigned thread, input string class_name,
-                              input int unsigned index, input logic [31:0] expected);
-    apb_write(thread_reg(thread, "GJ_DBG_ADDR"), debug_address(class_name, index));
+                              input int unsigned index, input logic [31:0] expected,
+                              input int unsigned word = 0);
+    apb_write(thread_reg(thread, "GJ_DBG_ADDR"), debug_address(class_name, index, word));
     apb_write(thread_reg(thread, "GJ_DBG_CTRL"), reg_of("GJ_DBG_READ"));
     debug_done(thread);
     apb_expect(thread_reg(thread, "GJ_DBG_DATA"), expected);
@@ -317,14 +415,16 @@ module tb_gj_ctrl;
   endtask
 
   // Record every redirect, because one can come while an APB write finishes
-  logic [Threads-1:0]       redirect_seen;
-  logic [Threads-1:0][15:0] redirect_pc;
+  logic     [Threads-1:0]                 redirect_seen;
+  logic     [Threads-1:0][          15:0] redirect_pc;
+  gj_loop_t [Threads-1:0][LoopLevels-1:0] redirect_loops;
 
   always @(posedge clk_i) begin
     for (int t = 0; t < Threads; t++) begin
       if (redirect[t].valid) begin
         redirect_seen[t] <= 1'b1;
-        redirect_pc[t]   <= redirect[t].pc;
+        redirect_pc[t] <= redirect[t].pc;
+        redirect_loops[t] <= redirect[t].loops;
       end
     end
   end
@@ -364,7 +464,9 @@ module tb_gj_ctrl;
     dma_beat      = '0;
     sched_perf    = '0;
     lsu_perf      = '0;
+    cr_writes     = 0;
     read_header();
+    check_header();
     repeat (3) @(posedge clk_i);
     #1;
     rst_ni = 1'b1;
@@ -564,6 +666,146 @@ module tb_gj_ctrl;
     repeat (4) @(posedge clk_i);
     apb_expect(thread_reg(2, "GJ_DBG_CTRL"), 32'h0, reg_of("GJ_DBG_BUSY") | reg_of("GJ_DBG_DONE"));
     check(debug_writes == writes_before, "a dropped debug write reached a register");
+    apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT"));
+    repeat (3) @(posedge clk_i);
+    apb_expect(thread_reg(2, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
+
+    // Vector words and accumulator half lanes of halted thread 2
+    $display("debug vector and accumulator access");
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_VECTOR", 9, 13));
+    apb_expect(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_VECTOR", 9, 13));
+    for (int unsigned r = 0; r < NumVregs; r += 3) begin
+      for (int unsigned w = 0; w < VectorWords; w += 5) begin
+        debug_expect(2, "GJ_DBG_CLASS_VECTOR", r, model_vreg[2][r][w], w);
+      end
+    end
+    debug_write(2, "GJ_DBG_CLASS_VECTOR", 15, 32'hfeed_0015, VectorWords - 1);
+    debug_write(2, "GJ_DBG_CLASS_VECTOR", 0, 32'hfeed_0000, 0);
+    check(
+        model_vreg[2][15][VectorWords-1] == 32'hfeed_0015 && model_vreg[2][0][0] == 32'hfeed_0000
+          && model_vreg[2][15][VectorWords-2] == 32'h7000_2f00 + 32'(VectorWords - 2)
+          && model_vreg[1][15][VectorWords-1] == 32'h7000_1f00 + 32'(VectorWords - 1),
+        "vector debug writes did not reach the right words");
+    debug_expect(2, "GJ_DBG_CLASS_VECTOR", 15, 32'hfeed_0015, VectorWords - 1);
+    for (int unsigned a = 0; a < NumAccs; a += 3) begin
+      debug_expect(2, "GJ_DBG_CLASS_ACC", a, model_acc_low[2][a][a+1], 2 * (a + 1));
+      debug_expect(2, "GJ_DBG_CLASS_ACC", a, 32'(model_acc_high[2][a][a+1]), 2 * (a + 1) + 1);
+    end
+    debug_write(2, "GJ_DBG_CLASS_ACC", 7, 32'h1234_5678, 2 * (Lanes - 1));
+    debug_write(2, "GJ_DBG_CLASS_ACC", 7, 32'hffff_ff9c, 2 * (Lanes - 1) + 1);
+    check(
+        model_acc_low[2][7][Lanes-1] == 32'h1234_5678 && model_acc_high[2][7][Lanes-1] == 8'h9c
+          && model_acc_low[2][7][Lanes-2] == 32'hacc0_0000 + 32'(4096 * 2 + 256 * 7 + Lanes - 2),
+        "accumulator debug writes did not reach the right lane");
+    debug_expect(2, "GJ_DBG_CLASS_ACC", 7, 32'h0000_009c, 2 * (Lanes - 1) + 1);
+
+    // Undefined classes, indexes and words are refused
+    $display("debug PSLVERR on undefined indexes");
+    debug_refused(2, "GJ_DBG_CLASS_VECTOR", 16, 0, "vector 16");
+    debug_refused(2, "GJ_DBG_CLASS_VECTOR", 3, VectorWords, "vector word past the end");
+    debug_refused(2, "GJ_DBG_CLASS_ACC", 8, 0, "accumulator 8");
+    // The large build uses every WORD value for accumulators, so only the small one has words past the end
+    if (2 * Lanes < 64) begin
+      debug_refused(2, "GJ_DBG_CLASS_ACC", 1, 2 * Lanes, "accumulator word past the end");
+    end
+    debug_refused(2, "GJ_DBG_CLASS_PRED", 8, 0, "predicate 8");
+    debug_refused(2, "GJ_DBG_CLASS_MOD", 8, 0, "modifier 8");
+    for (int unsigned n = 0; n < 32; n++) begin
+      if (!(n <= CrCycle || (n >= CrLoopBase && n < CrLoopBase + 3 * LoopLevels) ||
+            n == CrGoldX1 || n == CrGoldX2)) begin
+        debug_refused(2, "GJ_DBG_CLASS_CTRL", n, 0, $sformatf("control register %h", n));
+      end
+    end
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), 32'h0000_0700);
+    apb_expect_error(1'b1, thread_reg(2, "GJ_DBG_CTRL"), 4'hf, reg_of("GJ_DBG_READ"));
+
+    // Control registers of halted thread 2 through the broadcast
+    $display("debug control register access");
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrThreadId, 32'd2);
+    cr_rd_thread = 2'd2;
+    for (int unsigned l = 0; l < LoopLevels; l++) begin
+      debug_write(2, "GJ_DBG_CLASS_CTRL", CrLoopBase + 3 * l, 32'hffff_0200 + 32'(16 * l));
+      debug_write(2, "GJ_DBG_CLASS_CTRL", CrLoopBase + 3 * l + 1, 32'h0000_0240 + 32'(16 * l));
+    end
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrLoopBase + 2, 32'h0001_0007);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrLoopBase + 5, 32'h0000_0000);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrEpc, 32'h0000_0abc);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrCause, 32'h0000_0013);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrImask, 32'h8000_0101);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrStatus, 32'h0000_0003);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrGoldX1, 32'hc000_0001);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrGoldX2, 32'h5555_5555);
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrThreadId, 32'h0000_0001);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrLoopBase, 32'h0000_0200);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrLoopBase + 1, 32'h0000_0240);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrLoopBase + 2, 32'h0000_0007);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrLoopBase + 7, 32'h0000_0260);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrEpc, 32'h0000_0abc);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrCause, 32'h0000_0013);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrImask, 32'h8000_0101);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrStatus, 32'h0000_0003);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrGoldX1, 32'h4000_0001);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrGoldX2, 32'h5555_5555);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrThreadId, 32'd2);
+    apb_expect(thread_reg(2, "GJ_IRQ_ENABLE"), 32'h8000_0101);
+    apb_expect(thread_reg(2, "GJ_STATUS"), reg_of("GJ_STATUS_IE"), reg_of("GJ_STATUS_IE"));
+    check(sat[2] && gold[2] == {31'h5555_5555, 31'h4000_0001},
+          "saturation or Gold state missed the broadcast");
+    cr_rd_num = CrEpc;
+    #1;
+    check(cr_rdata == 32'h0abc, $sformatf("MFCR of the written EPC %h", cr_rdata));
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_CTRL", CrCycle));
+    apb_write(thread_reg(2, "GJ_DBG_CTRL"), reg_of("GJ_DBG_READ"));
+    debug_done(2);
+    apb_access(1'b0, thread_reg(2, "GJ_DBG_DATA"), '0, '0, rdata, error);
+    check(!error && rdata > 32'd100 && rdata < cycles + 10, $sformatf("CYCLE read %0d", rdata));
+    debug_write(2, "GJ_DBG_CLASS_CTRL", CrStatus, 32'h0000_0000);
+    check(!sat[2], "saturation not cleared by a debug write");
+    apb_write(thread_reg(2, "GJ_IRQ_ENABLE"), 32'h0);
+
+    // A control register write waits while an MTCR is in EX2
+    $display("debug control register write behind an MTCR");
+    @(posedge clk_i);
+    #1;
+    ctl = '{
+        valid: 1'b0,
+        thread: 2'd1,
+        kind: CtlMtcr,
+        taken: 1'b1,
+        target: '0,
+        loop_level: '0,
+        loop_end: '0,
+        loop_count: '0,
+        num: CrEpc,
+        data: 32'h0
+    };
+    apb_write(thread_reg(2, "GJ_DBG_ADDR"), debug_address("GJ_DBG_CLASS_CTRL", CrCause));
+    apb_write(thread_reg(2, "GJ_DBG_DATA"), 32'h0000_0005);
+    apb_write(thread_reg(2, "GJ_DBG_CTRL"), reg_of("GJ_DBG_WRITE"));
+    repeat (4) @(posedge clk_i);
+    apb_expect(thread_reg(2, "GJ_DBG_CTRL"), reg_of("GJ_DBG_BUSY"), reg_of("GJ_DBG_BUSY") | reg_of(
+               "GJ_DBG_DONE"));
+    #1;
+    ctl = '0;
+    debug_done(2);
+    debug_expect(2, "GJ_DBG_CLASS_CTRL", CrCause, 32'h0000_0005);
+
+    // The PC is written directly while halted, and resume goes there with the written loops
+    $display("PC write");
+    apb_write(thread_reg(2, "GJ_PC"), 32'hfff1_0220);
+    apb_expect(thread_reg(2, "GJ_PC"), 32'h0000_0220);
+    redirect_seen[2] = 1'b0;
+    apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_RESUME"));
+    wait_redirect(2, 16'h0220);
+    check(redirect_loops[2][0] ==
+          '{active: 1'b1, start: 16'h0200, end_pc: 16'h0240, count: 16'd7},
+          "resume did not carry the written loop level 0");
+    check(redirect_loops[2][1] ==
+          '{active: 1'b0, start: 16'h0210, end_pc: 16'h0250, count: 16'd0},
+          "resume did not carry the written loop level 1");
+    apb_expect_error(1'b1, thread_reg(2, "GJ_PC"), 4'hf, 32'h0000_0300);
+    apb_expect(thread_reg(2, "GJ_PC"), 32'h0000_0220);
+    debug_refused(2, "GJ_DBG_CLASS_VECTOR", 1, 1, "vector of a running thread");
     apb_write(thread_reg(2, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT"));
     repeat (3) @(posedge clk_i);
     apb_expect(thread_reg(2, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
