@@ -54,6 +54,14 @@ module tb_vector;
   gj_swb_t                                 v2_swb;
   logic     [    Threads-1:0]              sat;
   logic     [    Threads-1:0][       61:0] gold;
+  logic     [ ThreadBits-1:0]              dbg_thread;
+  logic     [            4:0]              dbg_index;
+  logic     [            5:0]              dbg_word;
+  logic                                    dbg_vector_we;
+  logic                                    dbg_acc_we;
+  logic     [           31:0]              dbg_wdata;
+  logic     [           31:0]              dbg_vector_rdata;
+  logic     [           31:0]              dbg_acc_rdata;
 
   tb_vector_dut #(
       .Cfg(Cfg)
@@ -76,7 +84,15 @@ module tb_vector;
       .alu_wdata_o(alu_wdata),
       .v2_swb_o   (v2_swb),
       .sat_o      (sat),
-      .gold_o     (gold)
+      .gold_o     (gold),
+      .dbg_thread_i(dbg_thread),
+      .dbg_index_i(dbg_index),
+      .dbg_word_i(dbg_word),
+      .dbg_vector_we_i(dbg_vector_we),
+      .dbg_acc_we_i(dbg_acc_we),
+      .dbg_wdata_i(dbg_wdata),
+      .dbg_vector_rdata_o(dbg_vector_rdata),
+      .dbg_acc_rdata_o(dbg_acc_rdata)
   );
 
   initial clk = 1'b0;
@@ -1291,6 +1307,97 @@ module tb_vector;
     drain();
   endtask
 
+  // One debug port access with the pipeline idle, returning the value before any write
+  task automatic debug_access(input int thread, input int index, input int word, input bit vector,
+                              input bit write, input logic [31:0] wdata,
+                              output logic [31:0] rdata);
+    @(negedge clk);
+    dbg_thread    = ThreadBits'(thread);
+    dbg_index     = 5'(index);
+    dbg_word      = 6'(word);
+    dbg_wdata     = wdata;
+    dbg_vector_we = write && vector;
+    dbg_acc_we    = write && !vector;
+    @(negedge clk);
+    dbg_vector_we = 1'b0;
+    dbg_acc_we    = 1'b0;
+    rdata         = vector ? dbg_vector_rdata : dbg_acc_rdata;
+  endtask
+
+  function automatic logic [31:0] acc_word(input int thread, input int acc, input int word);
+    logic [AccBits-1:0] lane_value;
+    lane_value = m_acc[thread][acc][word/2];
+    return (word % 2 == 0) ? lane_value[31:0] : 32'(lane_value[AccBits-1:32]);
+  endfunction
+
+  task automatic debug_check(input int thread, input int index, input int word, input bit vector);
+    logic [31:0] value;
+    logic [31:0] expected;
+    debug_access(thread, index, word, vector, 1'b0, '0, value);
+    expected = vector ? m_vreg[thread][index][32*word+:32] : acc_word(thread, index, word);
+    checks++;
+    if (value !== expected) begin
+      fail($sformatf("debug read of %s%0d word %0d of thread %0d: %h, expected %h",
+                     vector ? "V" : "ACC", index, word, thread, value, expected));
+    end
+  endtask
+
+  // Read every register through the debug ports, write some and use them in the pipeline
+  task automatic test_debug();
+    logic [31:0] value;
+    logic [31:0] unused;
+    int          r;
+    int          w;
+    int          a;
+    int          lane;
+    $display("[%0d] debug read of every vector word and accumulator half lane", now);
+    for (int t = 0; t < Threads; t++) begin
+      for (int reg_index = 0; reg_index < NumVregs; reg_index++) begin
+        for (int word = 0; word < VecBits / 32; word++) debug_check(t, reg_index, word, 1'b1);
+      end
+      for (int acc = 0; acc < NumAccs; acc++) begin
+        for (int word = 0; word < 2 * Lanes; word++) debug_check(t, acc, word, 1'b0);
+      end
+    end
+
+    $display("[%0d] debug writes", now);
+    for (int t = 0; t < Threads; t++) begin
+      r     = (5 * t + 3) % NumVregs;
+      w     = (3 * t + 1) % (VecBits / 32);
+      value = $urandom;
+      debug_access(t, r, w, 1'b1, 1'b1, value, unused);
+      m_vreg[t][r][32*w+:32] = value;
+      for (int word = 0; word < VecBits / 32; word++) debug_check(t, r, word, 1'b1);
+
+      a     = (t + 2) % NumAccs;
+      lane  = (3 * t + 1) % Lanes;
+      value = $urandom;
+      debug_access(t, a, 2 * lane, 1'b0, 1'b1, value, unused);
+      m_acc[t][a][lane][31:0] = value;
+      value = $urandom;
+      debug_access(t, a, 2 * lane + 1, 1'b0, 1'b1, value, unused);
+      m_acc[t][a][lane][AccBits-1:32] = value[AccBits-33:0];
+      for (int word = 0; word < 2 * Lanes; word++) debug_check(t, a, word, 1'b0);
+    end
+
+    // The pipeline sees the written values: store the vectors and read out the accumulators
+    $display("[%0d] pipeline reads of debug-written registers", now);
+    for (int t = 0; t < Threads; t++) begin
+      r = (5 * t + 3) % NumVregs;
+      a = (t + 2) % NumAccs;
+      require(try_store_read(3, t, r), "store of a debug-written vector");
+      require(try_vrd(0, t, (r + 1) % NumVregs, a, 0, 1'b1), "VRD of a debug-written accumulator");
+      step();
+    end
+    drain();
+    for (int t = 0; t < Threads; t++) begin
+      r = (5 * t + 3) % NumVregs;
+      require(try_store_read(3, t, (r + 1) % NumVregs), "store of the VRD result");
+      step();
+    end
+    drain();
+  endtask
+
   // Cycle watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -1343,6 +1450,12 @@ module tb_vector;
     crw = '0;
     lane = '0;
     lane_data = '0;
+    dbg_thread = '0;
+    dbg_index = '0;
+    dbg_word = '0;
+    dbg_vector_we = 1'b0;
+    dbg_acc_we = 1'b0;
+    dbg_wdata = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1367,6 +1480,7 @@ module tb_vector;
     test_gold();
     test_random(random_cycles);
     final_scan();
+    test_debug();
 
     $display(
         "tb_vector: %0d operations, %0d checks, EX1 bypass reads %0d, RD write-through reads %0d",

@@ -25,40 +25,60 @@ module tb_vector_dut
     output logic     [            1:0][VecBits-1:0] alu_wdata_o,
     output gj_swb_t                                 v2_swb_o,
     output logic     [    Threads-1:0]              sat_o,
-    output logic     [    Threads-1:0][       61:0] gold_o
+    output logic     [    Threads-1:0][       61:0] gold_o,
+    input  logic     [ ThreadBits-1:0]              dbg_thread_i,
+    input  logic     [            4:0]              dbg_index_i,
+    input  logic     [            5:0]              dbg_word_i,
+    input  logic                                    dbg_vector_we_i,
+    input  logic                                    dbg_acc_we_i,
+    input  logic     [           31:0]              dbg_wdata_i,
+    output logic     [           31:0]              dbg_vector_rdata_o,
+    output logic     [           31:0]              dbg_acc_rdata_o
 );
 
   gj_vrf #(
       .Cfg(Cfg)
   ) u_vrf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rd_op_i    (rd_op_i),
-      .ex1_va_o   (ex1_va_o),
-      .ex1_vb_o   (ex1_vb_o),
-      .mac_wb_i   (mac_wb_o),
-      .mac_wdata_i(mac_wdata_o),
-      .alu_wb_i   (alu_wb_o),
-      .alu_wdata_i(alu_wdata_o),
-      .lane_i     (lane_i),
-      .lane_data_i(lane_data_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_op_i     (rd_op_i),
+      .ex1_va_o    (ex1_va_o),
+      .ex1_vb_o    (ex1_vb_o),
+      .mac_wb_i    (mac_wb_o),
+      .mac_wdata_i (mac_wdata_o),
+      .alu_wb_i    (alu_wb_o),
+      .alu_wdata_i (alu_wdata_o),
+      .lane_i      (lane_i),
+      .lane_data_i (lane_data_i),
+      .dbg_thread_i(dbg_thread_i),
+      .dbg_index_i (dbg_index_i),
+      .dbg_word_i  (dbg_word_i),
+      .dbg_we_i    (dbg_vector_we_i),
+      .dbg_wdata_i (dbg_wdata_i),
+      .dbg_rdata_o (dbg_vector_rdata_o)
   );
 
   gj_vmac #(
       .Cfg(Cfg)
   ) u_vmac (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rd_op_i    (rd_op_i),
-      .kill_i     (kill_i),
-      .ex1_guard_i(ex1_guard_i),
-      .ex1_sb_i   (ex1_sb_i),
-      .ex1_va_i   (ex1_va_o),
-      .ex1_vb_i   (ex1_vb_o),
-      .wb_o       (mac_wb_o),
-      .wdata_o    (mac_wdata_o),
-      .crw_i      (crw_i),
-      .sat_o      (sat_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_op_i     (rd_op_i),
+      .kill_i      (kill_i),
+      .ex1_guard_i (ex1_guard_i),
+      .ex1_sb_i    (ex1_sb_i),
+      .ex1_va_i    (ex1_va_o),
+      .ex1_vb_i    (ex1_vb_o),
+      .wb_o        (mac_wb_o),
+      .wdata_o     (mac_wdata_o),
+      .crw_i       (crw_i),
+      .sat_o       (sat_o),
+      .dbg_thread_i(dbg_thread_i),
+      .dbg_index_i (dbg_index_i),
+      .dbg_word_i  (dbg_word_i),
+      .dbg_we_i    (dbg_acc_we_i),
+      .dbg_wdata_i (dbg_wdata_i),
+      .dbg_rdata_o (dbg_acc_rdata_o)
   );
 
   gj_valu #(
