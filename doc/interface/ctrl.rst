@@ -354,9 +354,22 @@ decode fault and a memory fault with their status and event, resume and host
 halt, a taken branch, MTCR broadcast and MFCR, an interrupt taken at the
 right vector with EPC and CAUSE, MFCR of another thread's EPC, STATUS
 and THREADID, and the debug register access: reads and writes of every
-class against a register model behind the ports, ``PSLVERR`` for a running
-thread, a bad index and both start bits, an access held while the replay
-buffer is not empty, and a held access dropped when its thread resumes. The system cases in ``dv/tests/system.list`` cover
+class against a register model behind the ports (vector words and
+accumulator half lanes included), control register writes on the broadcast
+and their effect on STATUS, IRQ_ENABLE, MFCR and the loop copy carried by the
+resume redirect, a control register write held behind an MTCR in EX2, the PC
+write and its redirect, ``PSLVERR`` for a running thread, both start bits,
+class 7, every undefined control register number and every index or word past
+a class's end, an access held while the replay buffer is not empty, and a
+held access dropped when its thread resumes. It also checks the register
+header's debug map (offsets, fields, class values, register counts and
+control register numbers) against the package. The unit test runs the large
+build only, where every WORD value of an accumulator is defined, so the
+refusal of an accumulator word past the end is not exercised. The vector
+unit testbench (``dv/tests/vector.list``) reads every vector word and
+accumulator half lane of every thread through the real debug ports, compares
+them with its model, writes one word and one lane per thread and checks that
+a store and a VRD of the pipeline then see the written values. The system cases in ``dv/tests/system.list`` cover
 single-step (``sys_run_control``), interrupts in several threads
 (``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``). These items are not yet checked by any
 test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
@@ -369,7 +382,8 @@ number of bundles. It reads every register of a thread that filled them all
 before its HALT, checks ``PSLVERR`` on a running thread, writes scalar,
 predicate, address and modifier registers of the halted thread, resumes it,
 and compares the commit trace, the stored data and the final registers with
-the model given the same writes. The case ``dbg_step`` stops a thread at a
+the model given the same writes. These cases do not yet reach the vector,
+accumulator and control classes or the PC write. The case ``dbg_step`` stops a thread at a
 breakpoint, writes two scalar registers, takes five single steps and after
 each one compares the PC and the registers with the model, then runs to the
 end and compares the trace and the stored data. Registers are not reset, so
