@@ -29,3 +29,6 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 
 # Reset is released by the synchronizer at the top
 set_false_path -from [get_ports rst_ni]
+
+# Debug requests come from registers in the control unit
+set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [get_ports {dbg_*_i*}]
