@@ -68,11 +68,11 @@ module gj_agu
   assign trace_awb = awb_write;
 
   // Address and modifier registers, index 0-7 address and 8-15 modifier
-  logic [NumAwb-1:0]                                awb_we;
-  logic [NumAwb-1:0][ThreadBits-1:0]                awb_thread;
-  logic [NumAwb-1:0][           4:0]                awb_index;
-  logic [NumAwb-1:0][          31:0]                awb_data;
-  logic [Threads-1:0][2*NumAregs-1:0][31:0]         areg_q;
+  logic [ NumAwb-1:0]                       awb_we;
+  logic [ NumAwb-1:0][ThreadBits-1:0]       awb_thread;
+  logic [ NumAwb-1:0][           4:0]       awb_index;
+  logic [ NumAwb-1:0][          31:0]       awb_data;
+  logic [Threads-1:0][2*NumAregs-1:0][31:0] areg_q;
 
   always_comb begin
     for (int p = 0; p < NumAwb; p++) begin

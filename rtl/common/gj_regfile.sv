@@ -11,26 +11,26 @@ module gj_regfile #(
     localparam int unsigned TidBits    = (Threads > 1) ? $clog2(Threads) : 1,
     localparam int unsigned EntryBits  = (Entries > 1) ? $clog2(Entries) : 1
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic [  Ports-1:0]                           we_i,
-    input  logic [  Ports-1:0][ThreadBits-1:0]           thread_i,
-    input  logic [  Ports-1:0][ IndexBits-1:0]           index_i,
-    input  logic [  Ports-1:0][     Width-1:0]           data_i,
-    output logic [Threads-1:0][   Entries-1:0][Width-1:0] regs_o,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic [     Ports-1:0]                            we_i,
+    input  logic [     Ports-1:0][ThreadBits-1:0]            thread_i,
+    input  logic [     Ports-1:0][ IndexBits-1:0]            index_i,
+    input  logic [     Ports-1:0][     Width-1:0]            data_i,
+    output logic [   Threads-1:0][   Entries-1:0][Width-1:0] regs_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // The thread field and the index may be wider than the build needs
-    input  logic [ThreadBits-1:0]                        read_thread_i,
-    input  logic [ IndexBits-1:0]                        read_index_i,
+    input  logic [ThreadBits-1:0]                            read_thread_i,
+    input  logic [ IndexBits-1:0]                            read_index_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [     Width-1:0]                        read_data_o
+    output logic [     Width-1:0]                            read_data_o
 );
 
-  logic [Threads-1:0][Entries-1:FirstEntry][Width-1:0]            regs_q;
-  logic [Threads-1:0][Entries-1:FirstEntry]                       write_en;
-  logic [Threads-1:0][Entries-1:FirstEntry][Width-1:0]            write_data;
-  logic [Threads-1:0][Entries-1:FirstEntry][    Ports-1:0]        hit;
-  logic [     Width-1:0]                                          read_data_q;
+  logic [Threads-1:0][Entries-1:FirstEntry][Width-1:0] regs_q;
+  logic [Threads-1:0][Entries-1:FirstEntry]            write_en;
+  logic [Threads-1:0][Entries-1:FirstEntry][Width-1:0] write_data;
+  logic [Threads-1:0][Entries-1:FirstEntry][Ports-1:0] hit;
+  logic [  Width-1:0]                                  read_data_q;
 
   // Decode the write ports, which are one-hot per entry
   always_comb begin

@@ -141,18 +141,18 @@ module gj_scalar
   assign trace_pwb = pwb_write;
 
   // Register files
-  logic [NumSwb-1:0]                             swb_we;
-  logic [NumSwb-1:0][ThreadBits-1:0]             swb_thread;
-  logic [NumSwb-1:0][           4:0]             swb_index;
-  logic [NumSwb-1:0][          31:0]             swb_data;
-  logic [NumPwb-1:0]                             pwb_we;
-  logic [NumPwb-1:0][ThreadBits-1:0]             pwb_thread;
-  logic [NumPwb-1:0][           2:0]             pwb_index;
-  logic [NumPwb-1:0]                             pwb_data;
-  logic [Threads-1:0][NumSregs-1:0][31:0]        sreg_q;
-  logic [Threads-1:0][NumPregs-1:0][ 0:0]        preg_q;
-  logic [          31:0]                         dbg_sreg_rdata;
-  logic                                          dbg_preg_rdata;
+  logic [ NumSwb-1:0]                       swb_we;
+  logic [ NumSwb-1:0][ThreadBits-1:0]       swb_thread;
+  logic [ NumSwb-1:0][           4:0]       swb_index;
+  logic [ NumSwb-1:0][          31:0]       swb_data;
+  logic [ NumPwb-1:0]                       pwb_we;
+  logic [ NumPwb-1:0][ThreadBits-1:0]       pwb_thread;
+  logic [ NumPwb-1:0][           2:0]       pwb_index;
+  logic [ NumPwb-1:0]                       pwb_data;
+  logic [Threads-1:0][  NumSregs-1:0][31:0] sreg_q;
+  logic [Threads-1:0][  NumPregs-1:0][ 0:0] preg_q;
+  logic [       31:0]                       dbg_sreg_rdata;
+  logic                                     dbg_preg_rdata;
 
   always_comb begin
     for (int p = 0; p < NumSwb; p++) begin
