@@ -212,7 +212,10 @@ module gj_ctrl
 
   // Direct PC write and debug control register write, both to a halted thread
   logic                                                        pc_write;
-  logic                                                        dbg_crw_q;
+  logic                                                        dbg_cr_write;
+  logic       [ThreadBits-1:0]                                 dbg_pend_thread_q;
+  logic       [           4:0]                                 dbg_pend_index_q;
+  logic       [          31:0]                                 dbg_pend_wdata_q;
 
   // Thread outputs
   logic       [   Threads-1:0]                                 ctl_commit;
@@ -368,9 +371,9 @@ module gj_ctrl
         .bp_pc_i(bp_pc_q[t]),
         .pc_we_i(pc_write && thread_sel == ThreadBits'(t)),
         .pc_wdata_i(apb_req_i.pwdata[PcBits-1:0]),
-        .dbg_cr_we_i(dbg_crw_q && crw_o.thread == ThreadBits'(t)),
-        .dbg_cr_num_i(crw_o.crn),
-        .dbg_cr_data_i(crw_o.data),
+        .dbg_cr_we_i(dbg_cr_write && dbg_pend_thread_q == ThreadBits'(t)),
+        .dbg_cr_num_i(8'(dbg_pend_index_q)),
+        .dbg_cr_data_i(dbg_pend_wdata_q),
         .kill_o(kill_o[t]),
         .run_o(run_o[t]),
         .redirect_o(redirect_o[t]),
@@ -522,14 +525,12 @@ module gj_ctrl
   logic                        dbg_accept;
   logic                        dbg_pend_q;
   logic                        dbg_pend_write_q;
-  logic [ThreadBits-1:0]       dbg_pend_thread_q;
   logic [           2:0]       dbg_pend_class_q;
-  logic [           4:0]       dbg_pend_index_q;
   logic [           5:0]       dbg_pend_word_q;
-  logic [          31:0]       dbg_pend_wdata_q;
   logic                        dbg_pend_halted;
   logic                        dbg_pend_settled;
   logic                        dbg_pend_cr_free;
+  logic                        dbg_pend_run_cmd;
   logic                        dbg_fire;
   logic                        dbg_capture_q;
   logic                        dbg_capture_read_q;
@@ -593,8 +594,14 @@ module gj_ctrl
   assign dbg_pend_halted = state[IndexBits'(dbg_pend_thread_q)] == StateHalted;
   assign dbg_pend_settled = halt_age_q[IndexBits'(dbg_pend_thread_q)] == HaltSettle;
   assign dbg_pend_cr_free = dbg_pend_class_q != DbgCtrl || ctl_i.kind != CtlMtcr;
+
+  // A run command in the same cycle would restart the thread with the old loop copy, so the
+  // access waits, and is dropped when the thread leaves Halted
+  assign dbg_pend_run_cmd = write && thread_hit && offset == OffRunCtrl
+                         && thread_sel == dbg_pend_thread_q && |apb_req_i.pwdata[4:0];
   assign dbg_fire = dbg_pend_q && dbg_pend_halted && dbg_pend_settled && dbg_pend_cr_free
-                 && replay_empty_i[IndexBits'(dbg_pend_thread_q)];
+                 && !dbg_pend_run_cmd && replay_empty_i[IndexBits'(dbg_pend_thread_q)];
+  assign dbg_cr_write = dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgCtrl;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,7 +612,6 @@ module gj_ctrl
       dbg_capture_read_q   <= 1'b0;
       dbg_capture_class_q  <= '0;
       dbg_capture_thread_q <= '0;
-      dbg_crw_q            <= 1'b0;
     end else begin
       if (dbg_accept) begin
         dbg_pend_q        <= 1'b1;
@@ -618,7 +624,6 @@ module gj_ctrl
       dbg_capture_read_q   <= !dbg_pend_write_q;
       dbg_capture_class_q  <= dbg_pend_class_q;
       dbg_capture_thread_q <= dbg_pend_thread_q;
-      dbg_crw_q            <= dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgCtrl;
     end
   end
 
@@ -891,8 +896,7 @@ module gj_ctrl
     if (!rst_ni) begin
       crw_o <= '0;
     end else begin
-      crw_o.valid <= |ctl_commit && ctl_i.kind == CtlMtcr
-          || dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgCtrl;
+      crw_o.valid <= |ctl_commit && ctl_i.kind == CtlMtcr || dbg_cr_write;
       if (dbg_fire && dbg_pend_class_q == DbgCtrl) begin
         crw_o.thread <= dbg_pend_thread_q;
         crw_o.crn    <= 8'(dbg_pend_index_q);
