@@ -186,14 +186,15 @@ An accepted access waits until all of these hold:
 - the thread's replay buffer is empty, because a load accepted before the
   halt can still write back after it;
 - for the control class, no MTCR is in the commit stage of another thread,
-  because both use the control register write broadcast.
+  because both use the control register write broadcast;
+- no RUN_CTRL write to the thread is in its access phase, because a restart
+  in the same cycle would carry the old loop registers.
 
 In the first cycle in which they hold, the access runs. A read samples the
-register at the end of that cycle. A write of the scalar, predicate,
-address, modifier, vector or accumulator class lands at the end of that
-cycle, and a write of the control class lands one cycle later. In both
-cases done is set, and a read's value is in DBG_DATA, at the end of the
-cycle after the access runs. DBG_CTRL bit 3 (busy) is set from the start
+register at the end of that cycle. A write lands at the end of that cycle,
+except that STATUS bit 0 and the Gold registers, which are kept in the
+vector units, land one cycle later. In every case done is set, and a read's
+value is in DBG_DATA, at the end of the cycle after the access runs. DBG_CTRL bit 3 (busy) is set from the start
 until done is set. For a thread that has been halted a while, done is set
 three cycles after the access phase of the DBG_CTRL write, so it is normally
 set by the time you can read DBG_CTRL again, but you should still poll it.
@@ -222,8 +223,8 @@ write of PC, thread not Halted                 yes      dropped
 write of DBG_ADDR or DBG_DATA, any state       no       stored, read back as written
 ============================================== ======== ===================================================
 
-Bit 0 of a PC write is ignored, as PCs are even, and bits 31:16 are
-ignored too. A read of DBG_DATA returns what was last written to it or the
+Bits 31:16 of a PC write are ignored, as for START_PC. A write of IMASK and
+an IRQ_ENABLE write that land in the same cycle leave the IMASK value. A read of DBG_DATA returns what was last written to it or the
 value of the last completed read. A thread that is started, resumed or
 stepped after a write uses the written value from its next bundle, with
 these exceptions. Start and soft reset set the PC to START_PC and clear the
@@ -246,7 +247,8 @@ value into DBG_DATA in the next cycle. A write of the control class is sent
 on ``crw_o`` like a committed MTCR, so the vector MAC (saturation) and the
 Gold generator take it without a port of their own. The control unit
 writes the thread's own control registers (STATUS bit 1, EPC, CAUSE, IMASK
-and the loops) in the same cycle as the broadcast. The debug write ports are
+and the loops) in the cycle in which the access runs, one cycle before the
+broadcast. The debug write ports are
 left out of every operand bypass, because a halted thread has no operation
 in the pipeline. Assertions in the units check that a debug write never
 meets a write or an operation of the same thread.
