@@ -191,10 +191,12 @@ An accepted access waits until all of these hold:
   in the same cycle would carry the old loop registers.
 
 In the first cycle in which they hold, the access runs. A read samples the
-register at the end of that cycle. A write lands at the end of that cycle,
-except that STATUS bit 0 and the Gold registers, which are kept in the
-vector units, land one cycle later. In every case done is set, and a read's
-value is in DBG_DATA, at the end of the cycle after the access runs. DBG_CTRL bit 3 (busy) is set from the start
+register at the end of that cycle. A write lands at the end of the next
+cycle, except that the control registers kept in the control unit (STATUS
+bit 1, EPC, CAUSE, IMASK and the loops) are written at the end of the cycle
+in which it runs. Done is set, and a read's value is in DBG_DATA, at the end
+of the cycle after the access runs, so every write has landed when done
+reads as one. DBG_CTRL bit 3 (busy) is set from the start
 until done is set. For a thread that has been halted a while, done is set
 three cycles after the access phase of the DBG_CTRL write, so it is normally
 set by the time you can read DBG_CTRL again, but you should still poll it.
@@ -241,7 +243,8 @@ Ports to the register files
 The control unit drives one request to all register files: ``dbg_thread_o``,
 ``dbg_index_o``, ``dbg_word_o``, ``dbg_wdata_o`` and one write enable per
 unit (``dbg_scalar_we_o``, ``dbg_agu_we_o``, ``dbg_vector_we_o``,
-``dbg_acc_we_o``). Each unit registers the selected register, or the
+``dbg_acc_we_o``). Every one of them is a register output, and the write
+enable is asserted in the cycle after the access runs. Each unit registers the selected register, or the
 selected word of it, on every cycle, and the control unit captures the
 value into DBG_DATA in the next cycle. A write of the control class is sent
 on ``crw_o`` like a committed MTCR, so the vector MAC (saturation) and the

@@ -682,15 +682,27 @@ module gj_ctrl
 
   // Drive the register file ports
   assign dbg_thread_o = dbg_pend_thread_q;
-  assign dbg_word_o = dbg_pend_word_q;
-  assign dbg_pred_o = dbg_pend_class_q == DbgPred;
-  assign dbg_wdata_o = dbg_pend_wdata_q;
-  assign dbg_scalar_we_o = dbg_fire && dbg_pend_write_q
-                        && (dbg_pend_class_q == DbgScalar || dbg_pend_class_q == DbgPred);
-  assign dbg_agu_we_o    = dbg_fire && dbg_pend_write_q
-                        && (dbg_pend_class_q == DbgAddr || dbg_pend_class_q == DbgMod);
-  assign dbg_vector_we_o = dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgVector;
-  assign dbg_acc_we_o = dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgAcc;
+  assign dbg_word_o   = dbg_pend_word_q;
+  assign dbg_pred_o   = dbg_pend_class_q == DbgPred;
+  assign dbg_wdata_o  = dbg_pend_wdata_q;
+
+  // Register the write enables, because they fan out to every register file entry and the
+  // start condition includes the replay state and the APB request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_scalar_we_o <= 1'b0;
+      dbg_agu_we_o    <= 1'b0;
+      dbg_vector_we_o <= 1'b0;
+      dbg_acc_we_o    <= 1'b0;
+    end else begin
+      dbg_scalar_we_o <= dbg_fire && dbg_pend_write_q
+          && (dbg_pend_class_q == DbgScalar || dbg_pend_class_q == DbgPred);
+      dbg_agu_we_o <= dbg_fire && dbg_pend_write_q
+          && (dbg_pend_class_q == DbgAddr || dbg_pend_class_q == DbgMod);
+      dbg_vector_we_o <= dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgVector;
+      dbg_acc_we_o <= dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgAcc;
+    end
+  end
 
   always_comb begin
     unique case (dbg_pend_class_q)

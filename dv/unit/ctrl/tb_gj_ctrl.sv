@@ -136,27 +136,28 @@ module tb_gj_ctrl;
     end
   end
 
+  // Write enables are unknown until the first clock edge of reset
   always @(posedge clk_i) begin
     dbg_scalar_rdata <= dbg_pred ? 32'(model_preg[dbg_thread][dbg_index[2:0]])
                                  : model_sreg[dbg_thread][dbg_index];
     dbg_agu_rdata <= model_areg[dbg_thread][dbg_index[3:0]];
-    if (dbg_scalar_we) begin
+    if (rst_ni && dbg_scalar_we) begin
       debug_writes++;
       if (!dbg_pred) model_sreg[dbg_thread][dbg_index] <= dbg_wdata;
       else if (dbg_index[2:0] != 0) model_preg[dbg_thread][dbg_index[2:0]] <= dbg_wdata[0];
     end
-    if (dbg_agu_we) begin
+    if (rst_ni && dbg_agu_we) begin
       debug_writes++;
       model_areg[dbg_thread][dbg_index[3:0]] <= dbg_wdata;
     end
     dbg_vector_rdata <= model_vreg[dbg_thread][dbg_index[3:0]][dbg_word[3:0]];
     dbg_acc_rdata <= dbg_word[0] ? 32'(model_acc_high[dbg_thread][dbg_index[2:0]][dbg_word[5:1]])
                                  : model_acc_low[dbg_thread][dbg_index[2:0]][dbg_word[5:1]];
-    if (dbg_vector_we) begin
+    if (rst_ni && dbg_vector_we) begin
       debug_writes++;
       model_vreg[dbg_thread][dbg_index[3:0]][dbg_word[3:0]] <= dbg_wdata;
     end
-    if (dbg_acc_we) begin
+    if (rst_ni && dbg_acc_we) begin
       debug_writes++;
       if (dbg_word[0]) model_acc_high[dbg_thread][dbg_index[2:0]][dbg_word[5:1]] <= dbg_wdata[7:0];
       else model_acc_low[dbg_thread][dbg_index[2:0]][dbg_word[5:1]] <= dbg_wdata;
