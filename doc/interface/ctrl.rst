@@ -204,26 +204,25 @@ set by the time you can read DBG_CTRL again, but you should still poll it.
 Outcomes
 ~~~~~~~~
 
-============================================== ======== ===================================================
-Access                                         PSLVERR  Outcome
-============================================== ======== ===================================================
-read or write start, thread Halted, valid      no       runs as above, done set when complete
-read or write start, thread not Halted         yes      nothing changes, done keeps its value
-start with both bits 0 and 1 set               yes      nothing changes
-start with class 7                             yes      nothing changes
-start with INDEX past the class's last         yes      nothing changes
-register, or an undefined control number
-start with WORD past the register's last word  yes      nothing changes
-(vector and accumulator classes)
-start while an access of any thread is busy    yes      nothing changes
-write of THREADID or CYCLE                     no       dropped, done set
-read of P0                                     no       one
-write of P0                                    no       dropped, done set
-thread leaves Halted while its access waits    \-       the access is dropped and done stays zero
-write of PC, thread Halted                     no       PC takes the value at once
-write of PC, thread not Halted                 yes      dropped
-write of DBG_ADDR or DBG_DATA, any state       no       stored, read back as written
-============================================== ======== ===================================================
+=============================================== ======= =========================================
+Access                                          PSLVERR Outcome
+=============================================== ======= =========================================
+read or write start, thread Halted, valid       no      runs as above, done set when complete
+read or write start, thread not Halted          yes     nothing changes, done keeps its value
+start with both bits 0 and 1 set                yes     nothing changes
+start with class 7                              yes     nothing changes
+start with INDEX past the class's last register yes     nothing changes
+start with an undefined control register number yes     nothing changes
+start with WORD past the register's last word   yes     nothing changes
+start while an access of any thread is busy     yes     nothing changes
+write of THREADID or CYCLE                      no      dropped, done set
+read of P0                                      no      one
+write of P0                                     no      dropped, done set
+thread leaves Halted while its access waits     no      the access is dropped and done stays zero
+write of PC, thread Halted                      no      PC takes the value at once
+write of PC, thread not Halted                  yes     dropped
+write of DBG_ADDR or DBG_DATA, any state        no      stored, read back as written
+=============================================== ======= =========================================
 
 Bits 31:16 of a PC write are ignored, as for START_PC. A write of IMASK and
 an IRQ_ENABLE write that land in the same cycle leave the IMASK value. A read of DBG_DATA returns what was last written to it or the
