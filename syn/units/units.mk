@@ -3,6 +3,8 @@
 #   make -f syn/units/units.mk UNIT=issue
 #   make -f syn/units/units.mk UNIT=lsu
 #   make -f syn/units/units.mk UNIT=vmac
+#   make -f syn/units/units.mk UNIT=vrf
+#   make -f syn/units/units.mk UNIT=ctrl
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
@@ -16,13 +18,15 @@ top_fetch := gj_fetch
 top_issue := gj_issue_unit
 top_lsu := gj_lsu
 top_vmac := gj_vmac
+top_vrf := gj_vrf
+top_ctrl := gj_ctrl
 TOP := $(top_$(UNIT))
 OUT := $(BUILD)/units/$(UNIT)
 
 .PHONY: synth-unit
 
 synth-unit:
-	$(if $(TOP),,$(error UNIT must be fetch, issue, lsu or vmac))
+	$(if $(TOP),,$(error UNIT must be fetch, issue, lsu, vmac, vrf or ctrl))
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts for the ASAP7 libraries))
 	@mkdir -p $(OUT)
 	@echo "synthesize $(TOP) into $(OUT)"

@@ -1,0 +1,2 @@
+rtl/gj_pkg.sv
+-f rtl/vrf/vrf.f
