@@ -909,7 +909,7 @@ module gj_ctrl
       crw_o <= '0;
     end else begin
       crw_o.valid <= |ctl_commit && ctl_i.kind == CtlMtcr || dbg_cr_write;
-      if (dbg_fire && dbg_pend_class_q == DbgCtrl) begin
+      if (dbg_cr_write) begin
         crw_o.thread <= dbg_pend_thread_q;
         crw_o.crn    <= 8'(dbg_pend_index_q);
         crw_o.data   <= dbg_pend_wdata_q;

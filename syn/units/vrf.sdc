@@ -10,11 +10,11 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Operations in RD and debug requests come from registers
-set early_ports [get_ports {rd_op_i* dbg_*_i*}]
+# Operations in RD, debug requests, the MAC write ports and the load lanes come from registers
+set early_ports [get_ports {rd_op_i* dbg_*_i* mac_wb_i* mac_wdata_i* alu_wdata_i* lane_i* lane_data_i*}]
 
-# Write ports leave their units through logic that may take up to the output budget
-set late_ports [get_ports {mac_wb_i* mac_wdata_i* alu_wb_i* alu_wdata_i* lane_i* lane_data_i*}]
+# The latency-1 V2 write is gated by the commit decision of its own cycle
+set late_ports [get_ports {alu_wb_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
