@@ -107,14 +107,15 @@ module tb_gj_ctrl;
   );
 
   // Register files behind the debug port
-  logic        [31:0] model_sreg    [Threads][  NumSregs];
-  logic               model_preg    [Threads][  NumPregs];
-  logic        [31:0] model_areg    [Threads][2*NumAregs];
-  logic        [31:0] model_vreg    [Threads][  NumVregs] [VectorWords];
-  logic        [31:0] model_acc_low [Threads][   NumAccs] [      Lanes];
-  logic        [ 7:0] model_acc_high[Threads][   NumAccs] [      Lanes];
+  logic        [31:0] model_sreg          [Threads][  NumSregs];
+  logic               model_preg          [Threads][  NumPregs];
+  logic        [31:0] model_areg          [Threads][2*NumAregs];
+  logic        [31:0] model_vreg          [Threads][  NumVregs] [VectorWords];
+  logic        [31:0] model_acc_low       [Threads][   NumAccs] [      Lanes];
+  logic        [ 7:0] model_acc_high      [Threads][   NumAccs] [      Lanes];
   int unsigned        debug_writes;
   int unsigned        cr_writes;
+  int unsigned        min_halted_for = '1;
 
   initial begin
     debug_writes = 0;
@@ -161,6 +162,25 @@ module tb_gj_ctrl;
       debug_writes++;
       if (dbg_word[0]) model_acc_high[dbg_thread][dbg_index[2:0]][dbg_word[5:1]] <= dbg_wdata[7:0];
       else model_acc_low[dbg_thread][dbg_index[2:0]][dbg_word[5:1]] <= dbg_wdata;
+    end
+  end
+
+  // Every debug write lands at least GJ_DBG_HALT_CYCLES cycles after its thread halted, plus the
+  // cycle of the registered write enable
+  int unsigned halted_for[Threads];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (dbg_scalar_we || dbg_agu_we || dbg_vector_we || dbg_acc_we)) begin
+      check(halted_for[dbg_thread] >= header["GJ_DBG_HALT_CYCLES"] + 1, $sformatf(
+            "debug write to thread %0d only %0d cycles after it halted",
+            dbg_thread,
+            halted_for[dbg_thread]
+            ));
+      min_halted_for = (halted_for[dbg_thread] < min_halted_for) ? halted_for[dbg_thread]
+                                                                   : min_halted_for;
+    end
+    for (int t = 0; t < Threads; t++) begin
+      halted_for[t] <= (u_dut.state[t] == 2'd0) ? halted_for[t] + 1 : 0;
     end
   end
 
@@ -635,8 +655,13 @@ module tb_gj_ctrl;
     check(debug_writes == writes_before, "a refused debug start wrote a register");
     check(model_sreg[3][3] == 32'h5000_0303, "running thread 3 register changed");
     apb_expect(thread_reg(3, "GJ_DBG_CTRL"), 32'h0, reg_of("GJ_DBG_BUSY") | reg_of("GJ_DBG_DONE"));
+
+    // An access started right after the halt waits until the thread has been halted long enough
+    $display("debug access right after a halt");
     apb_write(thread_reg(3, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT"));
-    repeat (3) @(posedge clk_i);
+    apb_write(thread_reg(3, "GJ_DBG_CTRL"), reg_of("GJ_DBG_WRITE"));
+    debug_done(3);
+    check(model_sreg[3][3] == 32'h1111_2222, "debug write right after a halt did not land");
     apb_expect(thread_reg(3, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
 
     // An access waits for the thread's replay buffer to empty
@@ -906,6 +931,9 @@ module tb_gj_ctrl;
     rst_ni = 1'b1;
     apb_expect(thread_reg(0, "GJ_STATUS"), status_word(0, 0, 0), StatusFields);
 
+    $display("shortest wait from halt to a debug write: %0d cycles", min_halted_for);
+    check(min_halted_for == header["GJ_DBG_HALT_CYCLES"] + 1,
+          "no debug write waited for the halt to settle");
     $display("%0d errors", errors);
     if (errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
