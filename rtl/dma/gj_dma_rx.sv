@@ -173,9 +173,12 @@ module gj_dma_rx
   end
 
   // Report error responses
+  // The error is reported when the beat is accepted, not when it leaves the
+  // beat stage, because the bank queue can hold that stage for many cycles
+  // while the channel goes on issuing bursts.
   always_comb begin
     error_o = '0;
-    if (beat_advance && beat_error) error_o[beat_id_q] = 1'b1;
+    if (r_ready_o && r_valid_i && r_resp_i[1]) error_o[r_id_i] = 1'b1;
   end
 
   // Slot lists
