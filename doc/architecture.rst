@@ -256,9 +256,11 @@ Memory system
 Each thread has eight protection regions. A region covers the byte
 addresses from its base to its limit, both included, and grants any of read,
 write and execute. Execute is checked against program addresses (the PC) and
-read and write against data addresses. An access is allowed when every byte
-of it lies in some enabled region of the thread that grants the permission.
-Region 0 resets to the whole space with all three permissions.
+read and write against data addresses. A data access is allowed when its
+first and last bytes, each taken modulo the memory size, lie in enabled
+regions of the thread that grant the permission. The bytes between them are
+not checked, so a hole narrower than the access between two regions is not
+seen. Region 0 resets to the whole space with all three permissions.
 
 The data memory sits at address 0 of every thread's data space and wraps
 modulo its size. Line n lives in bank n mod 8. Each bank is a one-port RAM
