@@ -105,6 +105,10 @@ Halt operation   5     HALT
 Soft reset       6     RUN_CTRL soft reset
 ================ ===== ============================================
 
+The fault cause in STATUS bits 6:4 keeps the cause of the last fault until
+the thread faults again or is soft reset. A start, resume or step does not
+clear it, so read it together with the halt reason.
+
 Register access while halted
 ----------------------------
 
