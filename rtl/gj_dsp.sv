@@ -38,7 +38,7 @@ module gj_dsp
   gj_op_t         [    Threads-1:0][   NumSlots-1:0] is_ops;
   gj_binfo_t      [    Threads-1:0]                  is_info;
   logic           [    Threads-1:0]                  is_ready;
-  logic           [    Threads-1:0]                  issue;
+  logic           [    Threads-1:0]                  take;
   gj_op_t         [   NumSlots-1:0]                  rd_op;
   gj_binfo_t      [    Threads-1:0]                  rd_info;
   logic           [    Threads-1:0][            3:0] credit_ret;
@@ -154,7 +154,7 @@ module gj_dsp
       .is_ops_o      (is_ops),
       .is_info_o     (is_info),
       .is_ready_o    (is_ready),
-      .issue_i       (issue),
+      .issue_i       (take),
       .mloss_i       (mloss),
       .mland_i       (mland)
   );
@@ -168,7 +168,7 @@ module gj_dsp
       .is_ops_i     (is_ops),
       .is_info_i    (is_info),
       .is_ready_i   (is_ready),
-      .issue_o      (issue),
+      .take_o       (take),
       .run_i        (run),
       .redirect_i   (redirect),
       .ctl_release_i(ctl_release),

@@ -31,6 +31,7 @@ module gj_sched_props
   localparam int unsigned WaitBits = 8;
   localparam int unsigned Twin[NumSlots] = '{1, 0, 2, 4, 3, 6, 5, 7};
 
+  logic           [ Threads-1:0] take;
   logic           [ Threads-1:0] issue;
   gj_op_t         [NumSlots-1:0] rd_op;
   gj_binfo_t      [ Threads-1:0] rd_info;
@@ -44,7 +45,7 @@ module gj_sched_props
       .is_ops_i     (is_ops_i),
       .is_info_i    (is_info_i),
       .is_ready_i   (is_ready_i),
-      .issue_o      (issue),
+      .take_o       (take),
       .run_i        (run_i),
       .redirect_i   (redirect_i),
       .ctl_release_i(ctl_release_i),
@@ -56,6 +57,9 @@ module gj_sched_props
       .rd_info_o    (rd_info),
       .perf_o       (perf)
   );
+
+  // A killed thread leaves IS but does not issue
+  assign issue = take & ~kill_i;
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -188,6 +192,11 @@ module gj_sched_props
         (is_ready_i[t] && run_i[t] && !redirect_i[t].valid && !blocked_q));
     assert property (@(posedge clk_i) !rst_ni || !issue[t] ||
         free >= CreditBits'(is_info_i[t].num_mem));
+
+    // Take a bundle out of IS only when it would issue but for a kill
+    assert property (@(posedge clk_i) !rst_ni || !take[t] ||
+        (is_ready_i[t] && run_i[t] && !redirect_i[t].valid && !blocked_q &&
+         free >= CreditBits'(is_info_i[t].num_mem)));
 
     // Whole bundle in RD, every operation once
     assert property (@(posedge clk_i) !rst_ni || rd_info[t].valid == issued_q[t]);

@@ -10,7 +10,7 @@ module gj_sched
     input  gj_op_t         [Cfg.threads-1:0][NumSlots-1:0] is_ops_i,
     input  gj_binfo_t      [Cfg.threads-1:0]               is_info_i,
     input  logic           [Cfg.threads-1:0]               is_ready_i,
-    output logic           [Cfg.threads-1:0]               issue_o,
+    output logic           [Cfg.threads-1:0]               take_o,
     input  logic           [Cfg.threads-1:0]               run_i,
     input  gj_redirect_t   [Cfg.threads-1:0]               redirect_i,
     input  logic           [Cfg.threads-1:0]               ctl_release_i,
@@ -56,6 +56,7 @@ module gj_sched
   logic   [   Threads-1:0][   Threads-1:0] order_d;
   logic   [   Threads-1:0][  NumSlots-1:0] need;
   logic   [   Threads-1:0]                 placed;
+  logic   [   Threads-1:0]                 issue;
   logic   [   Threads-1:0][  NumSlots-1:0] phys;
   logic   [   Threads-1:0][  NumPairs-1:0] swap;
   gj_op_t [  NumSlots-1:0]                 rd_op_d;
@@ -188,15 +189,24 @@ module gj_sched
   end
 
   // Drop a thread whose older bundle is killed this cycle
-  assign issue_o = placed & ~kill_i;
+  assign issue  = placed & ~kill_i;
 
-  // Route operations to physical slots
+  // Take a placed bundle out of IS even when it is killed. The late kill then reaches only the
+  // RD valid bits and the counters below, not the IS and DE enables of decode. Every kill halts
+  // its thread until a redirect flushes IS and DE, so the taken bundle is never missed.
+  assign take_o = placed;
+
+  // Route operations to physical slots, and squash the slots of a killed thread
+  logic [NumSlots-1:0] rd_kill;
+
   always_comb begin
     rd_op_d = '0;
+    rd_kill = '0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int t = 0; t < Threads; t++) begin
-        if (issue_o[t] && phys[t][s]) begin
+        if (placed[t] && phys[t][s]) begin
           rd_op_d[s] = (Paired[s] && swap[t][PairOf[s]]) ? is_ops_i[t][Twin[s]] : is_ops_i[t][s];
+          rd_kill[s] = kill_i[t];
         end
       end
     end
@@ -213,8 +223,8 @@ module gj_sched
       rd_valid_q      <= '0;
       rd_info_valid_q <= '0;
     end else begin
-      for (int s = 0; s < NumSlots; s++) rd_valid_q[s] <= rd_op_d[s].valid;
-      rd_info_valid_q <= issue_o;
+      for (int s = 0; s < NumSlots; s++) rd_valid_q[s] <= rd_op_d[s].valid && !rd_kill[s];
+      rd_info_valid_q <= issue;
     end
   end
 
@@ -249,20 +259,20 @@ module gj_sched
     logic [CreditBits-1:0] taken;
     logic [CreditBits-1:0] refund;
 
-    assign taken  = issue_o[t] ? CreditBits'(is_info_i[t].num_mem) : '0;
+    assign taken  = issue[t] ? CreditBits'(is_info_i[t].num_mem) : '0;
     assign refund = kill_i[t] ? CreditBits'(rd_mem_q[t]) + CreditBits'(ex1_mem_q[t]) : '0;
 
     // Count bundles in this window and cycles spent issuable without issuing
     always_comb begin
       if (window_q == '1) begin
         issued_d[t] = '0;
-      end else if (issue_o[t] && issued_q[t] != '1) begin
+      end else if (issue[t] && issued_q[t] != '1) begin
         issued_d[t] = issued_q[t] + WindowBits'(1);
       end else begin
         issued_d[t] = issued_q[t];
       end
 
-      if (issue_o[t] || !eligible[t]) begin
+      if (issue[t] || !eligible[t]) begin
         waited_d[t] = '0;
       end else if (waited_q[t] != '1) begin
         waited_d[t] = waited_q[t] + WindowBits'(1);
@@ -283,7 +293,7 @@ module gj_sched
         // Block behind a control bundle until it commits
         if (redirect_i[t].valid || ctl_release_i[t]) begin
           blocked_q[t] <= 1'b0;
-        end else if (issue_o[t] && is_info_i[t].ctl) begin
+        end else if (issue[t] && is_info_i[t].ctl) begin
           blocked_q[t] <= 1'b1;
         end
 
@@ -304,8 +314,8 @@ module gj_sched
       perf_o <= '0;
     end else begin
       for (int t = 0; t < Threads; t++) begin
-        perf_o.bundle[t]       <= issue_o[t];
-        perf_o.ops[t]          <= issue_o[t] ? is_info_i[t].num_ops : '0;
+        perf_o.bundle[t]       <= issue[t];
+        perf_o.ops[t]          <= issue[t] ? is_info_i[t].num_ops : '0;
         perf_o.sb_stall[t]     <= is_info_i[t].valid && run_i[t] && !blocked_q[t] && !is_ready_i[t];
         perf_o.credit_stall[t] <= is_ready_i[t] && run_i[t] && !blocked_q[t] && !credit_ok[t];
       end
@@ -320,26 +330,26 @@ module gj_sched
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         urgent_wait <= 0;
-      end else if (eligible[t] && urgent_q[t] && !kill_i[t] && !issue_o[t]) begin
+      end else if (eligible[t] && urgent_q[t] && !kill_i[t] && !issue[t]) begin
         urgent_wait <= urgent_wait + 1;
       end else begin
         urgent_wait <= 0;
       end
     end
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o[t] |-> $countones(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue[t] |-> $countones(
         phys[t]
     ) == $countones(
         need[t]
     ));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        issue_o[t] |-> is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t]);
+        issue[t] |-> is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credits_q[t]) <= MemCredits);
     assert property (@(posedge clk_i) disable iff (!rst_ni) urgent_wait < Threads);
 
     for (genvar u = t + 1; u < Threads; u++) begin : g_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          issue_o[t] && issue_o[u] |-> (phys[t] & phys[u]) == '0);
+          issue[t] && issue[u] |-> (phys[t] & phys[u]) == '0);
     end
   end
 

@@ -26,7 +26,7 @@ module gj_issue_unit
 );
 
   gj_op_t [Cfg.threads-1:0][NumSlots-1:0] is_ops;
-  logic   [Cfg.threads-1:0]               issue;
+  logic   [Cfg.threads-1:0]               take;
 
   gj_dec #(
       .Cfg(Cfg)
@@ -40,7 +40,7 @@ module gj_issue_unit
       .is_ops_o      (is_ops),
       .is_info_o     (is_info_o),
       .is_ready_o    (is_ready_o),
-      .issue_i       (issue),
+      .issue_i       (take),
       .mloss_i       (mloss_i),
       .mland_i       (mland_i)
   );
@@ -53,7 +53,7 @@ module gj_issue_unit
       .is_ops_i     (is_ops),
       .is_info_i    (is_info_o),
       .is_ready_i   (is_ready_o),
-      .issue_o      (issue),
+      .take_o       (take),
       .run_i        (run_i),
       .redirect_i   (redirect_i),
       .ctl_release_i(ctl_release_i),

@@ -22,6 +22,7 @@ module tb_issue_dut
     output gj_binfo_t      [Cfg.threads-1:0]               is_info_o,
     output logic           [Cfg.threads-1:0]               is_ready_o,
     output logic           [Cfg.threads-1:0]               issue_o,
+    output logic           [Cfg.threads-1:0]               take_o,
     output gj_op_t         [   NumSlots-1:0]               rd_op_o,
     output gj_binfo_t      [Cfg.threads-1:0]               rd_info_o,
     output gj_sched_perf_t                                 perf_o
@@ -39,7 +40,7 @@ module tb_issue_dut
       .is_ops_o      (is_ops_o),
       .is_info_o     (is_info_o),
       .is_ready_o    (is_ready_o),
-      .issue_i       (issue_o),
+      .issue_i       (take_o),
       .mloss_i       (mloss_i),
       .mland_i       (mland_i)
   );
@@ -52,7 +53,7 @@ module tb_issue_dut
       .is_ops_i     (is_ops_o),
       .is_info_i    (is_info_o),
       .is_ready_i   (is_ready_o),
-      .issue_o      (issue_o),
+      .take_o       (take_o),
       .run_i        (run_i),
       .redirect_i   (redirect_i),
       .ctl_release_i(ctl_release_i),
@@ -64,6 +65,9 @@ module tb_issue_dut
       .rd_info_o    (rd_info_o),
       .perf_o       (perf_o)
   );
+
+  // Issue is a take that no kill drops
+  assign issue_o = take_o & ~kill_i;
 
 endmodule
 
@@ -95,6 +99,7 @@ module tb_issue_core
   gj_binfo_t      [    Threads-1:0]               is_info;
   logic           [    Threads-1:0]               is_ready;
   logic           [    Threads-1:0]               issue;
+  logic           [    Threads-1:0]               take;
   gj_op_t         [   NumSlots-1:0]               rd_op;
   gj_binfo_t      [    Threads-1:0]               rd_info;
   gj_sched_perf_t                                 perf;
@@ -119,6 +124,7 @@ module tb_issue_core
       .is_info_o     (is_info),
       .is_ready_o    (is_ready),
       .issue_o       (issue),
+      .take_o        (take),
       .rd_op_o       (rd_op),
       .rd_info_o     (rd_info),
       .perf_o        (perf)
@@ -158,6 +164,7 @@ module tb_issue_core
   int                count_loss;
   int                count_land;
   int                count_kill;
+  int                count_take_kill;
   int                count_ctl;
   int                count_redirect;
   int                count_fault_records;
@@ -490,6 +497,8 @@ module tb_issue_core
     bit         seen_slot [NumSlots];
     tb_bundle_t now_issued[ Threads];
     bit         now_issue [ Threads];
+    tb_bundle_t now_taken [ Threads];
+    bit         now_take  [ Threads];
 
     // RD registers hold last cycle's issue on physical slots
     rd_count = 0;
@@ -644,6 +653,22 @@ module tb_issue_core
       end else begin
         now_issue[t] = 1'b0;
       end
+
+      // A bundle taken in a kill cycle leaves IS like an issued one and never reaches RD
+      now_take[t] = take[t] && !issue[t];
+      if (now_take[t]) begin
+        if (!kill[t]) begin
+          fail($sformatf("thread %0d took a bundle without issue or kill", t));
+        end else if (!head_in_is) begin
+          fail($sformatf("thread %0d took a bundle with nothing in IS", t));
+        end else if (!(ready && run[t] && !blocked[t] && credits[t] >= mem_ops(head) &&
+                       !redirect[t].valid)) begin
+          fail($sformatf("thread %0d pc %h taken under kill but not issuable", t, head.pc));
+        end else begin
+          now_taken[t] = handed[t].pop_front();
+          count_take_kill++;
+        end
+      end
     end
 
     // Apply this cycle's events to the reference, as registered at the clock edge
@@ -665,6 +690,22 @@ module tb_issue_core
         redirect_events.push_back('{cycle + pick(2, 12), t});
       end
       credits[t] += int'(credit_ret[t]) + refund;
+
+      // Scoreboard entries of a killed take count down like those of a killed issue
+      if (now_take[t] && !now_taken[t].illegal && now_taken[t].fe_fault == FaultNone) begin
+        tb_bundle_t b;
+        b = now_taken[t];
+        for (int i = 0; i < b.num_ops; i++) begin
+          for (int j = 0; j < b.ops[i].num_dst; j++) begin
+            int k;
+            k = b.ops[i].dst[j];
+            land_cycle[t][k] = cycle + 2 + b.ops[i].lat[j];
+            load_pending[t][k] = b.ops[i].load[j];
+            load_issue[t][k] = cycle;
+          end
+        end
+      end
+
       if (now_issue[t]) begin
         tb_bundle_t b;
         b = now_issued[t];
@@ -862,11 +903,12 @@ module tb_issue_core
     end
     $display("[random] %0d losses, %0d landings, %0d kills, %0d control bundles, %0d redirects",
              count_loss, count_land, count_kill, count_ctl, count_redirect);
+    $display("[random] %0d bundles taken from IS in a kill cycle", count_take_kill);
     $display("[random] %0d fault records, %0d steered operations, %0d cycles waiting for credits",
              count_fault_records, count_steered, count_credit_wait);
     if (count_loss == 0 || count_land == 0 || count_kill == 0 || count_ctl == 0 ||
         count_redirect == 0 || count_fault_records == 0 || count_steered == 0 ||
-        count_credit_wait == 0) begin
+        count_credit_wait == 0 || count_take_kill == 0) begin
       fail("the random mix missed a kind of event");
     end
   endtask
