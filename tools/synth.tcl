@@ -21,7 +21,88 @@ proc list_files {path} {
   return $files
 }
 
+# Read the path groups of the constraints as name and endpoint query
+proc read_groups {sdc} {
+  set groups {}
+  set handle [open $sdc]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {![string match "group_path *" $line]} {
+      continue
+    }
+    if {![regexp {^group_path -name (\S+) -to \[((?:get_cells|get_pins|all_outputs|all_registers)[^\]]*)\]$} \
+          $line -> name query]} {
+      error "cannot read the path group line: $line"
+    }
+    lappend groups $name $query
+  }
+  close $handle
+  return $groups
+}
+
+# Pull start, end and slack out of one path report
+proc read_path {path} {
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  if {![regexp -line {^Endpoint (\S+), slack (\S+)} $text -> endpoint slack]
+      || ![regexp -line {^Startpoint (\S+),} $text -> startpoint]} {
+    error "no timed path in $path"
+  }
+  return [list $slack $startpoint $endpoint]
+}
+
+# Worst setup slack and worst path of every group, and of the paths each group starts
+proc report_groups {sdc prefix} {
+  set groups [read_groups $sdc]
+  if {[llength $groups] == 0} {
+    puts "no path groups in $sdc"
+    return
+  }
+  file mkdir $prefix.groups
+  set table [open $prefix.groups.rpt w]
+  puts $table [format "%-12s %9s %12s %12s  %s" group endpoints slack_to slack_from "worst path to the group"]
+  set missing {}
+  set grouped [dict create]
+  foreach {name query} $groups {
+    set ends [eval $query]
+    if {[llength $ends] == 0} {
+      lappend missing $name
+      continue
+    }
+    foreach cell $ends {
+      dict set grouped [get_full_name $cell] 1
+    }
+    report_checks -path_delay max -to $ends > $prefix.groups/$name.to.rpt
+    lassign [read_path $prefix.groups/$name.to.rpt] slack startpoint endpoint
+    set from "-"
+    if {![string match "all_outputs*" $query]} {
+      report_checks -path_delay max -from $ends > $prefix.groups/$name.from.rpt
+      set from [format "%.1f" [lindex [read_path $prefix.groups/$name.from.rpt] 0]]
+    }
+    puts $table [format "%-12s %9d %12.1f %12s  %s -> %s" $name [llength $ends] $slack $from \
+                   $startpoint $endpoint]
+    puts "group $name: worst setup slack $slack from $startpoint to $endpoint"
+  }
+  close $table
+  if {[llength $missing] > 0} {
+    error "path groups with no endpoint in the netlist: $missing"
+  }
+
+  # Fail on a register that no group holds, such as one of a unit without a group
+  set loose {}
+  foreach cell [all_registers -cells] {
+    if {![dict exists $grouped [get_full_name $cell]]} {
+      lappend loose [get_full_name $cell]
+    }
+  }
+  if {[llength $loose] > 0} {
+    error "[llength $loose] registers in no path group, first [lrange $loose 0 4]"
+  }
+}
+
 # Read cells, then the design with the RAM macros
+set_thread_count [expr {[info exists ::env(GJ_THREADS)] ? $::env(GJ_THREADS) : 1}]
 foreach lib $::env(GJ_LIBS) {
   read_liberty $lib
 }
@@ -41,3 +122,4 @@ set slack_file [open $out_dir/$top.slack.rpt w]
 puts $slack_file "worst_setup_slack [worst_slack -max]"
 close $slack_file
 report_checks -path_delay max > $out_dir/$top.timing.rpt
+report_groups $sdc $out_dir/$top

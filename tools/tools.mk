@@ -21,7 +21,8 @@ SYNTH_LIBS := \
   $(ASAP7_DIR)/lib/NLDM/fakeram7_256x256.lib \
   $(ASAP7_DIR)/lib/NLDM/fakeram_512x8.lib \
   $(ASAP7_DIR)/lib/NLDM/fakeregfile_32x46.lib
-synth_cmd = GJ_LIBS="$(SYNTH_LIBS)" gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+SYNTH_THREADS ?= 2
+synth_cmd = GJ_LIBS="$(SYNTH_LIBS)" GJ_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # Place and route and equivalence are not scripted yet
 PNR_TOOLS := laypnr eqcheck
