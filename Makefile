@@ -81,7 +81,7 @@ synth:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts for the ASAP7 libraries))
 	@mkdir -p $(BUILD)/synth
 	$(call synth_cmd,gj_dsp,rtl/gj_large.f,syn/gj_dsp.sdc,$(BUILD)/synth) > $(BUILD)/synth/gj_dsp.log
-	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt
+	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 pnr:
 	@echo "pnr: place and route is not written yet" >&2

@@ -29,3 +29,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 
 # Reset is released by the synchronizer at the top
 set_false_path -from [get_ports rst_ni]
+
+# One path group per instance
+group_path -name u_dec -to [get_cells u_dec.*]
+group_path -name u_sched -to [get_cells u_sched.*]
+group_path -name outputs -to [all_outputs]
