@@ -22,8 +22,7 @@ SYNTH_LIBS := \
   $(ASAP7_DIR)/lib/NLDM/fakeram_512x8.lib \
   $(ASAP7_DIR)/lib/NLDM/fakeregfile_32x46.lib
 SYNTH_THREADS ?= 2
-synth_cmd = GJ_LIBS="$(SYNTH_LIBS)" GJ_THREADS=$(SYNTH_THREADS) \
-  gatesyn -checkpoint $(4)/checkpoint tools/synth.tcl $(1) $(2) $(3) $(4)
+synth_cmd = GJ_LIBS="$(SYNTH_LIBS)" GJ_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # Place and route and equivalence are not scripted yet
 PNR_TOOLS := laypnr eqcheck
