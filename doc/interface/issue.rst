@@ -22,7 +22,7 @@ Ports
    ``is_ops_o``         out    ``gj_op_t [T][8]``               decoded IS bundle on its encoded slots
    ``is_info_o``        out    ``gj_binfo_t [T]``               record of the IS bundle
    ``is_ready_o``       out    ``logic [T]``                    IS bundle valid with every operand ready, from registers only
-   ``issue_i``          in     ``logic [T]``                    the IS bundle issues this cycle
+   ``issue_i``          in     ``logic [T]``                    the IS bundle leaves IS this cycle (``take_o``)
    ``mloss_i``          in     ``gj_mdest_t [2]``               new loads that lost in EX2, registered here
    ``mland_i``          in     ``gj_mdest_t [4]``               replayed loads granted a lane this cycle
    ==================== ====== ================================ ==========================================================
@@ -35,7 +35,7 @@ Ports
    ``is_ops_i``         in     ``gj_op_t [T][8]``               IS bundles from decode
    ``is_info_i``        in     ``gj_binfo_t [T]``               their records
    ``is_ready_i``       in     ``logic [T]``                    their readiness
-   ``issue_o``          out    ``logic [T]``                    combinational, the thread's bundle issues this cycle
+   ``take_o``           out    ``logic [T]``                    combinational, the thread's bundle leaves IS this cycle
    ``run_i``            in     ``logic [T]``                    the control unit lets the thread issue
    ``redirect_i``       in     ``gj_redirect_t [T]``            clears the control block, no issue in that cycle
    ``ctl_release_i``    in     ``logic [T]``                    clears the control block
@@ -57,6 +57,13 @@ cycle takes one bundle every cycle. Otherwise the raw bundle waits in DE and
 is decoded when IS frees. ``bundle_ready_o`` is high exactly when DE is empty,
 so it never depends on ``issue_i`` in the same cycle. A bundle offered in a
 redirect cycle is not taken.
+
+``issue_i`` of decode is the scheduler's ``take_o``, which is high when the
+thread's bundle is placed, even in a cycle in which ``kill_i[t]`` drops it.
+A killed bundle therefore leaves IS but never reaches RD. Every kill halts its
+thread until a redirect flushes DE and IS, so the bundles behind it never
+issue either way. This keeps the late kill away from the IS and DE register
+enables.
 
 Decoded operations
 ------------------
@@ -140,7 +147,8 @@ and sets the landing to g+3, so a consumer can issue in g+1. Latency-honoring
 code therefore never waits, and a consumer of a lost load issues exactly one
 cycle after its replay's grant. MFCR of GOLDX1 or GOLDX2 reads the Gold state
 in EX1 through the Gold generator's bypass, so it follows the rule for a source
-read in EX1. A killed bundle's entries are left to count out.
+read in EX1. A killed bundle's entries are left to count out, also those of a
+bundle taken from IS in the kill cycle.
 
 Control registers other than the Gold state are not tracked. An MFCR of
 STATUS can therefore miss a saturation flag that a VRD less than three
@@ -154,7 +162,9 @@ is not blocked by a control bundle, it holds at least ``num_mem`` credits and
 no redirect arrives in the same cycle. A bundle with ``ctl`` blocks its thread
 from the next cycle. ``ctl_release_i`` or ``redirect_i`` in cycle r clears the
 block, and the thread can issue again in r+1. When ``kill_i[t]`` is asserted
-the thread issues nothing in that cycle.
+the thread issues nothing in that cycle. Its placed bundle still takes its
+slots, and ``take_o[t]`` is high, but the RD valid bits of those slots and
+``rd_info_o[t].valid`` stay low, and the bundle takes no credits.
 
 Priority
 ~~~~~~~~
