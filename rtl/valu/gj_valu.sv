@@ -144,17 +144,18 @@ module gj_valu
   gj_valu_gold #(
       .Cfg(Cfg)
   ) u_gold (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .kill_i      (kill_i),
-      .ex1_ggen_i  (ex1_fire && ex1_q.opc == ValGgen),
-      .ex1_ginit_i (ex1_fire && ex1_q.opc == ValGinit),
-      .ex1_gjmp_i  (ex1_fire && ex1_q.opc == ValGjmp),
-      .ex1_thread_i(ex1_q.thread),
-      .ex1_sa_i    (ex1_sa_i[Slot][GoldRegBits-1:0]),
-      .ex1_bits_o  (gold_bits),
-      .crw_i       (crw_i),
-      .gold_o      (gold_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_i       (kill_i),
+      .ex1_ggen_i   (ex1_fire && ex1_q.opc == ValGgen),
+      .ex1_ginit_i  (ex1_fire && ex1_q.opc == ValGinit),
+      .ex1_init_op_i(ex1_q.opc == ValGinit),
+      .ex1_gjmp_i   (ex1_fire && ex1_q.opc == ValGjmp),
+      .ex1_thread_i (ex1_q.thread),
+      .ex1_sa_i     (ex1_sa_i[Slot][GoldRegBits-1:0]),
+      .ex1_bits_o   (gold_bits),
+      .crw_i        (crw_i),
+      .gold_o       (gold_o)
   );
 
   // Compute latency-1 lanes

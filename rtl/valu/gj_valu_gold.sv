@@ -13,6 +13,7 @@ module gj_valu_gold
     input  logic    [    Threads-1:0]       kill_i,
     input  logic                            ex1_ggen_i,
     input  logic                            ex1_ginit_i,
+    input  logic                            ex1_init_op_i,
     input  logic                            ex1_gjmp_i,
     input  logic    [ ThreadBits-1:0]       ex1_thread_i,
     input  logic    [GoldRegBits-1:0]       ex1_sa_i,
@@ -101,11 +102,12 @@ module gj_valu_gold
     ggen_q.state  <= advance(ex1_state, GgenStep);
   end
 
-  // Load the jump pipeline
+  // Load the jump pipeline. The start state is chosen by the opcode alone, so that the
+  // late kill and guard reach only the valid bit and not the jump chain behind the choice.
   always_comb begin
     jump_valid_d[0]  = (ex1_ginit_i || ex1_gjmp_i) && !kill_i[TidBits'(ex1_thread_i)];
     jump_d[0].thread = ex1_thread_i;
-    if (ex1_ginit_i) begin
+    if (ex1_init_op_i) begin
       jump_d[0].count = CountBits'(GoldNc);
       jump_d[0].state = '{x2: ex1_sa_i, x1: InitX1};
     end else begin
