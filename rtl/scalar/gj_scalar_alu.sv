@@ -21,9 +21,6 @@ module gj_scalar_alu
     output gj_swb_t                   mul_wb_o
 );
 
-  localparam int unsigned HalfBits = 17;
-  localparam int unsigned ProductBits = 2 * HalfBits;
-
   logic    [MaxThreads-1:0] kill;
   logic                     go;
   gj_sop_e                  opcode;
@@ -151,25 +148,26 @@ module gj_scalar_alu
   assign alu_wb_o = '{valid: alu_valid_q, thread: thread_q, idx: dest_q, data: result_q};
   assign pwb_o = '{valid: pred_valid_q, thread: thread_q, idx: dest_q[2:0], data: pred_data_q};
 
-  // Form partial products in EX1
-  logic signed [HalfBits-1:0] a_low;
-  logic signed [HalfBits-1:0] a_high;
-  logic signed [HalfBits-1:0] b_low;
-  logic signed [HalfBits-1:0] b_high;
+  // Form byte partial products in EX1, signed in the top byte only. Bytes rather than
+  // halves keep the operand bypass and the products within one cycle.
+  logic signed [3:0][8:0] a_byte;
+  logic signed [3:0][8:0] b_byte;
 
-  assign a_low  = {1'b0, sa_i[15:0]};
-  assign a_high = {sa_i[31], sa_i[31:16]};
-  assign b_low  = {1'b0, sb_i[15:0]};
-  assign b_high = {sb_i[31], sb_i[31:16]};
+  for (genvar i = 0; i < 4; i++) begin : g_byte
+    if (i == 3) begin : g_top
+      assign a_byte[i] = {sa_i[31], sa_i[31:24]};
+      assign b_byte[i] = {sb_i[31], sb_i[31:24]};
+    end else begin : g_low
+      assign a_byte[i] = {1'b0, sa_i[8*i+:8]};
+      assign b_byte[i] = {1'b0, sb_i[8*i+:8]};
+    end
+  end
 
-  logic                          mul_valid_q;
-  logic                          mul_high_q;
-  logic        [ ThreadBits-1:0] mul_thread_q;
-  logic        [            4:0] mul_dest_q;
-  logic signed [ProductBits-1:0] pp_low_low_q;
-  logic signed [ProductBits-1:0] pp_low_high_q;
-  logic signed [ProductBits-1:0] pp_high_low_q;
-  logic signed [ProductBits-1:0] pp_high_high_q;
+  logic                           mul_valid_q;
+  logic                           mul_high_q;
+  logic        [ThreadBits-1:0]   mul_thread_q;
+  logic        [           4:0]   mul_dest_q;
+  logic signed [3:0][3:0][17:0]   pp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,21 +179,28 @@ module gj_scalar_alu
 
   always_ff @(posedge clk_i) begin
     if (go && is_mul) begin
-      mul_high_q     <= opcode == SopMulh;
-      mul_thread_q   <= thread_i;
-      mul_dest_q     <= d_i;
-      pp_low_low_q   <= a_low * b_low;
-      pp_low_high_q  <= a_low * b_high;
-      pp_high_low_q  <= a_high * b_low;
-      pp_high_high_q <= a_high * b_high;
+      mul_high_q   <= opcode == SopMulh;
+      mul_thread_q <= thread_i;
+      mul_dest_q   <= d_i;
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          pp_q[i][j] <= $signed(a_byte[i]) * $signed(b_byte[j]);
+        end
+      end
     end
   end
 
   // Sum partial products in EX2
   logic signed [63:0] product;
 
-  assign product = 64'(pp_low_low_q) + (64'(pp_low_high_q) <<< 16) + (64'(pp_high_low_q) <<< 16) +
-      (64'(pp_high_high_q) <<< 32);
+  always_comb begin
+    product = '0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        product += 64'($signed(pp_q[i][j])) <<< (8 * (i + j));
+      end
+    end
+  end
 
   // Drop a multiply killed in EX2
   logic                  mul_wb_valid_q;
