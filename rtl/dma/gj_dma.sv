@@ -176,10 +176,13 @@ module gj_dma
     end
   end
 
-  assign ar_take = ar_pick_valid && slot_free && (!ar_valid_q || axi_rsp_i.ar_ready);
+  // Take a new request only into an empty address register. The ready of the bus arrives
+  // late and would otherwise reach the channel state through the pick, at the cost of one
+  // idle cycle between requests of a direction.
+  assign ar_take = ar_pick_valid && slot_free && !ar_valid_q;
   assign aw_take = aw_pick_valid && writes_q < ($clog2(
       DmaMaxWrites
-  ) + 1)'(DmaMaxWrites) && !tx_full && (!aw_valid_q || axi_rsp_i.aw_ready);
+  ) + 1)'(DmaMaxWrites) && !tx_full && !aw_valid_q;
 
   always_comb begin
     offer_take = '0;

@@ -192,8 +192,10 @@ module gj_dma_chan
   assign bad_desc = sys_addr_q[1:0] != 2'b00 || local_addr_q[1:0] != 2'b00 ||
       row_len_q[1:0] != 2'b00 || sys_stride_q[1:0] != 2'b00 || local_stride_q[1:0] != 2'b00 ||
       row_len_q == '0 || row_count_q == '0;
-  assign local_end = (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(extent_q) +
-      (LocalBits + 17)'(row_len_q);
+  // The extent holds every row's stride, and the last stride comes off here, to keep the
+  // decrement out of the multiply. A row count of 0 is caught by bad_desc either way.
+  assign local_end = (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(extent_q) -
+      (LocalBits + 17)'(local_stride_q) + (LocalBits + 17)'(row_len_q);
 
   // Size the next burst
   assign sys_off = cur_sys_q[OffBits-1:0];
@@ -285,7 +287,7 @@ module gj_dma_chan
       cur_local_q <= local_addr_q;
       row_local_q <= local_addr_q;
       row_left_q  <= row_len_q;
-      extent_q    <= (LocalBits + 16)'(row_count_q - 16'd1) * (LocalBits + 16)'(local_stride_q);
+      extent_q    <= (LocalBits + 16)'(row_count_q) * (LocalBits + 16)'(local_stride_q);
     end else if (load_offer) begin
       if (row_end) begin
         cur_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
