@@ -1,0 +1,3 @@
+rtl/gj_pkg.sv
+-f rtl/common/common.f
+-f rtl/scalar/scalar.f
