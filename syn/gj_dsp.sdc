@@ -21,20 +21,21 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # The reset input feeds only the reset synchronizer, whose release is timed inside the block
 set_false_path -from [get_ports rst_ni]
 
-# One path group per unit instance, each ending at the unit's registers and RAM macros
-group_path -name u_rst_sync -to [get_cells u_rst_sync.*]
-group_path -name u_fetch -to [get_cells u_fetch.*]
-group_path -name u_dec -to [get_cells u_dec.*]
-group_path -name u_sched -to [get_cells u_sched.*]
-group_path -name u_scalar -to [get_cells u_scalar.*]
-group_path -name u_agu -to [get_cells u_agu.*]
-group_path -name u_vrf -to [get_cells u_vrf.*]
-group_path -name u_vmac -to [get_cells u_vmac.*]
-group_path -name u_valu -to [get_cells u_valu.*]
-group_path -name u_lsu -to [get_cells u_lsu.*]
-group_path -name u_dma -to [get_cells u_dma.*]
-group_path -name u_host -to [get_cells u_host.*]
-group_path -name u_ctrl -to [get_cells u_ctrl.*]
+# One path group per unit instance, each ending at the unit's registers and RAM macros.
+# The leading wildcard also finds the instances under the small build's wrapper.
+group_path -name u_rst_sync -to [get_cells *u_rst_sync.*]
+group_path -name u_fetch -to [get_cells *u_fetch.*]
+group_path -name u_dec -to [get_cells *u_dec.*]
+group_path -name u_sched -to [get_cells *u_sched.*]
+group_path -name u_scalar -to [get_cells *u_scalar.*]
+group_path -name u_agu -to [get_cells *u_agu.*]
+group_path -name u_vrf -to [get_cells *u_vrf.*]
+group_path -name u_vmac -to [get_cells *u_vmac.*]
+group_path -name u_valu -to [get_cells *u_valu.*]
+group_path -name u_lsu -to [get_cells *u_lsu.*]
+group_path -name u_dma -to [get_cells *u_dma.*]
+group_path -name u_host -to [get_cells *u_host.*]
+group_path -name u_ctrl -to [get_cells *u_ctrl.*]
 
 # Paths that leave the block
 group_path -name outputs -to [all_outputs]
