@@ -10,11 +10,12 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Every input comes from a register, except memory faults and replay state, which follow the
-# load-store unit's bank arbitration and override the early budget
-set late_ports [get_ports {mfault_i* replay_empty_i*}]
-
+# Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
+
+# Memory faults and replay state follow bank arbitration in EX2, and the bus ports come from
+# outside the block
+set late_ports [get_ports {mfault_i* replay_empty_i* apb_req_i* irq_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
