@@ -392,8 +392,8 @@ package gj_gen_pkg;
     endfunction
 
     // One load, store or address operation
-    function automatic bit mem_op(gj_slot_e slot, ref word_t ops[$], ref int unsigned writes[$],
-                                  ref int unsigned lats[$]);
+    virtual function automatic bit mem_op(gj_slot_e slot, ref word_t ops[$],
+                                          ref int unsigned writes[$], ref int unsigned lats[$]);
       int          areg;
       int          reg_num;
       int unsigned kind = pick(10);
