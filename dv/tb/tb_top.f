@@ -6,9 +6,11 @@ dv/tb/gj_tests_pkg.sv
 dv/tb/gj_kernels_pkg.sv
 dv/tb/gj_sys_tests_pkg.sv
 dv/tb/gj_debug_tests_pkg.sv
+dv/tb/gj_lsu_tests_pkg.sv
 dv/bfm/gj_axi_mem_bfm.sv
 dv/bfm/gj_axi_host_bfm.sv
 dv/bfm/gj_apb_bfm.sv
 dv/bfm/gj_irq_bfm.sv
 dv/tb/gj_trace_mon.sv
+dv/tb/gj_lsu_mon.sv
 dv/tb/tb_top.sv

@@ -138,6 +138,14 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  gj_lsu_mon #(
+      .Threads (Threads),
+      .VecBytes(VecBytes)
+  ) u_lsu_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   function automatic void fail(string what);
     errors++;
     $error("%s", what);
@@ -480,6 +488,48 @@ module tb_top;
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
+  // Load-store window cases, with commit and bank write cycles from the window monitor
+  class tb_lsu_probe extends gj_lsu_tests_pkg::gj_lsu_probe;
+    virtual function void clear();
+      u_lsu_mon.clear();
+    endfunction
+
+    virtual function void commits(input int unsigned thread, output longint unsigned cycles[$],
+                                  output logic [15:0] pcs[$]);
+      cycles = u_lsu_mon.commit_cycles[thread];
+      pcs    = u_lsu_mon.commit_pcs[thread];
+    endfunction
+
+    virtual function void stores(input int unsigned thread, output longint unsigned cycles[$],
+                                 output int unsigned lines[$], output logic [63:0] masks[$]);
+      cycles = u_lsu_mon.store_cycles[thread];
+      lines  = u_lsu_mon.store_lines[thread];
+      masks  = u_lsu_mon.store_masks[thread];
+    endfunction
+
+    virtual function void memory_pace(int unsigned latency_min, int unsigned latency_max);
+      u_mem.aw_ready_pct = 100;
+      u_mem.w_ready_pct  = 100;
+      u_mem.ar_ready_pct = 100;
+      u_mem.r_valid_pct  = 100;
+      u_mem.b_valid_pct  = 100;
+      u_mem.latency_min  = latency_min;
+      u_mem.latency_max  = latency_max;
+    endfunction
+  endclass
+
+  task automatic run_lsu(string name, int seed);
+    tb_sys_env   env = new();
+    tb_lsu_probe probe = new();
+    bit          known;
+    gj_lsu_tests_pkg::run_lsu_test(name, env, probe, seed, known);
+    if (!known) begin
+      $error("no load-store case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
   // Kernel cases and the performance targets
 
   task automatic thread_reg_read(int unsigned thread, logic [15:0] offset,
@@ -767,6 +817,15 @@ module tb_top;
     end
     if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
       run_debug(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (name.len() > 4 && name.substr(0, 3) == "lsu_") begin
+      run_lsu(name, seed);
       if (errors != 0) begin
         $error("%0d errors", errors);
         $fatal(1, "TEST FAILED");
