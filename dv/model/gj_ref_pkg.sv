@@ -216,19 +216,23 @@ package gj_ref_pkg;
       endcase
     endfunction
 
-    // Region check over every byte of an access
-    function automatic bit permitted(logic [31:0] addr, int unsigned bytes, int unsigned kind);
-      for (int unsigned k = 0; k < bytes; k++) begin
-        logic [31:0] at = addr + k;
-        bit          ok = 1'b0;
-        foreach (regions[i]) begin
-          bit grant;
-          grant = (kind == 0) ? regions[i].read : (kind == 1) ? regions[i].write : regions[i].exec;
-          if (regions[i].enable && grant && at >= regions[i].base && at <= regions[i].limit)
-            ok = 1'b1;
-        end
-        if (!ok) return 1'b0;
+    // Region check of one byte address
+    function automatic bit granted(logic [31:0] at, int unsigned kind);
+      foreach (regions[i]) begin
+        bit grant;
+        grant = (kind == 0) ? regions[i].read : (kind == 1) ? regions[i].write : regions[i].exec;
+        if (regions[i].enable && grant && at >= regions[i].base && at <= regions[i].limit)
+          return 1'b1;
       end
+      return 1'b0;
+    endfunction
+
+    // Region check of a bundle over every byte, and of a data access on its first and last
+    // bytes taken modulo the memory size, as the ISA's load-store section says
+    function automatic bit permitted(logic [31:0] addr, int unsigned bytes, int unsigned kind);
+      if (kind != 2)
+        return granted(addr % dmem_bytes, kind) && granted((addr + bytes - 1) % dmem_bytes, kind);
+      for (int unsigned k = 0; k < bytes; k++) if (!granted(addr + k, kind)) return 1'b0;
       return 1'b1;
     endfunction
 
