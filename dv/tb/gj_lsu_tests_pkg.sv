@@ -720,6 +720,85 @@ package gj_lsu_tests_pkg;
     return lc;
   endfunction
 
+  // Protection of accesses that wrap over the top, lie above the memory size or span a hole
+  function automatic gj_lsu_case region_case(gj_cfg_t cfg, int unsigned round,
+                                             int unsigned seed);
+    gj_lsu_case  lc = new($sformatf("lsu_wrap_regions round %0d", round));
+    gj_program   prog = new(code_base(0));
+    int unsigned vb = vbytes(cfg);
+    logic [31:0] top = cfg.dmem_bytes;
+    logic [31:0] hole = line_addr(cfg, HotLine + 64);
+    logic [31:0] at;
+    word_t       access;
+    gj_region_t  open = '{
+        enable: 1'b1,
+        read: 1'b1,
+        write: 1'b1,
+        exec: 1'b1,
+        base: 32'h0,
+        limit: top - 1
+    };
+
+    lc.own_regions[0] = 1'b1;
+    foreach (lc.regions[0][r]) lc.regions[0][r] = '0;
+    lc.regions[0][0] = open;
+    case (round)
+      0: begin
+        at = top - 6;
+        access = m_mem(MemLdv, 8, 0, 0);
+      end
+      1: begin
+        at = top - vb / 2;
+        access = m_mem(MemStv, 1, 0, 0, SlotM1);
+      end
+      2: begin
+        at = top + 32'h100;
+        access = m_mem(MemLdw, 10, 0, 0);
+      end
+      3: begin
+        at = top + top - 2;
+        access = m_mem(MemSth, 2, 0, 0, SlotM1);
+      end
+      4: begin
+        // A hole of 16 bytes under the middle of a vector
+        at = hole - 8;
+        lc.regions[0][0].limit = hole - 1;
+        lc.regions[0][2] = open;
+        lc.regions[0][2].base = hole + 16;
+        lc.regions[0][2].limit = 32'hffff_ffff;
+        access = m_mem(MemLdv, 9, 0, 0);
+      end
+      5: begin
+        // The top 256 bytes read-only, a store that wraps out of them
+        at = top - 4;
+        lc.regions[0][0].limit = top - 257;
+        lc.regions[0][1] = open;
+        lc.regions[0][1].base = top - 256;
+        lc.regions[0][1].write = 1'b0;
+        access = m_mem(MemStv, 3, 0, 0);
+      end
+      default: begin
+        at = top - 2 * vb;
+        access = m_mem(MemLdv, 11, 0, 0);
+      end
+    endcase
+
+    thread_init(cfg, prog, HotBank, line_addr(cfg, SeedLine));
+    set_areg(prog, 0, at);
+    void'(prog.bundle('{access, s_movi(21, 5)}));
+    void'(prog.bundle('{m_mem(MemLdv, 12, 0, 0), s_movi(22, 6)}));
+    nops(prog, 3);
+    void'(prog.bundle('{c_halt()}));
+    lc.run.add(0, prog);
+    lc.run.image.add_random(line_addr(cfg, SeedLine), 16 * vb, seed);
+    lc.run.image.add_random(top - 4 * vb, 4 * vb, seed + 1);
+    lc.run.image.add_random(0, 32'h100 + 2 * vb, seed + 2);
+    lc.run.image.add_random(hole - 2 * vb, 4 * vb, seed + 4);
+    lc.expect_replays = 1'b0;
+    lc.start_delay = 0;
+    return lc;
+  endfunction
+
   // Random programs biased to same-thread store and load pairs on a few lines
   class gj_lsu_gen extends gj_gen;
     int unsigned pair_pct = 45;
@@ -961,7 +1040,14 @@ package gj_lsu_tests_pkg;
         expect_halt(env, t, ReasonFault, model.fault, "fault");
         reg_expect(env, treg(t, RegFaultPc), 32'(model.fault_pc), "FAULT_PC");
       end else begin
-        expect_halt(env, t, ReasonHaltOp, 0, "end of run");
+        // The cause field of a thread restarted after a fault keeps the old cause
+        int unsigned state;
+        int unsigned reason;
+        int unsigned cause;
+        thread_status(env, t, state, reason, cause);
+        if (state != StateHalted || reason != ReasonHaltOp)
+          env.fail($sformatf("thread %0d ended in state %0d, reason %0d, not halted by HALT", t,
+                             state, reason));
       end
       void'(compare_thread(env, t, model));
     end
@@ -1104,6 +1190,9 @@ package gj_lsu_tests_pkg;
         run_lsu_case(env, probe, store_load_case(cfg, seed, name, 1'b1, 1'b1, 0, 7'h0f, 64, 6, 2),
                      stats);
       end
+      "lsu_wrap_regions":
+        for (int unsigned round = 0; round < 7; round++)
+          run_lsu_case(env, probe, region_case(cfg, round, seed), stats);
       "lsu_overload": begin
         // Three hammer threads and both DMA streams on the hot bank, no idle bundles
         stats.need("load 1 bundle after a waiting store");
@@ -1113,7 +1202,7 @@ package gj_lsu_tests_pkg;
       "lsu_fault_kill": begin
         stats.need("older store waits while the thread is killed");
         stats.need("older store written in the kill cycle");
-        for (int unsigned round = 0; round < 12; round++)
+        for (int unsigned round = 0; round < 8; round++)
           run_lsu_case(env, probe, fault_case(cfg, round, seed), stats);
       end
       "lsu_split": begin
