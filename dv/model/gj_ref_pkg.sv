@@ -283,8 +283,8 @@ package gj_ref_pkg;
           sat        = value[0];
           irq_enable = value[1];
         end
-        CrEpc: epc = value;
-        CrCause: cause = value;
+        CrEpc: epc = {16'h0, value[15:0]};
+        CrCause: cause = {27'h0, value[4:0]};
         CrImask: imask = value;
         CrGoldX1: gold_x1 = value[30:0];
         CrGoldX2: gold_x2 = value[30:0];
