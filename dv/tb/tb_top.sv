@@ -530,6 +530,18 @@ module tb_top;
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
+  // Register access cases of halted threads
+  task automatic run_regs(string name, int seed);
+    tb_sys_env env = new();
+    bit        known;
+    gj_regs_tests_pkg::run_regs_test(name, env, seed, known);
+    if (!known) begin
+      $error("no register access case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
   // Kernel cases and the performance targets
 
   task automatic thread_reg_read(int unsigned thread, logic [15:0] offset,
@@ -817,6 +829,15 @@ module tb_top;
     end
     if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
       run_debug(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (name.len() > 5 && name.substr(0, 4) == "regs_") begin
+      run_regs(name, seed);
       if (errors != 0) begin
         $error("%0d errors", errors);
         $fatal(1, "TEST FAILED");
