@@ -397,7 +397,10 @@ package gj_lsu_tests_pkg;
     // Warm up with traffic on the bank
     for (int unsigned b = 0; b < 4 + round % 3; b++)
     void'(prog.bundle(
-        '{m_mem(MemLdv, 8 + b % 4, 1 + b % 5, 0, SlotM0), m_mem(MemStv, b % 8, 2 + b % 4, 0, SlotM1)}
+        '{
+            m_mem(MemLdv, 8 + b % 4, 1 + b % 5, 0, SlotM0),
+            m_mem(MemStv, b % 8, 2 + b % 4, 0, SlotM1)
+        }
     ));
 
     // The older bundle, then the faulting one, then what must never run
@@ -474,10 +477,12 @@ package gj_lsu_tests_pkg;
     // The younger bundle reaches EX2 gap + 1 cycles after the older one at the earliest
     if (has_store) begin
       lc.window("older store waits while the thread is killed", 0, 16'(older), 16'(older),
-                line_of(cfg, store_at), line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
+                line_of(cfg, store_at),
+                line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
                 1 + gap, 1000);
       lc.window("older store written in the kill cycle", 0, 16'(older), 16'(older),
-                line_of(cfg, store_at), line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
+                line_of(cfg, store_at),
+                line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
                 1 + gap, 2 + gap);
     end
     add_hammers(cfg, lc, banks, 40, seed + round, round % 3 == 0 ? 0 : 1 + round % 3);
@@ -708,7 +713,8 @@ package gj_lsu_tests_pkg;
           }
       ));
       lc.window("same-bundle pair with its store waiting", 0, 16'(at), 16'(at),
-                line_of(cfg, store_at), line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
+                line_of(cfg, store_at),
+                line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
                 1, 1000);
     end
     void'(prog.bundle('{c_halt()}));

@@ -145,7 +145,7 @@ package gj_regs_tests_pkg;
       if (regs[i].class_id == ClassCtrl && regs[i].index == CrCycle) continue;
       if (seen !== expected) begin
         bad++;
-        env.fail($sformatf("thread %0d class %0d index %0d word %0d reads %h after the write, model %h",
+        env.fail($sformatf("thread %0d class %0d index %0d word %0d: %h after the write, model %h",
                            thread, regs[i].class_id, regs[i].index, regs[i].word, seen, expected));
       end
     end
@@ -312,7 +312,9 @@ package gj_regs_tests_pkg;
     void'(prog.bundle('{v_alu(ValXor, 1, 1, 2), m_mem(MemStv, 3, 1, 0)}));
     void'(prog.bundle('{m_mem(MemStw, 5, 1, int'(vb / 4)), s_alu(SopAdd, 6, 6, 5)}));
     close_loop(prog, at, 0, 3);
-    void'(prog.bundle('{m_mem(MemStv, 1, 1, int'(vb)), m_mem(MemStw, 6, 1, int'(vb / 2) + 1, SlotM1)}));
+    void'(prog.bundle(
+        '{m_mem(MemStv, 1, 1, int'(vb)), m_mem(MemStw, 6, 1, int'(vb / 2) + 1, SlotM1)}
+    ));
     void'(prog.bundle('{c_halt()}));
     return prog;
   endfunction
@@ -359,6 +361,7 @@ package gj_regs_tests_pkg;
     bit              seen;
     logic [MaxThreads-1:0] mask = '0;
     gj_dbg_reg_t     written_regs[$];
+    gj_ref_thread    model;
 
     $display("regs: round %0d, thread %0d stops at a breakpoint", round, subject);
     for (int unsigned t = 0; t < threads; t++) begin
@@ -375,7 +378,9 @@ package gj_regs_tests_pkg;
         image[data.addr[i]+k]  = data.bytes[i][k];
         loaded[data.addr[i]+k] = 1'b1;
       end
-    for (int unsigned t = 0; t < threads; t++) models[t] = new_model(cfg, t, progs[t], image, loaded);
+    for (int unsigned t = 0; t < threads; t++)
+      models[t] = new_model(cfg, t, progs[t], image, loaded);
+    model = models[subject];
 
     // Load and start, the others first
     for (int unsigned t = 0; t < threads; t++) env.load_program(progs[t]);
@@ -395,7 +400,8 @@ package gj_regs_tests_pkg;
     reg_wr(env, treg(subject, RegBreakBase + 4), 32'h1);
     wait_state(env, subject, StateHalted, 20000, seen);
     thread_status(env, subject, state, reason, cause);
-    if (reason != ReasonBreak) env.fail($sformatf("thread %0d halted with reason %0d", subject, reason));
+    if (reason != ReasonBreak)
+      env.fail($sformatf("thread %0d halted with reason %0d", subject, reason));
     reg_expect(env, treg(subject, RegFaultPc), stop_pc, "FAULT_PC at the breakpoint");
     reg_expect(env, treg(subject, RegPc), stop_pc, "PC at the breakpoint");
 
@@ -406,12 +412,15 @@ package gj_regs_tests_pkg;
     reg_wr(env, treg(other, RegDbgAddr), dbg_addr(ClassScalar, 5));
     reg_wr(env, treg(other, RegDbgData), 32'h5555_aaaa);
     dbg_start(env, other, DbgWrite, error);
-    if (!error) env.fail($sformatf("debug write to running thread %0d answered without PSLVERR", other));
+    if (!error)
+      env.fail($sformatf("debug write to running thread %0d answered without PSLVERR", other));
     reg_wr(env, treg(other, RegDbgAddr), dbg_addr(ClassVector, 3, 1));
     dbg_start(env, other, DbgRead, error);
-    if (!error) env.fail($sformatf("debug read of running thread %0d answered without PSLVERR", other));
+    if (!error)
+      env.fail($sformatf("debug read of running thread %0d answered without PSLVERR", other));
     env.apb(treg(other, RegPc), 1'b1, 32'h40, 4'hf, value, error);
-    if (!error) env.fail($sformatf("PC write to running thread %0d answered without PSLVERR", other));
+    if (!error)
+      env.fail($sformatf("PC write to running thread %0d answered without PSLVERR", other));
 
     // Step the model as far as the design committed
     env.trace_pcs(subject, seen_pcs);
@@ -428,29 +437,29 @@ package gj_regs_tests_pkg;
     compare_all(env, subject, models[subject], "at the breakpoint");
 
     // New values for every class, the loop count and the Gold state among them
-    dbg_write_both(env, subject, models[subject], ClassScalar, 10, 0, 32'h0000_0100 + round, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassScalar, 11, 0, 32'hfedc_ba98, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassPred, 4, 0, 32'h1, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassPred, 6, 0, 32'h0, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassPred, 0, 0, 32'h0, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassAddr, 0, 0, models[subject].a[0] + 8 * vb, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassMod, 2, 0, 32'h8, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassVector, 7, 3, 32'hdead_beef, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassVector, 1, cfg.vec_bits / 32 - 1,
+    dbg_write_both(env, subject, model, ClassScalar, 10, 0, 32'h0000_0100 + round, written_regs);
+    dbg_write_both(env, subject, model, ClassScalar, 11, 0, 32'hfedc_ba98, written_regs);
+    dbg_write_both(env, subject, model, ClassPred, 4, 0, 32'h1, written_regs);
+    dbg_write_both(env, subject, model, ClassPred, 6, 0, 32'h0, written_regs);
+    dbg_write_both(env, subject, model, ClassPred, 0, 0, 32'h0, written_regs);
+    dbg_write_both(env, subject, model, ClassAddr, 0, 0, model.a[0] + 8 * vb, written_regs);
+    dbg_write_both(env, subject, model, ClassMod, 2, 0, 32'h8, written_regs);
+    dbg_write_both(env, subject, model, ClassVector, 7, 3, 32'hdead_beef, written_regs);
+    dbg_write_both(env, subject, model, ClassVector, 1, cfg.vec_bits / 32 - 1,
                    32'h7fff_8001, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassAcc, 0, 4, 32'h0123_4567, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassAcc, 0, 5, 32'hffff_ff5a, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassAcc, 3, 2 * cfg.vec_bits / 16 - 1, 32'h80, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrStatus, 0, 32'h0, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrEpc, 0, 32'h0001_4321, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrCause, 0, 32'h27, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrImask, 0, 32'h8000_ffff, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrThreadId, 0, 32'h3, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrCycle, 0, 32'h0, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrLoopBase + 2, 0,
+    dbg_write_both(env, subject, model, ClassAcc, 0, 4, 32'h0123_4567, written_regs);
+    dbg_write_both(env, subject, model, ClassAcc, 0, 5, 32'hffff_ff5a, written_regs);
+    dbg_write_both(env, subject, model, ClassAcc, 3, cfg.vec_bits / 8 - 1, 32'h80, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrStatus, 0, 32'h0, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrEpc, 0, 32'h0001_4321, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrCause, 0, 32'h27, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrImask, 0, 32'h8000_ffff, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrThreadId, 0, 32'h3, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrCycle, 0, 32'h0, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrLoopBase + 2, 0,
                    round % 2 ? 32'h1_0003 : remaining + 4, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrGoldX1, 0, 32'h5a5a_1234, written_regs);
-    dbg_write_both(env, subject, models[subject], ClassCtrl, CrGoldX2, 0, 32'h8765_4321, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrGoldX1, 0, 32'h5a5a_1234, written_regs);
+    dbg_write_both(env, subject, model, ClassCtrl, CrGoldX2, 0, 32'h8765_4321, written_regs);
     if (round % 2) begin
       reg_wr(env, treg(subject, RegPc), after_pc);
       models[subject].pc = 16'(after_pc);
@@ -467,9 +476,9 @@ package gj_regs_tests_pkg;
       $display("regs: model thread %0d ran %0d bundles, state %0d", t, models[t].bundles,
                models[t].state);
       if (models[t].state != RunHalted)
-        env.fail($sformatf("model thread %0d did not halt, fault %0d at %h (%h %h)", t,
+        env.fail($sformatf("model thread %0d did not halt, fault %0d at %h (%h)", t,
                            models[t].fault, models[t].fault_pc,
-                           models[t].pmem[models[t].fault_pc/4], models[t].pmem[models[t].fault_pc/4+1]));
+                           models[t].pmem[models[t].fault_pc/4]));
       if (models[t].unknown_reads != 0)
         env.fail($sformatf("model thread %0d loads bytes the case never wrote", t));
       thread_status(env, t, state, reason, cause);
