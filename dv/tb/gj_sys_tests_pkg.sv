@@ -845,8 +845,11 @@ package gj_sys_tests_pkg;
       // Read-only and write-one-to-clear registers ignore other writes
       reg_wr(env, treg(t, RegStatus), 32'hffff_ffff);
       reg_expect(env, treg(t, RegStatus), 0, "STATUS after write");
-      reg_wr(env, treg(t, RegPc), 32'h0000_0100);
-      reg_expect(env, treg(t, RegPc), 0, "PC after write");
+      // Write the PC of the halted thread, whose bits 31:16 are ignored
+      reg_wr(env, treg(t, RegPc), 32'h0001_0100);
+      reg_expect(env, treg(t, RegPc), 32'h0000_0100, "PC after write");
+      reg_wr(env, treg(t, RegPc), 0);
+      reg_expect(env, treg(t, RegPc), 0, "PC after second write");
       reg_wr(env, treg(t, RegIrqPending), 32'hffff_ffff);
       reg_expect(env, treg(t, RegIrqPending), 0, "IRQ_PENDING after W1C");
       reg_wr(env, treg(t, RegEventCause), 32'hffff_ffff);
