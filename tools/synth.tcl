@@ -26,14 +26,26 @@ foreach lib $::env(GJ_LIBS) {
   read_liberty $lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-read_rtl -top $top -define GJ_ASAP7_MACROS {*}[list_files $filelist]
+
+# Override parameters for a reduced build
+set parameters {}
+if {[info exists ::env(GJ_PARAMS)]} {
+  foreach parameter $::env(GJ_PARAMS) {
+    lappend parameters -parameter $parameter
+  }
+}
+read_rtl -top $top -define GJ_ASAP7_MACROS {*}$parameters {*}[list_files $filelist]
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 read_sdc $sdc
 
-# Build and report
-synthesize
+# Build and report, keeping the stages for the equivalence checker when asked
 file mkdir $out_dir
+if {[info exists ::env(GJ_STAGES)] && $::env(GJ_STAGES) ne ""} {
+  synthesize -stages $::env(GJ_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 report_cell_usage > $out_dir/$top.cells.rpt
 report_design_area > $out_dir/$top.area.rpt

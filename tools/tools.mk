@@ -23,5 +23,12 @@ SYNTH_LIBS := \
   $(ASAP7_DIR)/lib/NLDM/fakeregfile_32x46.lib
 synth_cmd = GJ_LIBS="$(SYNTH_LIBS)" gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 
-# Place and route and equivalence are not scripted yet
-PNR_TOOLS := laypnr eqcheck
+# Synthesis of a layout unit, with parameters and the stages for the equivalence checker
+pnr_synth_cmd = GJ_LIBS="$(SYNTH_LIBS)" GJ_PARAMS="$(5)" GJ_STAGES=$(6) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Layout by the router under the stock OpenROAD flow
+PNR_TOOLS := gatesyn laypnr eqcheck yosys
+PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr) POST_FINAL_REPORT_TCL=$(abspath tools/pnr_signoff.tcl)
+
+# Equivalence of a routed netlist with its RTL
+pnr_equiv_cmd = tools/pnr_equiv.sh $(1) $(2) $(3) $(4) "$(SYNTH_LIBS)" $(5)

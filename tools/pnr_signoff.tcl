@@ -1,0 +1,38 @@
+# Sign-off summary of a finished layout
+
+set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
+set handle [open $signoff_file w]
+puts $handle "design $::env(DESIGN_NAME)"
+close $handle
+
+# Report the worst slack of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set handle [open $signoff_file a]
+    puts $handle "section $check $corner"
+    close $handle
+    report_checks -path_delay $delay -scenes $corner -format slack_only -digits 3 >> $signoff_file
+  }
+}
+
+# Count signal nets without wires
+set block [ord::get_db_block]
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set handle [open $signoff_file a]
+puts $handle "section routing"
+puts $handle "signal_nets $nets"
+puts $handle "unrouted_nets $unrouted"
+close $handle
