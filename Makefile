@@ -83,9 +83,55 @@ synth:
 	$(call synth_cmd,gj_dsp,rtl/gj_large.f,syn/gj_dsp.sdc,$(BUILD)/synth) > $(BUILD)/synth/gj_dsp.log
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt
 
-pnr:
-	@echo "pnr: place and route is not written yet" >&2
-	@exit 1
+# Layout unit by unit, each under 40,000 cells, from one config and one SDC
+PNR_UNITS ?= host sched agu ctrl_small
+PNR_CORES ?= 3
+PNR_TIMEOUT ?= 2400
+PNR_DIR = $(BUILD)/pnr
+
+pnr_top_host := gj_host
+pnr_files_host := rtl/host/host.f
+pnr_top_sched := gj_sched
+pnr_files_sched := rtl/sched/sched.f
+pnr_top_agu := gj_agu
+pnr_files_agu := rtl/agu/agu.f
+pnr_top_ctrl_small := gj_ctrl
+pnr_files_ctrl_small := rtl/ctrl/ctrl.f
+pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
+
+.PHONY: pnr-units pnr-unit
+
+pnr: pnr-units
+
+pnr-units:
+	$(call need,$(PNR_TOOLS) python3 timeout)
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts))
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/summary.jsonl
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed" >&2; exit 1; fi; \
+	echo "pnr: every unit passed"
+
+pnr-unit:
+	$(if $(pnr_top_$(PNR_UNIT)),,$(error PNR_UNIT must be one of $(PNR_UNITS)))
+	@echo "pnr: $(PNR_UNIT) ($(pnr_top_$(PNR_UNIT)) $(pnr_params_$(PNR_UNIT)))"
+	@rm -rf $(PNR_DIR)/$(PNR_UNIT) $(PNR_DIR)/flow/*/asap7/$(PNR_UNIT)
+	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)/equiv/in
+	@printf 'rtl/gj_pkg.sv\n-f rtl/common/common.f\n-f %s\n' $(pnr_files_$(PNR_UNIT)) > $(PNR_DIR)/$(PNR_UNIT)/files.f
+	@echo "pnr: synthesis of $(PNR_UNIT)"
+	$(call pnr_synth_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,syn/pnr/gj_pnr.sdc,$(PNR_DIR)/$(PNR_UNIT)/synth,$(pnr_params_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/equiv/in/st) > $(PNR_DIR)/$(PNR_UNIT)/synth.log
+	@cat $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).area.rpt $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).slack.rpt
+	@echo "pnr: layout of $(PNR_UNIT), log in $(PNR_DIR)/$(PNR_UNIT)/flow.log"
+	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
+	  GJ_TOP=$(pnr_top_$(PNR_UNIT)) GJ_UNIT=$(PNR_UNIT) GJ_SDC=$(abspath syn/pnr/gj_pnr.sdc) \
+	  GJ_NETLIST=$(abspath $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).v) \
+	  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) finish > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
+	python3 syn/pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) $(PNR_DIR)/summary.jsonl
+	$(call pnr_equiv_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,$(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v,$(PNR_DIR)/$(PNR_UNIT)/equiv,$(pnr_params_$(PNR_UNIT)))
 
 # Coverage, proofs and mutants
 .PHONY: coverage formal mutants

@@ -1,0 +1,39 @@
+# Layout constraints of one unit, times in ps
+
+set clock_period 2500
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+# Port budgets as fractions of the period
+set early_input 0.2
+set late_input 0.6
+set output_budget 0.3
+set hold_input 0.05
+set hold_output 0.0
+
+# Collect the late inputs
+# Kill and release follow the commit decision, the memory reports and grants follow bank
+# arbitration, and host requests are formed in the cycle they arrive.
+set late_patterns {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i* *gnt_i* pm_req_i* pm_wdata_i* host_*}
+set late_ports {}
+foreach pattern $late_patterns {
+  foreach port [get_ports -quiet $pattern] {
+    lappend late_ports $port
+  }
+}
+
+# Set maximum and minimum delays on every input
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $data_inputs
+if {[llength $late_ports] > 0} {
+  set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+}
+set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i $data_inputs
+
+# Set maximum and minimum delays on every output
+set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
+set_output_delay -min [expr {$hold_output * $clock_period}] -clock clk_i [all_outputs]
+
+# Model the neighbours
+set_load 5 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
