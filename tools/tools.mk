@@ -32,3 +32,6 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr) POST_FINAL_REPORT_TCL=$(
 
 # Equivalence of a routed netlist with its RTL
 pnr_equiv_cmd = tools/pnr_equiv.sh $(1) $(2) $(3) $(4) "$(SYNTH_LIBS)" $(5)
+
+# A testbench on a synthesized netlist, from unknown register values
+gate_sim_cmd = tools/gate_sim.sh $(1) $(2) $(3) $(4) $(5)
