@@ -99,9 +99,13 @@ pnr_top_ctrl_small := gj_ctrl
 pnr_files_ctrl_small := rtl/ctrl/ctrl.f
 pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
 
-.PHONY: pnr-units pnr-unit
+.PHONY: pnr-units pnr-unit pnr-gate
 
-pnr: pnr-units
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	exit $$status
 
 pnr-units:
 	$(call need,$(PNR_TOOLS) python3 timeout)
@@ -132,6 +136,15 @@ pnr-unit:
 	  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) finish > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
 	python3 syn/pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) $(PNR_DIR)/summary.jsonl
 	$(call pnr_equiv_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,$(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v,$(PNR_DIR)/$(PNR_UNIT)/equiv,$(pnr_params_$(PNR_UNIT)))
+
+# One top-level test on the synthesized small build, started from unknown values
+pnr-gate:
+	$(call need,$(SYNTH_TOOLS) $(SIM_TOOLS) timeout)
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts))
+	@mkdir -p $(PNR_DIR)/gate
+	@echo "pnr: synthesis of gj_dsp_small, log in $(PNR_DIR)/gate/synth.log"
+	$(call synth_cmd,gj_dsp_small,rtl/gj_small.f,syn/gj_dsp.sdc,$(PNR_DIR)/gate/synth) > $(PNR_DIR)/gate/synth.log 2>&1
+	$(call gate_sim_cmd,gate_small,$(PNR_DIR)/gate/synth/gj_dsp_small.v,dv/gate/tb_gate.f,tb_gate,$(PNR_DIR)/gate)
 
 # Coverage, proofs and mutants
 .PHONY: coverage formal mutants
