@@ -93,6 +93,8 @@ pnr_top_host := gj_host
 pnr_files_host := rtl/host/host.f
 pnr_top_sched := gj_sched
 pnr_files_sched := rtl/sched/sched.f
+# Size the scheduler's die for its 5,930 pins with a lower utilization
+pnr_utilization_sched := 20
 pnr_top_agu := gj_agu
 pnr_files_agu := rtl/agu/agu.f
 pnr_top_ctrl_small := gj_ctrl
@@ -133,6 +135,7 @@ pnr-unit:
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
 	  GJ_TOP=$(pnr_top_$(PNR_UNIT)) GJ_UNIT=$(PNR_UNIT) GJ_SDC=$(abspath syn/pnr/gj_pnr.sdc) \
 	  GJ_NETLIST=$(abspath $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).v) \
+	  $(if $(pnr_utilization_$(PNR_UNIT)),CORE_UTILIZATION=$(pnr_utilization_$(PNR_UNIT))) \
 	  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) finish > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
 	python3 syn/pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) $(PNR_DIR)/summary.jsonl
 	$(call pnr_equiv_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,$(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v,$(PNR_DIR)/$(PNR_UNIT)/equiv,$(pnr_params_$(PNR_UNIT)))
