@@ -84,7 +84,7 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt
 
 # Layout unit by unit, each under 40,000 cells, from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small
+PNR_UNITS ?= host sched agu ctrl_small fetch_small
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 2400
 PNR_DIR = $(BUILD)/pnr
@@ -100,6 +100,9 @@ pnr_files_agu := rtl/agu/agu.f
 pnr_top_ctrl_small := gj_ctrl
 pnr_files_ctrl_small := rtl/ctrl/ctrl.f
 pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_fetch_small := gj_fetch
+pnr_files_fetch_small := rtl/fetch/fetch.f
+pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
 
 .PHONY: pnr-units pnr-unit pnr-gate
 
