@@ -8,19 +8,27 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 set early_input 0.2
 set late_input 0.6
 set output_budget 0.3
+set block_output 0.6
 set hold_input 0.05
 set hold_output 0.0
 
+# Collect ports by pattern
+proc ports_of {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet $pattern] {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
 # Collect the late inputs
 # Kill and release follow the commit decision, the memory reports and grants follow bank
-# arbitration, and host requests are formed in the cycle they arrive.
-set late_patterns {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i* *gnt_i* pm_req_i* pm_wdata_i* host_*}
-set late_ports {}
-foreach pattern $late_patterns {
-  foreach port [get_ports -quiet $pattern] {
-    lappend late_ports $port
-  }
-}
+# arbitration, and host requests are formed in the cycle they arrive. Ports that are also
+# ports of the block (AXI, APB, interrupts) take the block's own budget, which is as late.
+set late_ports [ports_of {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i* *gnt_i* pm_req_i* pm_wdata_i* host_* axi_req_i* axi_rsp_i* apb_req_i* irq_i*}]
+set block_outputs [ports_of {axi_req_o* axi_rsp_o* apb_rsp_o* event_o*}]
 
 # Set maximum and minimum delays on every input
 set data_inputs [all_inputs -no_clocks]
@@ -32,6 +40,9 @@ set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i $data_inp
 
 # Set maximum and minimum delays on every output
 set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
+if {[llength $block_outputs] > 0} {
+  set_output_delay -max [expr {$block_output * $clock_period}] -clock clk_i $block_outputs
+}
 set_output_delay -min [expr {$hold_output * $clock_period}] -clock clk_i [all_outputs]
 
 # Model the neighbours
