@@ -38,11 +38,21 @@ for parameter in "$@"; do
   parameters+=(-G "$parameter")
 done
 
+# Read the libraries so that the RAM macros stay black boxes
+library_args=()
+for lib in $libs; do
+  library_args+=(--lib "$lib")
+done
+
 # Write the reference
 echo "pnr_equiv.sh: reference of $top"
 cp "$netlist" "$work_dir/in/net.v"
-gatesyn ref --top "$top" -D GJ_ASAP7_MACROS "${parameters[@]}" -o "$work_dir/in/ref.v" \
-  --findings "$work_dir/in/findings.txt" "${sources[@]}" > "$work_dir/ref.log" 2>&1
+if ! gatesyn ref --top "$top" -D GJ_ASAP7_MACROS "${parameters[@]}" "${library_args[@]}" \
+  -o "$work_dir/in/ref.v" --findings "$work_dir/in/findings.txt" "${sources[@]}" \
+  > "$work_dir/ref.log" 2>&1; then
+  echo "pnr_equiv.sh: no reference of $top, see $work_dir/ref.log" >&2
+  exit 1
+fi
 
 # Write the job
 {
