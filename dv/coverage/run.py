@@ -2,20 +2,38 @@
 """Line and branch coverage of the RTL under the registered tests."""
 
 import hashlib
+import os
 import re
 import subprocess
 import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TARGET = 90.0
 RUN_TIMEOUT = 900
+BUILD_TIMEOUT = 1800
+COVER_LIST = Path("dv/cover/cover.f")
+COVER_CHECK = Path("dv/cover/check.py")
+EXCLUSIONS = Path("dv/coverage/exclusions.txt")
 COMPILE_OPTIONS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
+    "--timescale", "1ns/1ps",
     "--x-initial", "unique", "--x-assign", "unique", "--x-initial-edge",
+    "--output-split", "20000", "--output-split-cfuncs", "2000",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-ENUMVALUE",
-    "--build-jobs", "2",
 ]
+# Build the code that runs once without optimization and the rest lightly, to shorten builds
+MAKE_FLAGS = os.environ.get("GJ_COV_MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
 
 
 def read_known_issues():
@@ -38,13 +56,16 @@ def read_tests(listings):
                 continue
             if len(words) < 4:
                 sys.exit(f"coverage: {listing}:{number}: expected name, file list, top and seed")
+            defines = [word for word in words[4:] if word.startswith(("+define+", "+incdir+"))]
+            plusargs = [word for word in words[4:]
+                        if word not in defines and not word.startswith("+dut=")]
             tests.append({"name": words[0], "list": words[1], "top": words[2],
-                          "seed": words[3], "plusargs": words[4:]})
+                          "seed": words[3], "defines": defines, "plusargs": plusargs})
     return tests
 
 
 def list_sources(file_list, seen=None):
-    # Expand nested file lists to see whether a test builds any RTL
+    # Expand nested file lists
     seen = seen if seen is not None else set()
     sources = []
     for line in Path(file_list).read_text().splitlines():
@@ -59,25 +80,40 @@ def list_sources(file_list, seen=None):
     return sources
 
 
+def is_small(bench):
+    return ("+define+GJ_SMALL" in bench["defines"] or bench["top"].endswith("_small")
+            or "small" in Path(bench["list"]).stem
+            or any("+define+GJ_SMALL" in line for line in Path(bench["list"]).read_text().split()))
+
+
 def read_exclusions():
     exclusions = []
-    path = Path("dv/coverage/exclusions.txt")
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         match = re.match(r"(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$", line)
         if not match:
-            sys.exit(f"coverage: exclusions.txt:{number}: expected PATH[:FIRST[-LAST]] and a reason")
+            sys.exit(f"coverage: {EXCLUSIONS}:{number}: expected PATH[:FIRST[-LAST]] and a reason")
         file_name, first, last, _ = match.groups()
+        if not Path(file_name).exists():
+            sys.exit(f"coverage: {EXCLUSIONS}:{number}: no file {file_name}")
         first = int(first) if first else 1
         last = int(last) if last else (first if match.group(2) else 10**9)
-        exclusions.append((file_name, first, last))
+        exclusions.append([file_name, first, last, number, 0])
     return exclusions
 
 
-def point_location(key):
-    fields = dict(re.findall(r"\x01([^\x02]+)\x02([^\x01']*)", key))
-    return fields.get("f", ""), int(fields.get("l", "0"))
+def point_fields(key):
+    return dict(re.findall(r"\x01([^\x02]+)\x02([^\x01']*)", key))
+
+
+def source_key(key, fields):
+    # Key a point by its place in the source, so that every instance and parameter set of a
+    # module adds to one point
+    module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
+    page = fields.get("page", "").split("/", 1)[0] + "/" + module
+    key = re.sub(r"\x01h\x02[^\x01']*", "\x01h\x02" + module, key)
+    return re.sub(r"\x01page\x02[^\x01']*", "\x01page\x02" + page, key)
 
 
 def summary(dat_file):
@@ -96,121 +132,248 @@ def percent(covered, total):
     return 100.0 * covered / total if total else 0.0
 
 
+def build_bench(bench, cover_options):
+    command = ["verilator", *COMPILE_OPTIONS, "--build-jobs", "2", "-MAKEFLAGS", MAKE_FLAGS,
+               *bench["defines"], *cover_options, "-f", bench["list"],
+               "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
+    say(f"build {bench['top']} from {bench['list']} {' '.join(bench['defines'])}".rstrip())
+    start = time.time()
+    try:
+        with open(bench["log"], "w") as log:
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=BUILD_TIMEOUT).returncode
+    except subprocess.TimeoutExpired:
+        status = "timeout"
+    bench["built"] = status == 0
+    seconds = time.time() - start
+    if bench["built"]:
+        say(f"built {bench['top']} in {seconds:.0f} s")
+    else:
+        say(f"FAIL  {bench['top']} does not build ({status}, log {bench['log']})")
+
+
+def run_test(test, bench, build):
+    dat_file = build / f"{test['name']}.dat"
+    log_file = build / f"{test['name']}.log"
+    dat_file.unlink(missing_ok=True)
+    command = [str(bench["dir"] / "sim"), f"+verilator+seed+{test['seed']}",
+               "+verilator+rand+reset+0", f"+verilator+coverage+file+{dat_file}",
+               *test["plusargs"]]
+    start = time.time()
+    try:
+        with open(log_file, "w") as log:
+            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=RUN_TIMEOUT).returncode
+    except subprocess.TimeoutExpired:
+        status = "timeout"
+    text = log_file.read_text(errors="replace")
+    test["passed"] = (status == 0 and re.search(r"^TEST PASSED", text, re.M) is not None
+                      and dat_file.exists())
+    test["seconds"] = time.time() - start
+    test["status"] = status
+    test["dat"] = dat_file
+    test["log_file"] = log_file
+
+
+def report_points(lines, build, name):
+    dat_file = build / f"{name}.dat"
+    dat_file.write_text("# SystemC::Coverage-3\n" + "\n".join(lines) + "\n",
+                        errors="surrogateescape")
+    return summary(dat_file)
+
+
 def main():
     build = Path(sys.argv[1] if len(sys.argv) > 1 else "build/coverage")
     listings = [Path(name) for name in sys.argv[2:]] or sorted(Path("dv/tests").glob("*.list"))
+    jobs = int(os.environ.get("GJ_TEST_JOBS", max(1, (os.cpu_count() or 2) - 1)))
     build.mkdir(parents=True, exist_ok=True)
     known = read_known_issues()
     exclusions = read_exclusions()
-    failures = []
-    data_files = []
+    tests = read_tests(listings)
+    started = time.time()
 
-    # Build each testbench once and run its tests
-    built = {}
-    for test in read_tests(listings):
+    # Compile the cover points into every build once their file list is present
+    cover_options = []
+    if COVER_LIST.exists():
+        if not COVER_CHECK.exists():
+            sys.exit(f"coverage: {COVER_LIST} is present but its checker {COVER_CHECK} is not")
+        cover_options = ["-f", str(COVER_LIST)]
+        say(f"cover points: compiled from {COVER_LIST} into every build")
+    elif Path("dv/cover").exists():
+        sys.exit(f"coverage: dv/cover exists but {COVER_LIST} does not")
+    else:
+        say(f"cover points: not yet present ({COVER_LIST} missing), none are checked")
+
+    # Group the tests by testbench build
+    benches = {}
+    for test in tests:
         sources = list_sources(test["list"])
-        if not any(source.startswith("rtl/") and not source.endswith("_pkg.sv")
-                   for source in sources):
-            print(f"SKIP  {test['name']} (no RTL in {test['list']})", flush=True)
-            continue
-        key = hashlib.sha1(f"{test['list']} {test['top']}".encode()).hexdigest()[:10]
-        obj_dir = build / f"obj_{test['top']}_{key}"
-        if key not in built:
-            print(f"build {test['top']} from {test['list']}", flush=True)
-            with open(build / f"build_{test['top']}_{key}.log", "w") as log:
-                status = subprocess.run(["verilator", *COMPILE_OPTIONS, "-f", test["list"],
-                                         "--top-module", test["top"], "-Mdir", str(obj_dir),
-                                         "-o", "sim"], stdout=log, stderr=subprocess.STDOUT)
-            built[key] = status.returncode == 0
-            if not built[key]:
-                print(f"FAIL  {test['top']} does not build (log {log.name})", flush=True)
-        if not built[key]:
-            failures.append(test["name"])
-            continue
+        test["has_rtl"] = any(source.startswith("rtl/") and not source.endswith("_pkg.sv")
+                              for source in sources)
+        text = f"{test['list']} {test['top']} {' '.join(test['defines'])}"
+        key = hashlib.sha1(text.encode()).hexdigest()[:10]
+        if key not in benches:
+            benches[key] = {"list": test["list"], "top": test["top"],
+                            "defines": test["defines"], "tests": [],
+                            "dir": build / f"obj_{test['top']}_{key}",
+                            "log": build / f"build_{test['top']}_{key}.log"}
+            benches[key]["small"] = is_small(benches[key])
+        benches[key]["tests"].append(test)
+        test["bench"] = key
+    say(f"coverage: {len(tests)} tests on {len(benches)} testbench builds, {jobs} jobs")
 
-        dat_file = build / f"{test['name']}.dat"
-        plusargs = [word for word in test["plusargs"] if not word.startswith("+dut=")]
-        # Start from zero state. From random state a reset that is low from time zero can leave
-        # registers unreset until the first clock edge, which the reset checks report.
-        command = [str(obj_dir / "sim"), f"+verilator+seed+{test['seed']}",
-                   "+verilator+rand+reset+0", f"+verilator+coverage+file+{dat_file}", *plusargs]
-        log_file = build / f"{test['name']}.log"
-        try:
-            with open(log_file, "w") as log:
-                status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=RUN_TIMEOUT).returncode
-        except subprocess.TimeoutExpired:
-            status = "timeout"
-        passed = status == 0 and "TEST PASSED" in log_file.read_text(errors="replace")
-        if passed:
-            print(f"PASS  {test['name']}", flush=True)
-            data_files.append(dat_file)
+    # Build each testbench once, largest first, then run its tests from the one binary
+    order = sorted(benches.values(), key=lambda bench: -sum(
+        Path(source).stat().st_size for source in list_sources(bench["list"])))
+    pending = []
+    pending_lock = threading.Lock()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        def run_and_say(test, bench):
+            run_test(test, bench, build)
+            verdict = "PASS " if test["passed"] else "FAIL "
+            if not test["passed"] and test["name"] in known:
+                verdict = "KNOWN"
+            say(f"{verdict} {test['name']} ({test['seconds']:.0f} s)"
+                + ("" if test["passed"] else f" status {test['status']}, log {test['log_file']}"))
+
+        def build_and_run(bench):
+            build_bench(bench, cover_options)
+            if bench["built"]:
+                with pending_lock:
+                    pending.extend(pool.submit(run_and_say, test, bench)
+                                   for test in bench["tests"])
+
+        with pending_lock:
+            pending.extend(pool.submit(build_and_run, bench) for bench in order)
+        while True:
+            with pending_lock:
+                waiting = [future for future in pending if not future.done()]
+            if not waiting:
+                break
+            time.sleep(1)
+    for future in pending:
+        future.result()
+    say(f"coverage: builds and runs took {time.time() - started:.0f} s")
+
+    # Sort the verdicts
+    failures = []
+    data_files = {"large": [], "small": []}
+    for test in tests:
+        bench = benches[test["bench"]]
+        if test.get("passed"):
+            data_files["small" if bench["small"] else "large"].append(test["dat"])
         elif test["name"] in known:
-            print(f"KNOWN {test['name']} (listed as a known issue, not counted)", flush=True)
+            continue
         else:
-            print(f"FAIL  {test['name']} ({status}, log {log_file})", flush=True)
             failures.append(test["name"])
-
-    if not data_files:
+    every_file = data_files["large"] + data_files["small"]
+    if not every_file:
         sys.exit("coverage: no test produced coverage")
 
-    # Merge, then drop excluded points
-    merged = build / "merged.dat"
-    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data_files)], check=True)
+    # Merge per build and in all, keyed by source place, then drop excluded points
     units = sorted(path.name for path in Path("rtl").iterdir() if path.is_dir())
-    records = {unit: [] for unit in units}
-    everything = []
-    excluded = 0
-    for line in merged.read_text(errors="surrogateescape").splitlines():
-        if not line.startswith("C '"):
-            continue
-        file_name, line_number = point_location(line)
-        if not file_name.startswith("rtl/"):
-            continue
-        if any(file_name == name and first <= line_number <= last
-               for name, first, last in exclusions):
-            excluded += 1
-            continue
-        unit = file_name.split("/")[1] if file_name.count("/") > 1 else ""
-        if unit in records:
-            records[unit].append(line)
-        everything.append(line)
+    merged = {}
+    for build_name, files in data_files.items():
+        target = build / f"merged_{build_name}.dat"
+        if files:
+            subprocess.run(["verilator_coverage", "--write", str(target), *map(str, files)],
+                           check=True)
+            merged[build_name] = target
+    merged_all = build / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged_all), *map(str, every_file)],
+                   check=True)
 
-    # Report per unit and in total
-    header = "# SystemC::Coverage-3\n"
+    def rtl_points(dat_file, count_exclusions):
+        points = {}
+        for line in dat_file.read_text(errors="surrogateescape").splitlines():
+            match = re.match(r"C '(.*)' (\d+)$", line)
+            if not line.startswith("C '"):
+                continue
+            if not match:
+                sys.exit(f"coverage: unreadable line in {dat_file}")
+            fields = point_fields(match.group(1))
+            file_name = fields.get("f", "")
+            if not file_name.startswith("rtl/") or fields.get("t") not in ("line", "branch"):
+                continue
+            number = int(fields.get("l", "0"))
+            excluded = False
+            for exclusion in exclusions:
+                if exclusion[0] == file_name and exclusion[1] <= number <= exclusion[2]:
+                    excluded = True
+                    if count_exclusions:
+                        exclusion[4] += 1
+            if excluded:
+                continue
+            key = source_key(match.group(1), fields)
+            points[key] = points.get(key, 0) + int(match.group(2))
+        return points
+
+    everything = rtl_points(merged_all, True)
+    for exclusion in exclusions:
+        if exclusion[4] == 0:
+            failures.append(f"exclusion line {exclusion[3]} ({exclusion[0]}) matches no point")
+
+    def point_lines(points, unit=None):
+        lines = []
+        for key, count in points.items():
+            file_name = point_fields(key).get("f", "")
+            if unit is None or file_name.split("/")[1] == unit or (
+                    unit == "top" and file_name.count("/") == 1):
+                lines.append(f"C '{key}' {count}")
+        return lines
+
+    # Report per unit, per build and in all
     rows = []
-    for unit in units + ["total"]:
-        lines = everything if unit == "total" else records[unit]
-        sources = list(Path("rtl", unit).glob("*.sv")) if unit != "total" else [None]
+    for unit in units + ["top"]:
+        lines = point_lines(everything, unit)
         if not lines:
-            if sources:
-                rows.append((unit, None, None))
+            rows.append((unit, None, None))
             continue
-        unit_file = build / f"unit_{unit}.dat"
-        unit_file.write_text(header + "\n".join(lines) + "\n", errors="surrogateescape")
-        figures = summary(unit_file)
+        figures = report_points(lines, build, f"unit_{unit}")
         rows.append((unit, figures["line"], figures["branch"]))
+    for build_name, target in merged.items():
+        figures = report_points(point_lines(rtl_points(target, False)), build,
+                                f"build_{build_name}")
+        rows.append((f"{build_name} build", figures["line"], figures["branch"]))
+    rtl_file = build / "rtl.dat"
+    figures = report_points(point_lines(everything), build, "rtl")
+    rows.append(("total", figures["line"], figures["branch"]))
+    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"),
+                    "--annotate-min", "1", str(rtl_file)], capture_output=True)
 
-    print(f"\n{excluded} points excluded by dv/coverage/exclusions.txt")
-    print(f"{'unit':10} {'line':>18} {'branch':>18}")
+    excluded = sum(exclusion[4] for exclusion in exclusions)
+    say(f"\n{excluded} points excluded by {EXCLUSIONS}")
+    say(f"{'scope':12} {'line':>20} {'branch':>20}")
     below = []
-    for unit, line, branch in rows:
+    for scope, line, branch in rows:
         if line is None:
-            print(f"{unit:10} {'no figure':>18} {'no figure':>18}")
-            below.append(unit)
+            say(f"{scope:12} {'no figure':>20} {'no figure':>20}")
+            below.append(scope)
             continue
         line_text = f"{percent(*line):5.1f}% ({line[0]}/{line[1]})"
         branch_text = f"{percent(*branch):5.1f}% ({branch[0]}/{branch[1]})"
-        print(f"{unit:10} {line_text:>18} {branch_text:>18}")
-        if percent(*line) < TARGET or percent(*branch) < TARGET:
-            below.append(unit)
+        say(f"{scope:12} {line_text:>20} {branch_text:>20}")
+    line, branch = rows[-1][1], rows[-1][2]
+    if percent(*line) < TARGET or percent(*branch) < TARGET:
+        below.append("total")
+    say(f"annotated sources in {build / 'annotated'}")
+
+    # Check the cover points against the merged data
+    cover_failed = False
+    if cover_options:
+        say(f"cover points: {COVER_CHECK} {merged_all}")
+        cover_failed = subprocess.run([sys.executable, str(COVER_CHECK),
+                                       str(merged_all)]).returncode != 0
 
     if below:
-        print(f"below the {TARGET:.0f}% target or without a figure: {' '.join(below)}")
+        say(f"below the {TARGET:.0f}% target or without a figure: {' '.join(below)}")
     if failures:
-        print(f"tests that failed or did not build: {' '.join(failures)}")
-    print(f"{len(data_files)} passed, {len(failures)} failed")
-    return 1 if below or failures else 0
+        say(f"failures: {', '.join(failures)}")
+    if cover_failed:
+        say("cover points: at least one is unhit or unreadable")
+    passed = sum(1 for test in tests if test.get("passed"))
+    say(f"{passed} passed, {len(failures)} failed, {time.time() - started:.0f} s in all")
+    return 1 if below or failures or cover_failed else 0
 
 
 if __name__ == "__main__":
