@@ -96,7 +96,9 @@ module tb_agu;
 
   write_t exp_awb[int][$];
   gj_mreq_t exp_mreq[int][2];
-  logic [VecBits-1:0] exp_data[int][2];
+  // Keep the two ports packed, because reading a wide element of an unpacked array inside an
+  // associative array stops Verilator 5.052 with an internal error
+  logic [1:0][VecBits-1:0] exp_data[int];
   operand_t drive_operand[int][NumSlots];
   bit [Threads-1:0] kill_plan[int];
   logic [31:0] seen_addr[$];
@@ -338,6 +340,7 @@ module tb_agu;
     end
     for (int m = 0; m < 2; m++) begin
       gj_mreq_t e;
+      logic [VecBits-1:0] want_data;
       e = exp_mreq.exists(cycle) ? exp_mreq[cycle][m] : '0;
       if (e.valid !== 1'b1) e = '0;
       if (mreq[m].valid && m == 0) seen_addr.push_back(mreq[m].addr);
@@ -346,10 +349,11 @@ module tb_agu;
         $error("cycle %0d: M%0d request %p, expected %p", cycle, m, mreq[m], e);
       end
       if (e.valid) checked_requests++;
-      if (e.valid && e.store && mreq_data[m] !== exp_data[cycle][m]) begin
+      want_data = exp_data.exists(cycle) ? exp_data[cycle][m] : '0;
+      if (e.valid && e.store && mreq_data[m] !== want_data) begin
         errors++;
         $error("cycle %0d: M%0d store data %h, expected %h", cycle, m, mreq_data[m][31:0],
-               exp_data[cycle][m][31:0]);
+               want_data[31:0]);
       end
     end
   endtask
