@@ -4,6 +4,7 @@
 import hashlib
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -23,10 +24,11 @@ COMPILE_OPTIONS = [
     "--timescale", "1ns/1ps",
     "--x-initial", "unique", "--x-assign", "unique", "--x-initial-edge",
     "--output-split", "20000", "--output-split-cfuncs", "2000",
+    "--unroll-count", "4", "--unroll-stmts", "64",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-ENUMVALUE",
 ]
-# Build the code that runs once without optimization and the rest lightly, to shorten builds
-MAKE_FLAGS = os.environ.get("GJ_COV_MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+# Build the generated code without optimization, which takes seconds where -Os takes many minutes
+MAKE_FLAGS = os.environ.get("GJ_COV_MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 print_lock = threading.Lock()
 
@@ -132,18 +134,26 @@ def percent(covered, total):
     return 100.0 * covered / total if total else 0.0
 
 
+def run_logged(command, log_file, timeout):
+    # Run in a session of its own, so that a time-out ends the compilers below it as well
+    with open(log_file, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+
+
 def build_bench(bench, cover_options):
     command = ["verilator", *COMPILE_OPTIONS, "--build-jobs", "2", "-MAKEFLAGS", MAKE_FLAGS,
                *bench["defines"], *cover_options, "-f", bench["list"],
                "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
     say(f"build {bench['top']} from {bench['list']} {' '.join(bench['defines'])}".rstrip())
     start = time.time()
-    try:
-        with open(bench["log"], "w") as log:
-            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=BUILD_TIMEOUT).returncode
-    except subprocess.TimeoutExpired:
-        status = "timeout"
+    status = run_logged(command, bench["log"], BUILD_TIMEOUT)
     bench["built"] = status == 0
     seconds = time.time() - start
     if bench["built"]:
@@ -160,12 +170,7 @@ def run_test(test, bench, build):
                "+verilator+rand+reset+0", f"+verilator+coverage+file+{dat_file}",
                *test["plusargs"]]
     start = time.time()
-    try:
-        with open(log_file, "w") as log:
-            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=RUN_TIMEOUT).returncode
-    except subprocess.TimeoutExpired:
-        status = "timeout"
+    status = run_logged(command, log_file, RUN_TIMEOUT)
     text = log_file.read_text(errors="replace")
     test["passed"] = (status == 0 and re.search(r"^TEST PASSED", text, re.M) is not None
                       and dat_file.exists())
@@ -185,6 +190,7 @@ def report_points(lines, build, name):
 def main():
     build = Path(sys.argv[1] if len(sys.argv) > 1 else "build/coverage")
     listings = [Path(name) for name in sys.argv[2:]] or sorted(Path("dv/tests").glob("*.list"))
+    partial = len(sys.argv) > 2
     jobs = int(os.environ.get("GJ_TEST_JOBS", max(1, (os.cpu_count() or 2) - 1)))
     build.mkdir(parents=True, exist_ok=True)
     known = read_known_issues()
@@ -308,10 +314,15 @@ def main():
             points[key] = points.get(key, 0) + int(match.group(2))
         return points
 
+    # Fail a stale exclusion only when every list ran
     everything = rtl_points(merged_all, True)
     for exclusion in exclusions:
         if exclusion[4] == 0:
-            failures.append(f"exclusion line {exclusion[3]} ({exclusion[0]}) matches no point")
+            note = f"exclusion line {exclusion[3]} ({exclusion[0]}) matches no point"
+            if partial:
+                say(f"note: {note}")
+            else:
+                failures.append(note)
 
     def point_lines(points, unit=None):
         lines = []
