@@ -151,6 +151,34 @@ module tb_top;
     repeat (4) @(posedge clk);
   endtask
 
+  // Reach the port models and run_case through one object, because Verilator copies a module
+  // task into every place that calls it and the copies make its build many times longer
+  class tb_calls;
+    task apb_write(input logic [15:0] addr, input logic [31:0] value, output logic error);
+      u_apb.write(addr, value, error);
+    endtask
+
+    task apb_read(input logic [15:0] addr, output logic [31:0] value, output logic error);
+      u_apb.read(addr, value, error);
+    endtask
+
+    task host_write_bytes(input logic [31:0] addr, input byte unsigned bytes[$],
+                          output logic [1:0] resp);
+      u_host.write_bytes(addr, bytes, resp);
+    endtask
+
+    task host_read_bytes(input logic [31:0] addr, input int unsigned count,
+                         output byte unsigned bytes[$], output logic [1:0] resp);
+      u_host.read_bytes(addr, count, bytes, resp);
+    endtask
+
+    task run_case(gj_test_case tc);
+      tb_top.run_one_case(tc);
+    endtask
+  endclass
+
+  tb_calls calls = new();
+
   // Program and data memory through the host port
   task automatic load_program(gj_program prog);
     packet_t            packets[$];
@@ -159,32 +187,32 @@ module tb_top;
     prog.pack(packets);
     foreach (packets[p])
       for (int unsigned k = 0; k < PacketBits / 8; k++) bytes.push_back(packets[p][8*k+:8]);
-    u_host.write_bytes(PmemWindow + (prog.base / 32) * 32, bytes, resp);
+    calls.host_write_bytes(PmemWindow + (prog.base / 32) * 32, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("program load at %h answered %0d", prog.base, resp));
   endtask
 
   task automatic load_data(logic [31:0] addr, byte unsigned bytes[$]);
     logic [1:0] resp;
-    u_host.write_bytes(DmemWindow + addr, bytes, resp);
+    calls.host_write_bytes(DmemWindow + addr, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("data load at %h answered %0d", addr, resp));
   endtask
 
   task automatic read_data(logic [31:0] addr, int unsigned count, output byte unsigned bytes[$]);
     logic [1:0] resp;
-    u_host.read_bytes(DmemWindow + addr, count, bytes, resp);
+    calls.host_read_bytes(DmemWindow + addr, count, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("data read at %h answered %0d", addr, resp));
   endtask
 
   // Thread control through APB
   task automatic reg_write(logic [15:0] addr, logic [31:0] value);
     logic error;
-    u_apb.write(addr, value, error);
+    calls.apb_write(addr, value, error);
     if (error) fail($sformatf("APB write %h answered PSLVERR", addr));
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] value);
     logic error;
-    u_apb.read(addr, value, error);
+    calls.apb_read(addr, value, error);
     if (error) fail($sformatf("APB read %h answered PSLVERR", addr));
   endtask
 
@@ -213,8 +241,12 @@ module tb_top;
     end
   endtask
 
-  // Run a test case and compare every thread with the reference model
   task automatic run_case(gj_test_case tc);
+    calls.run_case(tc);
+  endtask
+
+  // Run a test case and compare every thread with the reference model
+  task automatic run_one_case(gj_test_case tc);
     gj_ref_thread                  models    [MaxThreads];
     logic         [          31:0] status    [MaxThreads];
     logic         [MaxThreads-1:0] mask = '0;
