@@ -363,10 +363,14 @@ module tb_top;
     reg_read(RegThreadBase + RegThreadStride * thread + RegPerfStall, value);
   endtask
 
+  // Hand the configuration to super.new through a variable, because Verilator 5.052 uses the
+  // temporary of a wide constant argument there before declaring it
+  gj_cfg_t sys_cfg = Cfg;
+
   // Port services for the system cases
   class tb_sys_env extends gj_sys_tests_pkg::gj_sys_env;
     function new();
-      super.new(Cfg);
+      super.new(sys_cfg);
     endfunction
 
     virtual task apb(input logic [15:0] addr, input bit write, input logic [31:0] wdata,
