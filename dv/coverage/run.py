@@ -151,12 +151,25 @@ def build_bench(bench, cover_options):
     command = ["verilator", *COMPILE_OPTIONS, "--build-jobs", "2", "-MAKEFLAGS", MAKE_FLAGS,
                *bench["defines"], *cover_options, "-f", bench["list"],
                "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
+    # Reuse a build whose command and sources have not changed since
+    binary = bench["dir"] / "sim"
+    record = bench["dir"] / "command.txt"
+    lists = {bench["list"], *cover_options[1:]}
+    inputs = [source for name in sorted(lists) for source in list_sources(name, lists)]
+    inputs += sorted(lists)
+    if (binary.exists() and record.exists() and record.read_text() == " ".join(command)
+            and all(Path(name).stat().st_mtime < binary.stat().st_mtime for name in inputs)):
+        bench["built"] = True
+        say(f"reuse {bench['top']} from {bench['dir']}")
+        return
     say(f"build {bench['top']} from {bench['list']} {' '.join(bench['defines'])}".rstrip())
     start = time.time()
+    record.unlink(missing_ok=True)
     status = run_logged(command, bench["log"], BUILD_TIMEOUT)
     bench["built"] = status == 0
     seconds = time.time() - start
     if bench["built"]:
+        record.write_text(" ".join(command))
         say(f"built {bench['top']} in {seconds:.0f} s")
     else:
         say(f"FAIL  {bench['top']} does not build ({status}, log {bench['log']})")
