@@ -2,14 +2,15 @@
 """Line and branch coverage of the RTL under the registered tests."""
 
 import hashlib
+import itertools
 import os
+import queue
 import re
 import signal
 import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TARGET = 90.0
@@ -244,34 +245,50 @@ def main():
     # Build each testbench once, largest first, then run its tests from the one binary
     order = sorted(benches.values(), key=lambda bench: -sum(
         Path(source).stat().st_size for source in list_sources(bench["list"])))
-    pending = []
-    pending_lock = threading.Lock()
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        def run_and_say(test, bench):
-            run_test(test, bench, build)
-            verdict = "PASS " if test["passed"] else "FAIL "
-            if not test["passed"] and test["name"] in known:
-                verdict = "KNOWN"
-            say(f"{verdict} {test['name']} ({test['seconds']:.0f} s)"
-                + ("" if test["passed"] else f" status {test['status']}, log {test['log_file']}"))
+    # Tests go ahead of builds, so that the binaries already built are used while others build
+    work = queue.PriorityQueue()
+    count = itertools.count()
+    errors = []
 
-        def build_and_run(bench):
-            build_bench(bench, cover_options)
-            if bench["built"]:
-                with pending_lock:
-                    pending.extend(pool.submit(run_and_say, test, bench)
-                                   for test in bench["tests"])
+    def run_and_say(test, bench):
+        run_test(test, bench, build)
+        verdict = "PASS " if test["passed"] else "FAIL "
+        if not test["passed"] and test["name"] in known:
+            verdict = "KNOWN"
+        say(f"{verdict} {test['name']} ({test['seconds']:.0f} s)"
+            + ("" if test["passed"] else f" status {test['status']}, log {test['log_file']}"))
 
-        with pending_lock:
-            pending.extend(pool.submit(build_and_run, bench) for bench in order)
+    def build_and_queue(bench):
+        build_bench(bench, cover_options)
+        if bench["built"]:
+            for test in bench["tests"]:
+                work.put((0, next(count), run_and_say, (test, bench)))
+
+    def worker():
         while True:
-            with pending_lock:
-                waiting = [future for future in pending if not future.done()]
-            if not waiting:
-                break
-            time.sleep(1)
-    for future in pending:
-        future.result()
+            _, _, action, arguments = work.get()
+            try:
+                if action is not None:
+                    action(*arguments)
+            except Exception as error:
+                errors.append(error)
+            finally:
+                work.task_done()
+            if action is None:
+                return
+
+    for bench in order:
+        work.put((1, next(count), build_and_queue, (bench,)))
+    workers = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in workers:
+        thread.start()
+    work.join()
+    for _ in workers:
+        work.put((2, next(count), None, ()))
+    for thread in workers:
+        thread.join()
+    if errors:
+        raise errors[0]
     say(f"coverage: builds and runs took {time.time() - started:.0f} s")
 
     # Sort the verdicts
