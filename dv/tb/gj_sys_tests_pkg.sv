@@ -2062,7 +2062,9 @@ package gj_sys_tests_pkg;
         env.set_reset(1'b0);
         env.clocks(1);
         seen_flags |= env.port_flags();
-        wait (host_done && apb_done);
+        // Poll rather than wait, because Verilator 5.052 evaluates a wait on automatic
+        // variables before their task has started and stops on a null pointer
+        while (!(host_done && apb_done)) env.clocks(1);
       end
     join
     if (seen_flags != 0)
