@@ -778,7 +778,9 @@ module tb_top;
     end
   endtask
 
-  initial begin
+  // Leave the block after each $finish, because Verilator runs on to the next statement until
+  // the process waits
+  initial begin : main
     string       name;
     int          seed;
     gj_test_case tc;
@@ -800,6 +802,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
       run_debug(name, seed);
@@ -809,6 +812,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     if (name.substr(0, 4) == "kern_") begin
       kernel_test(name, seed);
@@ -818,6 +822,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     tc = build_case(name, Cfg, seed);
     if (tc == null) begin
