@@ -159,6 +159,34 @@ module tb_top;
     repeat (4) @(posedge clk);
   endtask
 
+  // Reach the port models and run_case through one object, because Verilator copies a module
+  // task into every place that calls it and the copies make its build many times longer
+  class tb_calls;
+    task apb_write(input logic [15:0] addr, input logic [31:0] value, output logic error);
+      u_apb.write(addr, value, error);
+    endtask
+
+    task apb_read(input logic [15:0] addr, output logic [31:0] value, output logic error);
+      u_apb.read(addr, value, error);
+    endtask
+
+    task host_write_bytes(input logic [31:0] addr, input byte unsigned bytes[$],
+                          output logic [1:0] resp);
+      u_host.write_bytes(addr, bytes, resp);
+    endtask
+
+    task host_read_bytes(input logic [31:0] addr, input int unsigned count,
+                         output byte unsigned bytes[$], output logic [1:0] resp);
+      u_host.read_bytes(addr, count, bytes, resp);
+    endtask
+
+    task run_case(gj_test_case tc);
+      tb_top.run_one_case(tc);
+    endtask
+  endclass
+
+  tb_calls calls = new();
+
   // Program and data memory through the host port
   task automatic load_program(gj_program prog);
     packet_t            packets[$];
@@ -167,32 +195,32 @@ module tb_top;
     prog.pack(packets);
     foreach (packets[p])
       for (int unsigned k = 0; k < PacketBits / 8; k++) bytes.push_back(packets[p][8*k+:8]);
-    u_host.write_bytes(PmemWindow + (prog.base / 32) * 32, bytes, resp);
+    calls.host_write_bytes(PmemWindow + (prog.base / 32) * 32, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("program load at %h answered %0d", prog.base, resp));
   endtask
 
   task automatic load_data(logic [31:0] addr, byte unsigned bytes[$]);
     logic [1:0] resp;
-    u_host.write_bytes(DmemWindow + addr, bytes, resp);
+    calls.host_write_bytes(DmemWindow + addr, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("data load at %h answered %0d", addr, resp));
   endtask
 
   task automatic read_data(logic [31:0] addr, int unsigned count, output byte unsigned bytes[$]);
     logic [1:0] resp;
-    u_host.read_bytes(DmemWindow + addr, count, bytes, resp);
+    calls.host_read_bytes(DmemWindow + addr, count, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("data read at %h answered %0d", addr, resp));
   endtask
 
   // Thread control through APB
   task automatic reg_write(logic [15:0] addr, logic [31:0] value);
     logic error;
-    u_apb.write(addr, value, error);
+    calls.apb_write(addr, value, error);
     if (error) fail($sformatf("APB write %h answered PSLVERR", addr));
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] value);
     logic error;
-    u_apb.read(addr, value, error);
+    calls.apb_read(addr, value, error);
     if (error) fail($sformatf("APB read %h answered PSLVERR", addr));
   endtask
 
@@ -221,8 +249,12 @@ module tb_top;
     end
   endtask
 
-  // Run a test case and compare every thread with the reference model
   task automatic run_case(gj_test_case tc);
+    calls.run_case(tc);
+  endtask
+
+  // Run a test case and compare every thread with the reference model
+  task automatic run_one_case(gj_test_case tc);
     gj_ref_thread                  models    [MaxThreads];
     logic         [          31:0] status    [MaxThreads];
     logic         [MaxThreads-1:0] mask = '0;
@@ -339,10 +371,14 @@ module tb_top;
     reg_read(RegThreadBase + RegThreadStride * thread + RegPerfStall, value);
   endtask
 
+  // Hand the configuration to super.new through a variable, because Verilator 5.052 uses the
+  // temporary of a wide constant argument there before declaring it
+  gj_cfg_t sys_cfg = Cfg;
+
   // Port services for the system cases
   class tb_sys_env extends gj_sys_tests_pkg::gj_sys_env;
     function new();
-      super.new(Cfg);
+      super.new(sys_cfg);
     endfunction
 
     virtual task apb(input logic [15:0] addr, input bit write, input logic [31:0] wdata,
@@ -804,7 +840,9 @@ module tb_top;
     end
   endtask
 
-  initial begin
+  // Leave the block after each $finish, because Verilator runs on to the next statement until
+  // the process waits
+  initial begin : main
     string       name;
     int          seed;
     gj_test_case tc;
@@ -826,6 +864,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
       run_debug(name, seed);
@@ -835,6 +874,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     if (name.len() > 5 && name.substr(0, 4) == "regs_") begin
       run_regs(name, seed);
@@ -862,6 +902,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     tc = build_case(name, Cfg, seed);
     if (tc == null) begin
