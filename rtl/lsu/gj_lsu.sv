@@ -41,12 +41,12 @@ module gj_lsu
   localparam int unsigned VecBytes = VecBits / 8;
   localparam int unsigned OffBits = $clog2(VecBytes);
   localparam int unsigned BankBits = $clog2(NumBanks);
-  localparam int unsigned RowBits = $clog2(BankLines);
   localparam int unsigned Entries = MemCredits;
   localparam int unsigned AllEntries = Threads * Entries;
   localparam int unsigned EntryBits = $clog2(AllEntries);
   localparam int unsigned LocalBits = $clog2(Entries);
   localparam int unsigned LaneBits = $clog2(ReturnLanes);
+  localparam int unsigned Claimers = NumBanks + 1;
   localparam int unsigned WaitBits = 16;
 
   typedef logic [VecBytes-1:0] mask_t;
@@ -54,6 +54,7 @@ module gj_lsu
   typedef logic [LineBits-1:0] line_t;
   typedef logic [OffBits-1:0] off_t;
   typedef logic [BankBits-1:0] bank_t;
+  typedef logic [EntryBits-1:0] entry_t;
 
   // Lines and byte masks of one access, in line byte order
   typedef struct packed {
@@ -81,7 +82,7 @@ module gj_lsu
     mask_t                 mask0;
     mask_t                 mask1;
     logic                  from_entry;
-    logic [EntryBits-1:0]  entry;
+    entry_t                entry;
     logic                  from_slot;
     logic                  slot;
   } lane_ctl_t;
@@ -134,17 +135,13 @@ module gj_lsu
     return line[BankBits-1:0];
   endfunction
 
-  function automatic logic [RowBits-1:0] row_of(input line_t line);
-    return line[BankBits+:RowBits];
-  endfunction
-
-  // Count set bits, saturating at the number of lanes
-  // A full popcount is taken and then clamped, because a running count that stops at the
-  // limit builds a 64-stage carry chain into the lane ranks.
-  function automatic logic [LaneBits:0] count_lanes(input logic [AllEntries-1:0] bits);
-    logic [EntryBits:0] total;
-    total = (EntryBits + 1)'($countones(bits));
-    return total > (EntryBits + 1)'(ReturnLanes) ? (LaneBits + 1)'(ReturnLanes) : total[LaneBits:0];
+  function automatic entry_t entry_of(input logic [AllEntries-1:0] hot);
+    entry_t index;
+    index = '0;
+    for (int e = 0; e < AllEntries; e++) begin
+      if (hot[e]) index = index | entry_t'(e);
+    end
+    return index;
   endfunction
 
   // Replay and holding entries
@@ -167,18 +164,32 @@ module gj_lsu
 
   span_t [AllEntries-1:0]                 entry_span;
   logic  [AllEntries-1:0]                 active;
-  logic  [AllEntries-1:0]                 blocked;
 
-  // Entry shape and readiness
   always_comb begin
     for (int e = 0; e < AllEntries; e++) begin
       entry_span[e] = span_of(line_q[e], off_q[e], vector_q[e], size_q[e]);
       active[e] = valid_q[e] && (pend0_q[e] || pend1_q[e]);
     end
-    for (int e = 0; e < AllEntries; e++) begin
-      blocked[e] = |(deps_q[e] & active[(e/Entries)*Entries+:Entries]);
-    end
   end
+
+  // Bank picks for this cycle, chosen at the end of the last one
+  logic   [NumBanks-1:0]                 pick_valid_q;
+  logic   [NumBanks-1:0][AllEntries-1:0] pick_hot_q;
+  entry_t [NumBanks-1:0]                 pick_entry_q;
+  logic   [NumBanks-1:0]                 pick_line1_q;
+  logic   [NumBanks-1:0]                 pick_both_q;
+  logic   [NumBanks-1:0]                 pick_fresh_q;
+  logic   [NumBanks-1:0]                 pick_slot_q;
+
+  // Entry that waits only for a lane, chosen the same way
+  logic                                  hold_valid_q;
+  logic   [AllEntries-1:0]               hold_hot_q;
+  entry_t                                hold_entry_q;
+  logic                                  hold_fresh_q;
+  logic                                  hold_slot_q;
+
+  // A fresh entry picked for this cycle is dropped when its bundle was killed
+  logic   [         1:0]                 killed_q;
 
   // Decode the new accesses
   span_t [1:0]                 new_span;
@@ -216,74 +227,98 @@ module gj_lsu
   // DMA and host take the banks the threads leave
   logic  [NumBanks-1:0] forced_bank;
   logic  [NumBanks-1:0] thread_bank;
-  bank_t                wr_bank;
-  bank_t                rd_bank;
-  bank_t                host_bank;
   logic                 wr_gnt;
   logic                 rd_gnt;
   logic                 host_gnt;
   data_t [NumBanks-1:0] ram_rdata;
 
-  assign wr_bank   = bank_of(dma_wr_req_i.line);
-  assign rd_bank   = bank_of(dma_rd_req_i.line);
-  assign host_bank = bank_of(host_req_i.line);
-
-  // Replays, oldest first per bank
-  logic [  NumBanks-1:0][AllEntries-1:0] replay_req;
-  logic [  NumBanks-1:0][AllEntries-1:0] replay_gnt;
-  logic [  NumBanks-1:0]                 replay_bank;
-  logic [AllEntries-1:0]                 grant0;
-  logic [AllEntries-1:0]                 grant1;
-  logic [AllEntries-1:0]                 finishing;
-  logic [AllEntries-1:0]                 lane_req;
-  logic [AllEntries-1:0]                 lane_ok;
-  logic [AllEntries-1:0][    LaneBits:0] lane_rank;
-  logic [    LaneBits:0]                 replay_lanes;
+  // Grant the picks
+  logic   [NumBanks-1:0] pick_live;
+  logic   [NumBanks-1:0] replay_bank;
+  logic   [NumBanks-1:0] pick_store;
+  logic   [NumBanks-1:0] mate_gnt;
+  logic   [NumBanks-1:0] complete;
+  logic   [NumBanks-1:0] lead;
+  logic                  hold_live;
 
   always_comb begin
-    replay_req = '0;
-    for (int e = 0; e < AllEntries; e++) begin
-      if (valid_q[e] && !blocked[e] && !drain_q[e]) begin
-        if (pend0_q[e]) replay_req[bank_of(entry_span[e].line0)][e] = 1'b1;
-        if (pend1_q[e]) replay_req[bank_of(entry_span[e].line1)][e] = 1'b1;
-      end
+    for (int b = 0; b < NumBanks; b++) begin
+      pick_live[b] = pick_valid_q[b] && !(pick_fresh_q[b] && killed_q[pick_slot_q[b]]);
+      replay_bank[b] = pick_live[b] && !forced_bank[b];
+      pick_store[b] = store_q[pick_entry_q[b]];
     end
     for (int b = 0; b < NumBanks; b++) begin
-      for (int e = 0; e < AllEntries; e++) begin
-        replay_gnt[b][e] = replay_req[b][e] && !(|(replay_req[b] & older_q[e])) && !forced_bank[b];
+      int up;
+      int down;
+      up = (b + 1) % NumBanks;
+      down = (b + NumBanks - 1) % NumBanks;
+      if (pick_line1_q[b]) begin
+        mate_gnt[b] = replay_bank[down] && !pick_line1_q[down]
+                      && pick_entry_q[down] == pick_entry_q[b];
+      end else begin
+        mate_gnt[b] = replay_bank[up] && pick_line1_q[up] && pick_entry_q[up] == pick_entry_q[b];
       end
-      replay_bank[b] = |replay_gnt[b];
+      complete[b] = replay_bank[b] && (!pick_both_q[b] || mate_gnt[b]);
+      lead[b] = !pick_line1_q[b] || !pick_both_q[b];
     end
-    for (int e = 0; e < AllEntries; e++) begin
-      grant0[e] = pend0_q[e] && replay_gnt[bank_of(entry_span[e].line0)][e];
-      grant1[e] = pend1_q[e] && replay_gnt[bank_of(entry_span[e].line1)][e];
-      finishing[e] = active[e] && !blocked[e] && (!pend0_q[e] || grant0[e])
-                     && (!pend1_q[e] || grant1[e]);
-      lane_req[e] = !store_q[e] && (finishing[e] || (valid_q[e] && lane_wait_q[e]));
-    end
+    hold_live = hold_valid_q && !(hold_fresh_q && killed_q[hold_slot_q]);
   end
 
   // Lanes go to replayed loads first, oldest first
+  logic   [Claimers-1:0]                claim_req;
+  entry_t [Claimers-1:0]                claim_entry;
+  logic   [Claimers-1:0][Claimers-1:0]  claim_older;
+  logic   [Claimers-1:0][ LaneBits:0]   claim_rank;
+  logic   [Claimers-1:0]                claim_ok;
+  logic   [ LaneBits:0]                 replay_lanes;
+
   always_comb begin
-    for (int e = 0; e < AllEntries; e++) begin
-      lane_rank[e] = count_lanes(lane_req & older_q[e]);
-      lane_ok[e]   = lane_req[e] && lane_rank[e] != (LaneBits + 1)'(ReturnLanes);
+    for (int b = 0; b < NumBanks; b++) begin
+      claim_req[b] = lead[b] && complete[b] && !pick_store[b];
+      claim_entry[b] = pick_entry_q[b];
     end
-    replay_lanes = count_lanes(lane_req);
+    claim_req[NumBanks] = hold_live;
+    claim_entry[NumBanks] = hold_entry_q;
+    for (int i = 0; i < Claimers; i++) begin
+      logic [AllEntries-1:0] row;
+      row = older_q[claim_entry[i]];
+      for (int j = 0; j < Claimers; j++) begin
+        claim_older[i][j] = j != i && row[claim_entry[j]];
+      end
+    end
+    for (int i = 0; i < Claimers; i++) begin
+      claim_rank[i] = (LaneBits + 1)'($countones(claim_req & claim_older[i]));
+      claim_ok[i] = claim_req[i] && claim_rank[i] < (LaneBits + 1)'(ReturnLanes);
+    end
+    replay_lanes = $countones(claim_req) > ReturnLanes ?
+        (LaneBits + 1)'(ReturnLanes) : (LaneBits + 1)'($countones(claim_req));
   end
 
-  logic [AllEntries-1:0] replay_done;
+  // A load that gets no lane drops its grants for this cycle
+  logic [  NumBanks-1:0] use_bank;
+  logic [  NumBanks-1:0] part_bank;
+  logic [  NumBanks-1:0] done_bank;
   logic [AllEntries-1:0] use0;
   logic [AllEntries-1:0] use1;
+  logic [AllEntries-1:0] replay_done;
 
-  // A load that gets no lane drops its grants for this cycle
   always_comb begin
-    for (int e = 0; e < AllEntries; e++) begin
-      use0[e] = grant0[e] && (store_q[e] || !finishing[e] || lane_ok[e]);
-      use1[e] = grant1[e] && (store_q[e] || !finishing[e] || lane_ok[e]);
-      replay_done[e] = (finishing[e] && (store_q[e] || lane_ok[e]))
-                       || (valid_q[e] && lane_wait_q[e] && lane_ok[e]);
+    for (int b = 0; b < NumBanks; b++) begin
+      logic lane_ok;
+      lane_ok = lead[b] ? claim_ok[b] : claim_ok[(b+NumBanks-1)%NumBanks];
+      use_bank[b] = replay_bank[b] && (pick_store[b] || !complete[b] || lane_ok);
+      part_bank[b] = use_bank[b] && !pick_store[b] && !complete[b];
+      done_bank[b] = lead[b] && complete[b] && (pick_store[b] || claim_ok[b]);
     end
+    use0 = '0;
+    use1 = '0;
+    replay_done = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (use_bank[b] && !pick_line1_q[b]) use0 = use0 | pick_hot_q[b];
+      if (use_bank[b] && pick_line1_q[b]) use1 = use1 | pick_hot_q[b];
+      if (done_bank[b]) replay_done = replay_done | pick_hot_q[b];
+    end
+    if (claim_ok[NumBanks]) replay_done = replay_done | hold_hot_q;
   end
 
   // New accesses take the banks left, physical M0 first
@@ -307,53 +342,55 @@ module gj_lsu
         !slot0_bank[bank_of(new_span[1].line1)];
   end
 
-  // Order against older entries of the same thread
-  logic  [1:0][AllEntries-1:0] hazard;
-  logic  [1:0][AllEntries-1:0] store_hit;
-  logic  [1:0][AllEntries-1:0] youngest;
-  logic  [1:0]                 entry_fwd;
-  logic  [1:0]                 entry_behind;
-  data_t [1:0]                 entry_fwd_data;
+  // Order against the older entries of the issuing thread
+  logic  [1:0][Entries-1:0] hazard;
+  logic  [1:0][Entries-1:0] fwd_hot;
+  logic  [1:0]              entry_fwd;
+  logic  [1:0]              entry_behind;
+  entry_t [1:0]             fwd_entry;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      for (int e = 0; e < AllEntries; e++) begin
-        logic hit;
-        hit = active[e] && (e / Entries) == int'(new_thread[s]) &&
-            overlap(new_span[s], entry_span[e]);
-        hazard[s][e] = hit && (store_q[e] || mreq_i[s].store);
-        store_hit[s][e] = hit && store_q[e];
+      logic  [Entries-1:0]              hit;
+      logic  [Entries-1:0]              store_hit;
+      logic  [Entries-1:0]              youngest;
+      logic  [Entries-1:0][Entries-1:0] local_older;
+      int                               base;
+      base = int'(new_thread[s]) * Entries;
+      for (int i = 0; i < Entries; i++) begin
+        hit[i] = active[base+i] && overlap(new_span[s], entry_span[base+i]);
+        hazard[s][i] = hit[i] && (store_q[base+i] || mreq_i[s].store);
+        store_hit[i] = hit[i] && store_q[base+i];
+        for (int j = 0; j < Entries; j++) local_older[i][j] = older_q[base+i][base+j];
       end
-    end
-    for (int s = 0; s < 2; s++) begin
-      entry_fwd[s] = 1'b0;
-      entry_fwd_data[s] = '0;
-      for (int e = 0; e < AllEntries; e++) begin
+      for (int i = 0; i < Entries; i++) begin
         logic younger_hit;
         younger_hit = 1'b0;
-        for (int o = 0; o < AllEntries; o++) begin
-          if (store_hit[s][o] && older_q[o][e]) younger_hit = 1'b1;
+        for (int j = 0; j < Entries; j++) begin
+          if (store_hit[j] && local_older[j][i]) younger_hit = 1'b1;
         end
-        youngest[s][e] = store_hit[s][e] && !younger_hit;
-        if (youngest[s][e] && !mreq_i[s].store && contains(entry_span[e], new_span[s])) begin
-          entry_fwd[s] = 1'b1;
-          entry_fwd_data[s] = entry_fwd_data[s] | data_q[e];
-        end
+        youngest[i] = store_hit[i] && !younger_hit;
+        fwd_hot[s][i] = youngest[i] && !mreq_i[s].store
+                        && contains(entry_span[base+i], new_span[s]);
       end
+      entry_fwd[s] = |fwd_hot[s];
       entry_behind[s] = |hazard[s] && !entry_fwd[s];
+      fwd_entry[s] = entry_t'(base);
+      for (int i = 0; i < Entries; i++) begin
+        if (fwd_hot[s][i]) fwd_entry[s] = fwd_entry[s] | entry_t'(i);
+      end
     end
   end
 
   // Same-bundle order by encoded slot
-  logic        pair;
-  logic        pair_hazard;
-  logic        pair_fwd;
-  logic        elder;
-  logic  [1:0] fwd;
-  logic  [1:0] behind;
-  data_t [1:0] fwd_data;
-
-  logic        young;
+  logic       pair;
+  logic       pair_hazard;
+  logic       pair_fwd;
+  logic       elder;
+  logic       young;
+  logic [1:0] fwd;
+  logic [1:0] fwd_pair;
+  logic [1:0] behind;
 
   assign pair = new_req[0] && new_req[1] && new_thread[0] == new_thread[1];
   assign elder = mreq_i[0].enc_m1;
@@ -369,11 +406,11 @@ module gj_lsu
     for (int s = 0; s < 2; s++) begin
       if (pair_hazard && s != int'(elder)) begin
         fwd[s] = pair_fwd;
-        fwd_data[s] = new_line_data[elder];
+        fwd_pair[s] = 1'b1;
         behind[s] = !pair_fwd;
       end else begin
         fwd[s] = entry_fwd[s];
-        fwd_data[s] = entry_fwd_data[s];
+        fwd_pair[s] = 1'b0;
         behind[s] = entry_behind[s];
       end
     end
@@ -387,6 +424,7 @@ module gj_lsu
   logic [1:0]               new_done;
   logic [1:0]               new_use0;
   logic [1:0]               new_use1;
+  logic [1:0]               settle;
   logic [1:0]               alloc;
   logic [1:0]               lane_only;
 
@@ -402,7 +440,8 @@ module gj_lsu
       new_done[s] = new_req[s] && ((bank_complete[s] && mreq_i[s].store) || new_lane_ok[s]);
       new_use0[s] = new_gnt0[s] && !behind[s] && !fwd[s] && (mreq_i[s].store || !bank_complete[s] || new_lane_ok[s]);
       new_use1[s] = new_gnt1[s] && !behind[s] && !fwd[s] && (mreq_i[s].store || !bank_complete[s] || new_lane_ok[s]);
-      alloc[s] = new_req[s] && !killed[s] && !new_done[s];
+      settle[s] = new_req[s] && !new_done[s];
+      alloc[s] = settle[s] && !killed[s];
       lane_only[s] = fwd[s] && !new_lane_ok[s];
     end
   end
@@ -420,7 +459,7 @@ module gj_lsu
       logic [LocalBits-1:0] first;
       logic [LocalBits-1:0] second;
       free = ~valid_q[int'(new_thread[s])*Entries+:Entries];
-      skip = pair && s != int'(elder) && alloc[elder];
+      skip = pair && s != int'(elder) && settle[elder];
       found_first = 1'b0;
       found_second = 1'b0;
       first = '0;
@@ -477,61 +516,60 @@ module gj_lsu
   assign dma_rd_gnt_o = rd_gnt;
   assign host_gnt_o   = host_gnt;
 
-  // Bank ports
-  logic     [AllEntries-1:0][LineBits-1:0] entry_line0;
-  logic     [AllEntries-1:0][LineBits-1:0] entry_line1;
-  mask_t    [AllEntries-1:0]               entry_mask0;
-  mask_t    [AllEntries-1:0]               entry_mask1;
-  logic     [           1:0]               new_use0_live;
-  logic     [           1:0]               new_use1_live;
-  logic     [           1:0]               new_store;
-  logic     [           1:0][LineBits-1:0] new_line0;
-  logic     [           1:0][LineBits-1:0] new_line1;
-  mask_t    [           1:0]               new_mask0;
-  mask_t    [           1:0]               new_mask1;
-  mask_t    [  NumBanks-1:0]               ram_be;
-  data_t    [  NumBanks-1:0]               ram_wdata;
-  gj_memw_t [  NumBanks-1:0]               bank_write;
+  // Thread access of each bank
+  logic  [NumBanks-1:0]                 bank_use;
+  logic  [NumBanks-1:0]                 bank_we;
+  logic  [NumBanks-1:0][ThreadBits-1:0] bank_thread;
+  line_t [NumBanks-1:0]                 bank_line;
+  mask_t [NumBanks-1:0]                 bank_mask;
+  data_t [NumBanks-1:0]                 bank_data;
 
   always_comb begin
-    for (int e = 0; e < AllEntries; e++) begin
-      entry_line0[e] = entry_span[e].line0;
-      entry_line1[e] = entry_span[e].line1;
-      entry_mask0[e] = entry_span[e].mask0;
-      entry_mask1[e] = entry_span[e].mask1;
-    end
-    for (int s = 0; s < 2; s++) begin
-      new_use0_live[s] = new_use0[s] && !killed[s];
-      new_use1_live[s] = new_use1[s] && !killed[s];
-      new_store[s] = mreq_i[s].store;
-      new_line0[s] = new_span[s].line0;
-      new_line1[s] = new_span[s].line1;
-      new_mask0[s] = new_span[s].mask0;
-      new_mask1[s] = new_span[s].mask1;
+    for (int b = 0; b < NumBanks; b++) begin
+      entry_t e;
+      e = pick_entry_q[b];
+      bank_use[b] = use_bank[b];
+      bank_we[b] = pick_store[b];
+      bank_thread[b] = ThreadBits'(e / Entries);
+      bank_line[b] = pick_line1_q[b] ? entry_span[e].line1 : entry_span[e].line0;
+      bank_mask[b] = pick_line1_q[b] ? entry_span[e].mask1 : entry_span[e].mask0;
+      bank_data[b] = data_q[pick_entry_q[b]];
+      for (int s = 0; s < 2; s++) begin
+        if (new_use0[s] && bank_of(new_span[s].line0) == bank_t'(b)) begin
+          bank_use[b] = 1'b1;
+          bank_we[b] = mreq_i[s].store && !killed[s];
+          bank_thread[b] = new_thread[s];
+          bank_line[b] = new_span[s].line0;
+          bank_mask[b] = new_span[s].mask0;
+          bank_data[b] = new_line_data[s];
+        end
+        if (new_use1[s] && bank_of(new_span[s].line1) == bank_t'(b)) begin
+          bank_use[b] = 1'b1;
+          bank_we[b] = mreq_i[s].store && !killed[s];
+          bank_thread[b] = new_thread[s];
+          bank_line[b] = new_span[s].line1;
+          bank_mask[b] = new_span[s].mask1;
+          bank_data[b] = new_line_data[s];
+        end
+      end
     end
   end
+
+  gj_memw_t [NumBanks-1:0] bank_write;
+  mask_t    [NumBanks-1:0] ram_be;
+  data_t    [NumBanks-1:0] ram_wdata;
 
   gj_lsu_banks #(
       .Cfg(Cfg)
   ) u_banks (
       .clk_i        (clk_i),
-      .entry_use0_i (use0),
-      .entry_use1_i (use1),
-      .entry_store_i(store_q),
-      .entry_line0_i(entry_line0),
-      .entry_line1_i(entry_line1),
-      .entry_mask0_i(entry_mask0),
-      .entry_mask1_i(entry_mask1),
-      .entry_data_i (data_q),
-      .new_use0_i   (new_use0_live),
-      .new_use1_i   (new_use1_live),
-      .new_store_i  (new_store),
-      .new_thread_i (new_thread),
-      .new_line0_i  (new_line0),
-      .new_line1_i  (new_line1),
-      .new_mask0_i  (new_mask0),
-      .new_mask1_i  (new_mask1),
-      .new_data_i   (new_line_data),
+      .rst_ni       (rst_ni),
+      .thread_use_i (bank_use),
+      .thread_we_i  (bank_we),
+      .thread_id_i  (bank_thread),
+      .thread_line_i(bank_line),
+      .thread_mask_i(bank_mask),
+      .thread_data_i(bank_data),
       .dma_wr_gnt_i (wr_gnt),
       .dma_wr_req_i (dma_wr_req_i),
       .dma_wr_mask_i(dma_wr_mask_i),
@@ -548,7 +586,7 @@ module gj_lsu
       .ram_wdata_o  (ram_wdata)
   );
 
-  // Commit trace of bank writes
+  // Commit trace of bank writes, in the cycle the macros take them
   gj_memw_t [NumBanks-1:0]               trace_memw;
   logic     [NumBanks-1:0][VecBytes-1:0] trace_mask;
   logic     [NumBanks-1:0][ VecBits-1:0] trace_wdata;
@@ -564,8 +602,10 @@ module gj_lsu
     claim   = '0;
     mland_o = '0;
     for (int l = 0; l < ReturnLanes; l++) begin
-      for (int e = 0; e < AllEntries; e++) begin
-        if (lane_ok[e] && lane_rank[e][LaneBits-1:0] == LaneBits'(l)) begin
+      for (int i = 0; i < Claimers; i++) begin
+        entry_t e;
+        e = claim_entry[i];
+        if (claim_ok[i] && claim_rank[i][LaneBits-1:0] == LaneBits'(l)) begin
           claim[l].valid = 1'b1;
           claim[l].thread = ThreadBits'(e / Entries);
           claim[l].vector = vector_q[e];
@@ -573,14 +613,16 @@ module gj_lsu
           claim[l].size = size_q[e];
           claim[l].sign = sign_q[e];
           claim[l].off = off_q[e];
-          claim[l].use0 = use0[e];
-          claim[l].use1 = use1[e];
+          if (i < NumBanks) begin
+            claim[l].use0 = !pick_line1_q[i];
+            claim[l].use1 = pick_line1_q[i] || pick_both_q[i];
+          end
           claim[l].bank0 = bank_of(entry_span[e].line0);
           claim[l].bank1 = bank_of(entry_span[e].line1);
           claim[l].mask0 = entry_span[e].mask0;
           claim[l].mask1 = entry_span[e].mask1;
           claim[l].from_entry = 1'b1;
-          claim[l].entry = EntryBits'(e);
+          claim[l].entry = e;
           mland_o[l].valid = 1'b1;
           mland_o[l].thread = ThreadBits'(e / Entries);
           mland_o[l].vector = vector_q[e];
@@ -619,71 +661,242 @@ module gj_lsu
     end
   end
 
-  // Entry updates
+  // Entry state after this cycle
+  logic [AllEntries-1:0] pend0_next;
+  logic [AllEntries-1:0] pend1_next;
   logic [AllEntries-1:0] active_next;
+  logic [AllEntries-1:0] blocked_next;
   logic [AllEntries-1:0] free_now;
+  logic [         1:0] fresh_pend0;
+  logic [         1:0] fresh_pend1;
+  logic [         1:0] fresh_active;
+  logic [         1:0] fresh_blocked;
 
   always_comb begin
     for (int e = 0; e < AllEntries; e++) begin
-      active_next[e] = valid_q[e] && ((pend0_q[e] && !use0[e]) || (pend1_q[e] && !use1[e]));
+      pend0_next[e] = valid_q[e] && pend0_q[e] && !use0[e];
+      pend1_next[e] = valid_q[e] && pend1_q[e] && !use1[e];
+      active_next[e] = pend0_next[e] || pend1_next[e];
       free_now[e] = drain_q[e] || (replay_done[e] && store_q[e]);
     end
+    for (int e = 0; e < AllEntries; e++) begin
+      blocked_next[e] = |(deps_q[e] & active_next[(e/Entries)*Entries+:Entries]);
+    end
     for (int s = 0; s < 2; s++) begin
-      if (alloc[s] && !lane_only[s] && !(new_use0[s] && (!new_span[s].two || new_use1[s]))) begin
-        active_next[alloc_entry[s]] = 1'b1;
+      fresh_pend0[s] = !lane_only[s] && !new_use0[s];
+      fresh_pend1[s] = !lane_only[s] && new_span[s].two && !new_use1[s];
+      fresh_active[s] = settle[s] && (fresh_pend0[s] || fresh_pend1[s]);
+    end
+    for (int s = 0; s < 2; s++) begin
+      fresh_blocked[s] = |(hazard[s] & active_next[int'(new_thread[s])*Entries+:Entries]);
+      if (pair && s != int'(elder) && pair_hazard && !pair_fwd && fresh_active[elder]) begin
+        fresh_blocked[s] = 1'b1;
       end
     end
   end
 
-  // Part-line load data lands in its entry in EX3
-  logic  [NumBanks-1:0]                part_valid_q;
-  logic  [NumBanks-1:0][EntryBits-1:0] part_entry_q;
-  mask_t [NumBanks-1:0]                part_mask_q;
+  // Pick each bank's oldest ready entry for the next cycle
+  logic   [NumBanks-1:0][AllEntries-1:0] ready_req;
+  logic   [NumBanks-1:0][AllEntries-1:0] ready_sel;
+  logic   [NumBanks-1:0]                 pick_valid_d;
+  logic   [NumBanks-1:0][AllEntries-1:0] pick_hot_d;
+  entry_t [NumBanks-1:0]                 pick_entry_d;
+  logic   [NumBanks-1:0]                 pick_line1_d;
+  logic   [NumBanks-1:0]                 pick_both_d;
+  logic   [NumBanks-1:0]                 pick_fresh_d;
+  logic   [NumBanks-1:0]                 pick_slot_d;
+
+  always_comb begin
+    ready_req = '0;
+    for (int e = 0; e < AllEntries; e++) begin
+      if (!blocked_next[e]) begin
+        if (pend0_next[e]) ready_req[bank_of(entry_span[e].line0)][e] = 1'b1;
+        if (pend1_next[e]) ready_req[bank_of(entry_span[e].line1)][e] = 1'b1;
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int e = 0; e < AllEntries; e++) begin
+        ready_sel[b][e] = ready_req[b][e] && !(|(ready_req[b] & older_q[e]));
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      pick_valid_d[b] = |ready_sel[b];
+      pick_hot_d[b] = ready_sel[b];
+      pick_entry_d[b] = entry_of(ready_sel[b]);
+      pick_line1_d[b] = !(|(ready_sel[b] & pend0_next & ready_line0_bank(b)));
+      pick_both_d[b] = |(ready_sel[b] & pend0_next & pend1_next);
+      pick_fresh_d[b] = 1'b0;
+      pick_slot_d[b] = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        int   s;
+        logic want0;
+        logic want1;
+        s = k == 0 ? int'(!young) : int'(young);
+        want0 = fresh_pend0[s] && bank_of(new_span[s].line0) == bank_t'(b);
+        want1 = fresh_pend1[s] && bank_of(new_span[s].line1) == bank_t'(b);
+        if (!pick_valid_d[b] && fresh_active[s] && !fresh_blocked[s]) begin
+          if (want0 || want1) begin
+            pick_valid_d[b] = 1'b1;
+            pick_hot_d[b] = AllEntries'(1) << alloc_entry[s];
+            pick_entry_d[b] = alloc_entry[s];
+            pick_line1_d[b] = !want0;
+            pick_both_d[b] = fresh_pend0[s] && fresh_pend1[s];
+            pick_fresh_d[b] = 1'b1;
+            pick_slot_d[b] = 1'(s);
+          end
+        end
+      end
+    end
+  end
+
+  // Entries whose first line lies in a bank
+  function automatic logic [AllEntries-1:0] ready_line0_bank(input int b);
+    logic [AllEntries-1:0] hits;
+    for (int e = 0; e < AllEntries; e++) hits[e] = bank_of(line_q[e]) == bank_t'(b);
+    return hits;
+  endfunction
+
+  // Pick the oldest entry that waits only for a lane
+  logic [AllEntries-1:0] hold_req;
+  logic [AllEntries-1:0] hold_sel;
+  logic                  hold_valid_d;
+  logic [AllEntries-1:0] hold_hot_d;
+  logic                  hold_fresh_d;
+  logic                  hold_slot_d;
+
+  always_comb begin
+    for (int e = 0; e < AllEntries; e++) begin
+      hold_req[e] = valid_q[e] && lane_wait_q[e] && !replay_done[e];
+    end
+    for (int e = 0; e < AllEntries; e++) begin
+      hold_sel[e] = hold_req[e] && !(|(hold_req & older_q[e]));
+    end
+    hold_valid_d = |hold_sel;
+    hold_hot_d = hold_sel;
+    hold_fresh_d = 1'b0;
+    hold_slot_d = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      int s;
+      s = k == 0 ? int'(!young) : int'(young);
+      if (!hold_valid_d && settle[s] && lane_only[s]) begin
+        hold_valid_d = 1'b1;
+        hold_hot_d = AllEntries'(1) << alloc_entry[s];
+        hold_fresh_d = 1'b1;
+        hold_slot_d = 1'(s);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_valid_q <= '0;
+      pick_valid_q <= '0;
+      pick_hot_q <= '0;
+      pick_entry_q <= '0;
+      pick_line1_q <= '0;
+      pick_both_q <= '0;
+      pick_fresh_q <= '0;
+      pick_slot_q <= '0;
+      hold_valid_q <= 1'b0;
+      hold_hot_q <= '0;
+      hold_entry_q <= '0;
+      hold_fresh_q <= 1'b0;
+      hold_slot_q <= 1'b0;
+      killed_q <= '0;
     end else begin
-      part_valid_q <= '0;
-      for (int e = 0; e < AllEntries; e++) begin
-        if (!store_q[e] && !finishing[e]) begin
-          if (use0[e]) part_valid_q[bank_of(entry_span[e].line0)] <= 1'b1;
-          if (use1[e]) part_valid_q[bank_of(entry_span[e].line1)] <= 1'b1;
-        end
-      end
+      pick_valid_q <= pick_valid_d;
+      pick_hot_q <= pick_hot_d;
+      pick_entry_q <= pick_entry_d;
+      pick_line1_q <= pick_line1_d;
+      pick_both_q <= pick_both_d;
+      pick_fresh_q <= pick_fresh_d;
+      pick_slot_q <= pick_slot_d;
+      hold_valid_q <= hold_valid_d;
+      hold_hot_q <= hold_hot_d;
+      hold_entry_q <= entry_of(hold_hot_d);
+      hold_fresh_q <= hold_fresh_d;
+      hold_slot_q <= hold_slot_d;
+      killed_q <= killed;
+    end
+  end
+
+  // Part-line load data lands in its entry in EX4
+  logic  [NumBanks-1:0]                part_valid;
+  entry_t [NumBanks-1:0]               part_entry;
+  mask_t [NumBanks-1:0]                part_mask;
+  logic  [NumBanks-1:0]                part1_valid_q;
+  entry_t [NumBanks-1:0]               part1_entry_q;
+  mask_t [NumBanks-1:0]                part1_mask_q;
+  logic  [NumBanks-1:0]                part2_valid_q;
+  entry_t [NumBanks-1:0]               part2_entry_q;
+  mask_t [NumBanks-1:0]                part2_mask_q;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      part_valid[b] = part_bank[b];
+      part_entry[b] = pick_entry_q[b];
+      part_mask[b] = bank_mask[b];
       for (int s = 0; s < 2; s++) begin
         if (alloc[s] && !mreq_i[s].store) begin
-          if (new_use0[s]) part_valid_q[bank_of(new_span[s].line0)] <= 1'b1;
-          if (new_use1[s]) part_valid_q[bank_of(new_span[s].line1)] <= 1'b1;
+          if (new_use0[s] && bank_of(new_span[s].line0) == bank_t'(b)) begin
+            part_valid[b] = 1'b1;
+            part_entry[b] = alloc_entry[s];
+            part_mask[b] = new_span[s].mask0;
+          end
+          if (new_use1[s] && bank_of(new_span[s].line1) == bank_t'(b)) begin
+            part_valid[b] = 1'b1;
+            part_entry[b] = alloc_entry[s];
+            part_mask[b] = new_span[s].mask1;
+          end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part1_valid_q <= '0;
+      part2_valid_q <= '0;
+    end else begin
+      part1_valid_q <= part_valid;
+      part2_valid_q <= part1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int e = 0; e < AllEntries; e++) begin
-      if (!store_q[e] && !finishing[e]) begin
-        if (use0[e]) begin
-          part_entry_q[bank_of(entry_span[e].line0)] <= EntryBits'(e);
-          part_mask_q[bank_of(entry_span[e].line0)]  <= entry_span[e].mask0;
-        end
-        if (use1[e]) begin
-          part_entry_q[bank_of(entry_span[e].line1)] <= EntryBits'(e);
-          part_mask_q[bank_of(entry_span[e].line1)]  <= entry_span[e].mask1;
-        end
-      end
+    part1_entry_q <= part_entry;
+    part1_mask_q  <= part_mask;
+    part2_entry_q <= part1_entry_q;
+    part2_mask_q  <= part1_mask_q;
+  end
+
+  // Forwarding choice, read in EX3
+  logic   [1:0] fwd_pair_q;
+  entry_t [1:0] fwd_entry_q;
+  data_t  [1:0] pair_data_q;
+  logic   [1:0] copy_q;
+  entry_t [1:0] copy_entry_q;
+  data_t  [1:0] fwd_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) copy_q[s] <= alloc[s] && lane_only[s];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int s = 0; s < 2; s++) begin
-      if (alloc[s] && !mreq_i[s].store) begin
-        if (new_use0[s]) begin
-          part_entry_q[bank_of(new_span[s].line0)] <= alloc_entry[s];
-          part_mask_q[bank_of(new_span[s].line0)]  <= new_span[s].mask0;
-        end
-        if (new_use1[s]) begin
-          part_entry_q[bank_of(new_span[s].line1)] <= alloc_entry[s];
-          part_mask_q[bank_of(new_span[s].line1)]  <= new_span[s].mask1;
-        end
-      end
+      fwd_pair_q[s] <= fwd_pair[s];
+      fwd_entry_q[s] <= fwd_entry[s];
+      copy_entry_q[s] <= alloc_entry[s];
+      if (fwd_pair[s]) pair_data_q[s] <= new_line_data[elder];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      fwd_data[s] = fwd_pair_q[s] ? pair_data_q[s] : data_q[fwd_entry_q[s]];
     end
   end
 
@@ -701,8 +914,8 @@ module gj_lsu
     end else begin
       for (int e = 0; e < AllEntries; e++) begin
         if (valid_q[e]) begin
-          pend0_q[e] <= pend0_q[e] && !use0[e];
-          pend1_q[e] <= pend1_q[e] && !use1[e];
+          pend0_q[e] <= pend0_next[e];
+          pend1_q[e] <= pend1_next[e];
           if (replay_done[e]) begin
             lane_wait_q[e] <= 1'b0;
             drain_q[e] <= !store_q[e];
@@ -722,18 +935,17 @@ module gj_lsu
       for (int s = 0; s < 2; s++) begin
         if (alloc[s]) begin
           valid_q[alloc_entry[s]] <= 1'b1;
-          pend0_q[alloc_entry[s]] <= !lane_only[s] && !new_use0[s];
-          pend1_q[alloc_entry[s]] <= !lane_only[s] && new_span[s].two && !new_use1[s];
+          pend0_q[alloc_entry[s]] <= fresh_pend0[s];
+          pend1_q[alloc_entry[s]] <= fresh_pend1[s];
           lane_wait_q[alloc_entry[s]] <= lane_only[s];
           drain_q[alloc_entry[s]] <= 1'b0;
           wait_q[alloc_entry[s]] <= '0;
           for (int o = 0; o < Entries; o++) begin
-            deps_q[alloc_entry[s]][o] <= !lane_only[s]
-                && hazard[s][int'(new_thread[s])*Entries+o]
+            deps_q[alloc_entry[s]][o] <= !lane_only[s] && hazard[s][o]
                 && active_next[int'(new_thread[s])*Entries+o];
           end
           if (pair && s != int'(elder) && pair_hazard && !pair_fwd && alloc[elder]
-              && active_next[alloc_entry[elder]]) begin
+              && fresh_active[elder]) begin
             deps_q[alloc_entry[s]][alloc_entry[elder][LocalBits-1:0]] <= 1'b1;
           end
           for (int o = 0; o < AllEntries; o++) begin
@@ -754,11 +966,14 @@ module gj_lsu
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < AllEntries; e++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (part_valid_q[b] && part_entry_q[b] == EntryBits'(e)) begin
+        if (part2_valid_q[b] && part2_entry_q[b] == EntryBits'(e)) begin
           for (int k = 0; k < VecBytes; k++) begin
-            if (part_mask_q[b][k]) data_q[e][8*k+:8] <= ram_rdata[b][8*k+:8];
+            if (part2_mask_q[b][k]) data_q[e][8*k+:8] <= ram_rdata[b][8*k+:8];
           end
         end
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (copy_q[s] && copy_entry_q[s] == EntryBits'(e)) data_q[e] <= fwd_data[s];
       end
     end
     for (int s = 0; s < 2; s++) begin
@@ -772,14 +987,12 @@ module gj_lsu
         off_q[alloc_entry[s]] <= new_span[s].off;
         if (mreq_i[s].store) begin
           data_q[alloc_entry[s]] <= new_line_data[s];
-        end else if (lane_only[s]) begin
-          data_q[alloc_entry[s]] <= fwd_data[s];
         end
       end
     end
   end
 
-  // EX3 to the lane write ports
+  // EX3 and EX4 to the lane write ports
   gj_lsu_return #(
       .Cfg       (Cfg),
       .lane_ctl_t(lane_ctl_t)
@@ -787,7 +1000,6 @@ module gj_lsu
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .claim_i     (claim),
-      .fwd_i       (fwd),
       .fwd_data_i  (fwd_data),
       .entry_data_i(data_q),
       .ram_rdata_i (ram_rdata),
@@ -796,20 +1008,22 @@ module gj_lsu
   );
 
   // Credits back to the scheduler
+  // Both counts are formed before the late kill, which only selects one of them.
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      logic [3:0] count;
-      count = '0;
+      logic [3:0] freed;
+      logic [3:0] live_count;
+      logic [3:0] killed_count;
+      freed = 4'($countones(free_now[t*Entries+:Entries]));
+      live_count = freed;
+      killed_count = freed;
       for (int s = 0; s < 2; s++) begin
-        if (mreq_i[s].valid && new_thread[s] == ThreadBits'(t)
-            && (!mreq_i[s].exec || killed[s] || new_done[s])) begin
-          count = count + 1'b1;
+        if (mreq_i[s].valid && new_thread[s] == ThreadBits'(t)) begin
+          killed_count = killed_count + 1'b1;
+          if (!mreq_i[s].exec || new_done[s]) live_count = live_count + 1'b1;
         end
       end
-      for (int i = 0; i < Entries; i++) begin
-        if (valid_q[t*Entries+i] && free_now[t*Entries+i]) count = count + 1'b1;
-      end
-      credit_ret_o[t] = count;
+      credit_ret_o[t] = kill_i[t] ? killed_count : live_count;
     end
   end
 
@@ -831,13 +1045,19 @@ module gj_lsu
     end
   end
 
-  // Bank conflicts for the counters
+  // Bank conflicts for the counters, from the entries' registered state
   logic [NumBanks-1:0] conflict;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       int requesters;
-      requesters = $countones(replay_req[b]);
+      requesters = 0;
+      for (int e = 0; e < AllEntries; e++) begin
+        if (valid_q[e] && !(|(deps_q[e] & active[(e/Entries)*Entries+:Entries]))) begin
+          if (pend0_q[e] && bank_of(entry_span[e].line0) == bank_t'(b)) requesters++;
+          if (pend1_q[e] && bank_of(entry_span[e].line1) == bank_t'(b)) requesters++;
+        end
+      end
       for (int s = 0; s < 2; s++) begin
         if (new_req[s] && (bank_of(
                 new_span[s].line0
@@ -847,9 +1067,9 @@ module gj_lsu
           requesters++;
         end
       end
-      if (dma_wr_req_i.valid && wr_bank == bank_t'(b)) requesters++;
-      if (dma_rd_req_i.valid && rd_bank == bank_t'(b)) requesters++;
-      if (host_req_i.valid && host_bank == bank_t'(b)) requesters++;
+      if (dma_wr_req_i.valid && bank_of(dma_wr_req_i.line) == bank_t'(b)) requesters++;
+      if (dma_rd_req_i.valid && bank_of(dma_rd_req_i.line) == bank_t'(b)) requesters++;
+      if (host_req_i.valid && bank_of(host_req_i.line) == bank_t'(b)) requesters++;
       conflict[b] = requesters > 1;
     end
   end
@@ -869,11 +1089,20 @@ module gj_lsu
   );
 
 `ifndef SYNTHESIS
-  // One grant per bank
+  // A pick names a live entry that still has that line to do
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_sva
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(replay_gnt[b]))
-    else $error("two replay entries granted bank %0d", b);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_live[b] |-> valid_q[pick_entry_q[b]]
+        && (pick_line1_q[b] ? pend1_q[pick_entry_q[b]] : pend0_q[pick_entry_q[b]]))
+    else $error("bank %0d picked entry %0d with nothing to do", b, pick_entry_q[b]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q[b] |-> $onehot(pick_hot_q[b]) && pick_hot_q[b][pick_entry_q[b]])
+    else $error("bank %0d pick is not one entry", b);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_live |-> valid_q[hold_entry_q] && lane_wait_q[hold_entry_q])
+  else $error("lane pick names an entry that does not wait for a lane");
 
   // Credits cover the entries, so a losing access always finds one
   for (genvar s = 0; s < 2; s++) begin : g_alloc_sva

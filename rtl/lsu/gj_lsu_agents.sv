@@ -51,18 +51,22 @@ module gj_lsu_agents
   assign host_bank = host_req_i.line[BankBits-1:0];
 
   // Starving DMA streams and host go first
+  // The host's force comes from its line of the last cycle, because a losing requester holds
+  // its request and the late host port must not reach the thread grants.
+  bank_t host_held_bank_q;
+
   assign force_wr = dma_wr_req_i.valid && dma_wr_lost_q >= 4'(DmaBound);
   assign force_rd = dma_rd_req_i.valid && dma_rd_lost_q >= 4'(DmaBound)
                     && !(force_wr && wr_bank == rd_bank);
-  assign force_host = host_req_i.valid && host_lost_q >= 4'(HostBound)
-                      && !(force_wr && wr_bank == host_bank)
-                      && !(force_rd && rd_bank == host_bank);
+  assign force_host = host_lost_q >= 4'(HostBound)
+                      && !(force_wr && wr_bank == host_held_bank_q)
+                      && !(force_rd && rd_bank == host_held_bank_q);
 
   always_comb begin
     forced_bank = '0;
     if (force_wr) forced_bank[wr_bank] = 1'b1;
     if (force_rd) forced_bank[rd_bank] = 1'b1;
-    if (force_host) forced_bank[host_bank] = 1'b1;
+    if (force_host) forced_bank[host_held_bank_q] = 1'b1;
   end
 
   // Take what the threads left
@@ -80,11 +84,13 @@ module gj_lsu_agents
   assign dma_rd_gnt_o = rd_gnt;
   assign host_gnt_o = host_gnt;
 
-  // Read returns, two cycles after the grant
+  // Read returns, two cycles after the grant, straight from the macros
   logic  dma_rd_ex3_q;
   logic  host_rd_ex3_q;
   bank_t dma_rd_bank_q;
   bank_t host_rd_bank_q;
+  bank_t dma_rd_bank2_q;
+  bank_t host_rd_bank2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,11 +116,15 @@ module gj_lsu_agents
   end
 
   always_ff @(posedge clk_i) begin
+    host_held_bank_q <= host_bank;
     if (rd_gnt) dma_rd_bank_q <= rd_bank;
     if (host_gnt) host_rd_bank_q <= host_bank;
-    if (dma_rd_ex3_q) dma_rd_data_o <= ram_rdata_i[dma_rd_bank_q];
-    if (host_rd_ex3_q) host_rdata_o <= ram_rdata_i[host_rd_bank_q];
+    if (dma_rd_ex3_q) dma_rd_bank2_q <= dma_rd_bank_q;
+    if (host_rd_ex3_q) host_rd_bank2_q <= host_rd_bank_q;
   end
+
+  assign dma_rd_data_o = ram_rdata_i[dma_rd_bank2_q];
+  assign host_rdata_o  = ram_rdata_i[host_rd_bank2_q];
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_gnt && rd_gnt && wr_bank == rd_bank))

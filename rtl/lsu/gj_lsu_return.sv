@@ -9,7 +9,6 @@ module gj_lsu_return
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
     input  lane_ctl_t [           ReturnLanes-1:0]                   claim_i,
-    input  logic      [                       1:0]                   fwd_i,
     input  logic      [                       1:0][Cfg.vec_bits-1:0] fwd_data_i,
     input  logic      [Cfg.threads*MemCredits-1:0][Cfg.vec_bits-1:0] entry_data_i,
     input  logic      [              NumBanks-1:0][Cfg.vec_bits-1:0] ram_rdata_i,
@@ -19,80 +18,52 @@ module gj_lsu_return
 
   localparam int unsigned VecBits = Cfg.vec_bits;
   localparam int unsigned VecBytes = VecBits / 8;
-  localparam int unsigned AllEntries = Cfg.threads * MemCredits;
-  localparam int unsigned EntryBits = $clog2(AllEntries);
 
   typedef logic [VecBits-1:0] data_t;
 
-  lane_ctl_t [ReturnLanes-1:0] claim;
-  logic      [            1:0] fwd;
-  data_t     [            1:0] fwd_data;
-  data_t     [ AllEntries-1:0] data_q;
-  data_t     [   NumBanks-1:0] ram_rdata;
-
-  assign claim = claim_i;
-  assign fwd = fwd_i;
-  assign fwd_data = fwd_data_i;
-  assign data_q = entry_data_i;
-  assign ram_rdata = ram_rdata_i;
-
-  // Forwarded store data waits beside the lane
-  data_t [1:0] fwd_data_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < 2; s++) begin
-      if (fwd[s]) fwd_data_q[s] <= fwd_data[s];
-    end
-  end
-
-  // EX3: merge bank data over what the entry or the forwarding store holds
   lane_ctl_t [ReturnLanes-1:0] ex3_q;
   lane_ctl_t [ReturnLanes-1:0] ex4_q;
-  data_t     [ReturnLanes-1:0] ex4_data_q;
-  data_t     [ReturnLanes-1:0] merged;
-
-  always_comb begin
-    for (int l = 0; l < ReturnLanes; l++) begin
-      merged[l] = '0;
-      if (ex3_q[l].from_entry) begin
-        for (int e = 0; e < AllEntries; e++) begin
-          if (ex3_q[l].entry == EntryBits'(e)) merged[l] = data_q[e];
-        end
-      end else if (ex3_q[l].from_slot) begin
-        merged[l] = fwd_data_q[ex3_q[l].slot];
-      end
-      for (int k = 0; k < VecBytes; k++) begin
-        if (ex3_q[l].use0 && ex3_q[l].mask0[k])
-          merged[l][8*k+:8] = ram_rdata[ex3_q[l].bank0][8*k+:8];
-        if (ex3_q[l].use1 && ex3_q[l].mask1[k])
-          merged[l][8*k+:8] = ram_rdata[ex3_q[l].bank1][8*k+:8];
-      end
-    end
-  end
+  data_t     [ReturnLanes-1:0] ex4_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex3_q <= '0;
       ex4_q <= '0;
     end else begin
-      ex3_q <= claim;
+      ex3_q <= claim_i;
       ex4_q <= ex3_q;
     end
   end
 
+  // EX3: take forwarded store data while its source still holds it
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < ReturnLanes; l++) begin
-      if (ex3_q[l].valid) ex4_data_q[l] <= merged[l];
+      if (ex3_q[l].valid) ex4_base_q[l] <= ex3_q[l].from_slot ? fwd_data_i[ex3_q[l].slot] : '0;
     end
   end
 
-  // EX4: align to the destination and extend scalars
+  // EX4: merge bank data over what the entry or the forwarding store holds
+  data_t [ReturnLanes-1:0] merged;
+
+  always_comb begin
+    for (int l = 0; l < ReturnLanes; l++) begin
+      merged[l] = ex4_q[l].from_entry ? entry_data_i[ex4_q[l].entry] : ex4_base_q[l];
+      for (int k = 0; k < VecBytes; k++) begin
+        if (ex4_q[l].use0 && ex4_q[l].mask0[k])
+          merged[l][8*k+:8] = ram_rdata_i[ex4_q[l].bank0][8*k+:8];
+        if (ex4_q[l].use1 && ex4_q[l].mask1[k])
+          merged[l][8*k+:8] = ram_rdata_i[ex4_q[l].bank1][8*k+:8];
+      end
+    end
+  end
+
+  // Align to the destination and extend scalars
   data_t [ReturnLanes-1:0] aligned;
 
   always_comb begin
     for (int l = 0; l < ReturnLanes; l++) begin
       data_t rotated;
-      rotated = data_t'({ex4_data_q[l], ex4_data_q[l]} >> (8 * int'(ex4_q[l].off)));
+      rotated = data_t'({merged[l], merged[l]} >> (8 * int'(ex4_q[l].off)));
       aligned[l] = rotated;
       if (!ex4_q[l].vector) begin
         aligned[l] = '0;
