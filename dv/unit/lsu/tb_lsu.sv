@@ -127,6 +127,11 @@ module tb_lsu;
   int                       losses;
   int                       faults_seen;
   gj_mfault_t               expect_fault   [         2];
+  logic       [Threads-1:0] force_kill;
+  int                       land_cycle     [   Threads] [32];
+  bit                       lost           [   Threads] [32];
+  int                       write_cycle    [int];
+  int                       write_thread   [int];
 
   // Random traffic knobs
   function automatic logic [31:0] random_addr(int thread, bit vector, int size);
@@ -310,7 +315,7 @@ module tb_lsu;
     mreq[1] = req[1];
     mreq_data[0] = pipe_data[IssueDelay-1][0];
     mreq_data[1] = pipe_data[IssueDelay-1][1];
-    kill = '0;
+    kill = force_kill;
 
     // Kill a faulting thread's bundle as the commit logic does, and some others at random
     for (int s = 0; s < 2; s++) begin
@@ -337,6 +342,8 @@ module tb_lsu;
           pending[req[s].thread][req[s].dest].due = cycle + LaneDelay;
           pending[req[s].thread][req[s].dest].replayed = 0;
           pending_valid[req[s].thread][req[s].dest] = 1;
+          land_cycle[req[s].thread][req[s].dest] = cycle;
+          lost[req[s].thread][req[s].dest] = 0;
         end
       end
     end
@@ -361,6 +368,7 @@ module tb_lsu;
         if (!pending_valid[mloss[s].thread][mloss[s].dest]) fail("loss report for no pending load");
         pending[mloss[s].thread][mloss[s].dest].due = -1;
         pending[mloss[s].thread][mloss[s].dest].replayed = 1;
+        lost[mloss[s].thread][mloss[s].dest] = 1;
       end
     end
     for (int l = 0; l < ReturnLanes; l++) begin
@@ -371,8 +379,19 @@ module tb_lsu;
           fail("landing report for a load that was not lost");
         else begin
           pending[mland[l].thread][mland[l].dest].due = cycle + LaneDelay;
+          land_cycle[mland[l].thread][mland[l].dest] = cycle;
           replay_waits.push_back(cycle - pending[mland[l].thread][mland[l].dest].ex2_cycle);
         end
+      end
+    end
+  endtask
+
+  // Bank writes seen at the commit trace, by line
+  task automatic check_writes();
+    for (int b = 0; b < NumBanks; b++) begin
+      if (dut.trace_memw[b].valid) begin
+        write_cycle[int'(dut.trace_memw[b].line)]  = cycle;
+        write_thread[int'(dut.trace_memw[b].line)] = int'(dut.trace_memw[b].thread);
       end
     end
   endtask
@@ -510,6 +529,7 @@ module tb_lsu;
     agents_request();
     #2;
     check_ex2();
+    check_writes();
     check_lanes();
     agents_cycle();
     for (int t = 0; t < Threads; t++) returned[t] = credit_ret[t];
@@ -626,7 +646,7 @@ module tb_lsu;
     return req;
   endfunction
 
-  task automatic drive(gj_mreq_t first, gj_mreq_t second = '0);
+  task automatic drive(gj_mreq_t first, gj_mreq_t second = '0, logic [Threads-1:0] kill_mask = '0);
     gj_mreq_t req[2];
     req[0] = first;
     req[1] = second;
@@ -638,7 +658,9 @@ module tb_lsu;
       for (int w = 0; w < VecBits / 32; w++) pipe_data[IssueDelay-1][s][32*w+:32] = $urandom();
     end
     pipe_req[IssueDelay-1] = req;
+    force_kill = kill_mask;
     step(1'b0, 1'b0, 1'b1);
+    force_kill = '0;
   endtask
 
   task automatic idle(int count);
@@ -779,8 +801,186 @@ module tb_lsu;
              stall_cycles);
   endtask
 
+  // Line number of a byte address in memory
+  function automatic int line_of(logic [31:0] addr);
+    return int'((addr % MemBytes) / VecBytes);
+  endfunction
+
+  task automatic expect_write(logic [31:0] addr, int when, string what);
+    if (!write_cycle.exists(line_of(addr)) || write_cycle[line_of(addr)] != when)
+      fail($sformatf("%s: bank write of line %0d not seen in cycle %0d", what, line_of(addr), when));
+  endtask
+
+  // Dest number of the last load a thread issued
+  function automatic int last_dest(int thread);
+    return (next_dest[thread] + 31) % 32;
+  endfunction
+
+  // A load to a store's bytes one and two cycles after the store's grant
+  task automatic test_store_load_gap();
+    $display("tb_lsu: directed load one and two cycles after a store's grant");
+    for (int i = 0; i < 24; i++) begin
+      int          bank;
+      int          gap;
+      bit          replayed;
+      int          granted;
+      logic [31:0] addr;
+      logic [31:0] load_addr;
+      bank = $urandom_range(0, NumBanks - 1);
+      gap = 1 + i % 2;
+      replayed = (i / 2) % 2;
+      addr = line_addr(0, $urandom_range(0, 40), bank, 2 * $urandom_range(0, VecBytes / 2 - 1));
+      unique case ((i / 4) % 3)
+        0: load_addr = addr;
+        1: load_addr = addr + 2;
+        default: load_addr = {addr[31:2], 2'b00} + 4;
+      endcase
+      if (replayed) begin
+        occupy_bank_next(bank);
+        drive(access (0, addr, 1'b1, 1'b1));
+        expect_replay(0, "store before the gap");
+        granted = cycle + 1;
+      end else begin
+        drive(access (0, addr, 1'b1, 1'b1));
+        granted = cycle;
+      end
+      while (cycle < granted + gap - 1) idle(1);
+      if ((i / 4) % 3 == 2) drive(access (0, load_addr, 1'b0, 1'b0, 2));
+      else drive(access (0, load_addr, 1'b0, 1'b1));
+      expect_write(addr, granted + 1, $sformatf("store %0d before a gap of %0d", i, gap));
+      idle(8);
+    end
+  endtask
+
+  // A new load forwards from a store entry that is granted in the same cycle
+  task automatic test_forward_granted();
+    $display("tb_lsu: directed forwarding from an entry granted in the same cycle");
+    for (int i = 0; i < 12; i++) begin
+      int          bank;
+      int          dest;
+      int          granted;
+      logic [31:0] addr;
+      bank = $urandom_range(0, NumBanks - 1);
+      addr = line_addr(0, $urandom_range(0, 40), bank, 2 * $urandom_range(0, VecBytes / 2 - 1));
+      occupy_bank_next(bank);
+      drive(access (0, addr, 1'b1, 1'b1));
+      expect_replay(0, "store to forward from");
+      unique case (i % 3)
+        0: drive(access (0, addr, 1'b0, 1'b1));
+        1: drive(access (0, {addr[31:2], 2'b00} + 8, 1'b0, 1'b0, 2));
+        default: drive(access (0, addr + 2, 1'b0, 1'b1));
+      endcase
+      dest = last_dest(0);
+      granted = cycle;
+      if (i % 3 != 2 && lost[0][dest]) fail($sformatf("load %0d did not forward from the granted store", i));
+      if (i % 3 == 2 && !lost[0][dest]) fail($sformatf("load %0d past the store's bytes did not wait", i));
+      idle(8);
+      expect_write(addr, granted + 1, $sformatf("forwarding store %0d", i));
+    end
+  endtask
+
+  // A replay granted while its thread's new bundle is killed, and a killed access that lost its bank
+  task automatic test_kill_window();
+    $display("tb_lsu: directed kill in the cycle of a replay grant");
+    for (int i = 0; i < 12; i++) begin
+      int          bank;
+      int          dest;
+      int          granted;
+      bit          store;
+      logic [31:0] addr;
+      logic [31:0] other;
+      bank = $urandom_range(0, NumBanks - 1);
+      store = i % 2;
+      addr = line_addr(0, $urandom_range(0, 40), bank);
+      other = line_addr(0, $urandom_range(0, 40), (bank + 3) % NumBanks);
+      occupy_bank_next(bank);
+      drive(access (0, addr, store, 1'b1));
+      dest = last_dest(0);
+      expect_replay(0, "entry granted under a kill");
+      drive(access (0, other, 1'b1, 1'b1), '0, Threads'(1));
+      granted = cycle;
+      if (!store && land_cycle[0][dest] != granted) fail("load entry not granted in the killed cycle");
+      idle(8);
+      if (store) expect_write(addr, granted + 1, "store entry granted under a kill");
+      if (write_cycle.exists(line_of(other)) && write_cycle[line_of(other)] == granted + 1)
+        fail("killed store wrote its bank");
+      drive(access (0, addr, 1'b0, 1'b1));
+      idle(6);
+
+      // The killed access loses its bank, so its entry must not replay
+      occupy_bank_next(bank);
+      drive(access (0, addr + VecBytes * NumBanks, 1'b1, 1'b1), '0, Threads'(1));
+      if (!replay_empty[0]) fail("killed access took a replay entry");
+      idle(2);
+      if (write_cycle.exists(line_of(addr + VecBytes * NumBanks))
+          && write_cycle[line_of(addr + VecBytes * NumBanks)] >= cycle - 2)
+        fail("killed store reached its bank");
+      drive(access (0, addr + VecBytes * NumBanks, 1'b0, 1'b1));
+      idle(8);
+    end
+  endtask
+
+  // An unaligned access split over two cycles while a younger access of its thread waits
+  task automatic test_split_line();
+    $display("tb_lsu: directed unaligned access granted over two cycles");
+    for (int i = 0; i < 16; i++) begin
+      int          bank;
+      int          dest;
+      int          split;
+      bit          pair;
+      bit          first_store;
+      logic [31:0] addr;
+      logic [31:0] young_addr;
+      gj_mreq_t    first;
+      gj_mreq_t    second;
+      bank = $urandom_range(0, NumBanks - 1);
+      pair = (i / 2) % 2;
+      first_store = (i / 8) % 2;
+      addr = line_addr(0, $urandom_range(0, 40), bank, 2 * $urandom_range(1, VecBytes / 2 - 1));
+      unique case (i % 2)
+        0: young_addr = addr;
+        default: young_addr = addr + 2;
+      endcase
+      occupy_bank_next((bank + 1) % NumBanks);
+      first = access (0, addr, first_store, 1'b1, 2, 1'b0);
+      if (pair) begin
+        second = access (0, young_addr, !first_store, 1'b1, 2, 1'b1);
+        drive(first, second);
+        expect_replay(0, "split access");
+        split = cycle + 1;
+      end else begin
+        drive(first);
+        expect_replay(0, "split access");
+        split = cycle + 1;
+        second = access (0, young_addr, !first_store, 1'b1, 2, 1'b0);
+        drive(second);
+      end
+      idle(10);
+      if (first_store) begin
+        expect_write(addr + VecBytes, split + 1, $sformatf("second line of split store %0d", i));
+      end else begin
+        dest = pair ? (next_dest[0] + 31) % 32 : last_dest(0);
+        if (land_cycle[0][dest] != split)
+          fail($sformatf("split load %0d: second line granted in cycle %0d, not %0d", i,
+                         land_cycle[0][dest], split));
+        if (!write_cycle.exists(line_of(young_addr)) || write_cycle[line_of(young_addr)] <= split + 1)
+          fail($sformatf("younger store %0d did not wait for the split load", i));
+      end
+      drive(access (0, addr, 1'b0, 1'b1), access (0, young_addr, 1'b0, 1'b1, 2, 1'b1));
+      idle(8);
+    end
+  endtask
+
   task automatic directed();
     test_replay_store_load();
+    drain();
+    test_store_load_gap();
+    drain();
+    test_forward_granted();
+    drain();
+    test_kill_window();
+    drain();
+    test_split_line();
     drain();
     test_wrap_top();
     drain();
@@ -805,6 +1005,7 @@ module tb_lsu;
     fill_thread = -1;
     fill_bank = 0;
     min_credits = MemCredits;
+    force_kill = '0;
     losses = 0;
     faults_seen = 0;
     run_cycles = 4000;
