@@ -574,6 +574,13 @@ module tb_lsu;
     $display(
         "%s: %0d loads checked, %0d replayed loads, longest wait %0d, p99 %0d, issue-stall cycles %0d",
         name, loads_checked, sorted.size(), longest, p99, stall_cycles);
+    if (sorted.size() > 0) begin
+      int quick;
+      quick = 0;
+      foreach (sorted[i]) if (sorted[i] <= 3) quick++;
+      $display("%s: %0d of %0d replayed loads (%0.2f%%) landed within 3 cycles", name, quick,
+               sorted.size(), 100.0 * quick / sorted.size());
+    end
     $display("%s: %0d faults reported and killed", name, faults_seen);
     $display(
         "%s: design counters replays %0d, waits 1-3 %0d, 4-12 %0d, over 12 %0d, max %0d, bank conflicts %0d",
