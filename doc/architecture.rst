@@ -50,8 +50,8 @@ one bundle a cycle, so a thread holds at most one bundle in each stage.
    RD     p+1   operand read from the register files
    EX1    p+2   bypass, guard, ALU, address generation, branch resolution
    EX2    p+3   commit point, protection check, bank arbitration, multiply stage 2
-   EX3    p+4   bank read data, MAC accumulate
-   EX4    p+5   load alignment, forwarding merge, readout saturation
+   EX3    p+4   bank access, forwarded store data read, MAC accumulate
+   EX4    p+5   bank read data, load merge and alignment, readout saturation
    ====== ===== ==================================================================
 
 Result timing
@@ -275,6 +275,53 @@ its thread's replay buffer. Loads return through four lanes claimed at the
 grant of their last line. A lane's write port is valid three cycles after that
 grant. Same-bundle order, forwarding and the replay rules are given in the LSU
 section of the interface chapter.
+
+Load-store pipeline
+~~~~~~~~~~~~~~~~~~~
+
+The load-store unit spreads the work of one access over four cycles so that
+each stage fits the 2.5 ns clock. The replay candidate of every bank is chosen
+a cycle early, and the bank inputs are registered at the end of EX2, so the
+RAM macros see only flip-flops. The tables give the stages of a new access in
+EX2 in cycle g and of a replay entry granted in cycle g.
+
+.. table:: Stages of a new access in EX2 in cycle g
+
+   ====== ===== ====================================================================
+   Stage  Cycle Work
+   ====== ===== ====================================================================
+   EX2    g     protection check, line, bank and byte masks, order search over the
+                thread's own 16 entries, bank grants, lane claim, loss report,
+                credit return, entry allocation, bank inputs registered (kill gates
+                the write enable only), forwarding choice registered
+   EX3    g+1   bank takes the access, forwarded store data read from its entry or
+                from the older store of the bundle
+   EX4    g+2   bank read data merged over the forwarded or held bytes, rotated
+                and extended into the lane register, part-line data written into
+                the entry
+   WB     g+3   lane write port valid
+   ====== ===== ====================================================================
+
+.. table:: Stages of a replay entry granted in cycle g
+
+   ====== ===== ====================================================================
+   Stage  Cycle Work
+   ====== ===== ====================================================================
+   pick   g-1   oldest entry per bank that will still need the bank and wait on no
+                other entry, chosen from the entry state after g-1, and the oldest
+                entry that waits only for a lane
+   EX2    g     the pick is granted unless a starving DMA stream or the host takes
+                the bank, lane ranks among the nine picks, bank inputs registered,
+                entry updated (a store entry is freed at the end of g)
+   EX3    g+1   bank takes the access, the load entry drains and is freed at the end
+   EX4    g+2   bank read data merged over the entry's bytes into the lane register
+   WB     g+3   lane write port valid
+   ====== ===== ====================================================================
+
+A new entry made in g can be picked for g+1, so a lost access still replays
+one cycle after its EX2 at the earliest. The pick of a new entry is dropped
+in g+1 when its bundle was killed in g. DMA and host reads return their data
+from the macros in g+2.
 
 Reset
 -----

@@ -27,8 +27,8 @@ Ports
    ``credit_ret_o[t]``   out    credits returned to thread t in this cycle
    ``replay_empty_o[t]`` out    thread t holds no entry (registered)
    ``dma_wr_*``          in/out DMA inbound line write, granted in the request cycle
-   ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant
-   ``host_*``            in/out host line access, read data two cycles after the grant
+   ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant, from the macros
+   ``host_*``            in/out host line access, read data two cycles after the grant, from the macros
    ``perf_clear_i``      in     clears ``perf_o``
    ``perf_o``            out    replay counters
    ===================== ====== ==================================================================
@@ -49,20 +49,34 @@ low never faults.
 Pipeline
 --------
 
+The unit is pipelined so that every stage starts and ends at flip-flops.
+The bank inputs of a grant in cycle g are registered at the end of g, the
+banks take them in g+1 and their read data is used in g+2. Load latency stays
+4, because the lane write port is still loaded at the end of g+2.
+
 .. table:: Timing of one line access granted in cycle g
 
    ===== ===============================================================
    Cycle Work
    ===== ===============================================================
-   g     EX2: protection, arbitration, bank request, lane claim, entry update
-   g+1   EX3: bank data, merge with the entry's or the store's bytes
-   g+2   EX4: rotate into register order, extend scalars
+   g-1   the bank's pick for g is chosen from the entries' state after g-1
+   g     EX2: protection, arbitration, lane claim, entry update, bank inputs
+         registered
+   g+1   EX3: bank access, forwarded store data read from its source
+   g+2   EX4: bank read data, merge with the entry's or the store's bytes,
+         rotate into register order, extend scalars
    g+3   lane write port valid, register file written at the end
    ===== ===============================================================
 
 Data for a line that a load receives before its last line is written into
-its entry in g+1. The entry's other line is granted at g+1 at the earliest,
-so its merge in g+2 always sees the first line.
+its entry at the end of g+2. The entry's other line is granted at g+1 at the
+earliest, so its merge in g+3 always sees the first line. A load entry is
+read for its merge in g+2 and freed at the end of g+1, and a new access can
+take the entry in g+2 at the earliest, so its writes land after that read.
+
+Note that ``kill_i`` reaches only the write enable of the registered bank
+inputs, the entry allocation and the lane and loss reports. A killed new
+access still reads its banks in g+1.
 
 Bank arbitration
 ----------------
@@ -80,11 +94,25 @@ host wins after losing 15 cycles running. When both DMA streams reach their
 bound on one bank in the same cycle, the read stream waits one more cycle.
 Each line of an unaligned access is arbitrated on its own.
 
+Each bank's replay is picked one cycle ahead. At the end of every cycle the
+unit forms the state that its entries will have in the next cycle, lines
+granted in this cycle removed and this cycle's new entries added, and picks
+for every bank the oldest entry that will still need that bank and will not
+wait for another entry. In EX2 each bank therefore sees one registered pick.
+A new entry is younger than every entry already held, so it is picked only
+for a bank that no older entry wants. Its pick is dropped in the next cycle
+when the bundle that made it was killed, and the bank is then left to the
+new accesses and the agents of that cycle.
+
 A new access requests its banks even when it will be placed behind an older
 entry or killed, and a load that gets no lane keeps its banks without using
 them. This keeps ``kill_i`` and the ordering checks out of the arbitration
 path. The cost is an unused bank cycle, which the other requesters of that
 bank see as a loss.
+
+The host's starvation bound is taken from the host line of the previous
+cycle, which the host holds while it loses, so that the late host request
+does not reach the thread grants.
 
 Return lanes
 ------------
@@ -95,11 +123,17 @@ gets no lane drops every grant it received in that cycle and tries again. A
 new load that is killed in EX2 still counts against the lanes of that cycle,
 so a new load on the other slot can miss a lane because of it.
 
+The replayed loads that can claim a lane in a cycle are the banks' picks and
+at most one entry that waits only for a lane (the oldest such entry, picked
+one cycle ahead like the banks). Their ranks come from the age bits of these
+nine candidates alone.
+
 Replay buffer
 -------------
 
 Every thread has ``MemCredits`` (16) entries, and all of them are alike. A
-new access that does not complete in EX2 takes a free entry of its thread.
+new access that does not complete in EX2 takes a free entry of its thread,
+and its order is checked against that thread's 16 entries only.
 The entry records the lines still to do, the store data in line byte order
 or the load bytes already read, and the entries of its thread that it must
 wait for. A store entry is freed when its last line is granted. A load entry
@@ -121,14 +155,18 @@ Ordering rules:
   line left to do.
 
 A forwarded load still needs a lane. When it gets none, it takes an entry
-that holds its data and waits only for a lane.
+that waits only for a lane. The forwarding choice is registered in EX2 and
+the store data is read from its source in EX3 (g+1), for the lane and for
+such an entry. A store entry granted in g is freed at the end of g and can be
+taken again in g+1 at the earliest, so its data still holds in g+1.
 
 Credits
 -------
 
 ``credit_ret_o[t]`` counts, for the current cycle, every new access of
 thread t that leaves EX2 without an entry (completed, forwarded, killed or
-``exec`` low) and every entry of thread t that is freed. Because a thread
+``exec`` low) and every entry of thread t that is freed. The count is formed
+for both values of ``kill_i[t]``, which selects one of them at the end. Because a thread
 holds as many credits as it has entries, a losing access always finds a free
 entry. An assertion checks this.
 
