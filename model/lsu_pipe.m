@@ -1,4 +1,4 @@
--- LSU EX2 to EX4 pipeline and replay buffers, cycle by cycle
+-- LSU pick, EX2 to EX4 pipeline and replay buffers, cycle by cycle
 
 const
   NumThreads: 2;
@@ -42,13 +42,22 @@ type
     data: image_t;
   end;
 
-  -- Load on its way to a lane; from_entry names the replay entry it merges
+  -- Load on its way to a lane; from_entry names the replay entry it merges,
+  -- from_store the store entry whose data it reads in EX3
   lane_rec_t: record
     valid: boolean;
     acc: access_t;
     data: image_t;
     have: array [line_t] of boolean;
     from_entry: boolean;
+    entry: global_t;
+    from_store: boolean;
+    store: global_t;
+  end;
+
+  -- Replay chosen for a bank one cycle ahead
+  pick_rec_t: record
+    valid: boolean;
     entry: global_t;
   end;
 
@@ -68,6 +77,8 @@ var
   ex2_valid: array [slot_t] of boolean;
   ex2: array [slot_t] of access_t;
   entries: array [global_t] of entry_rec_t;
+  payload: array [global_t] of value_t;
+  pick: array [line_t] of pick_rec_t;
   older: array [global_t] of array [global_t] of boolean;
   ex3_lane: lane_rec_t;
   ex4_lane: lane_rec_t;
@@ -179,6 +190,8 @@ begin
   undefine r.have;
   undefine r.from_entry;
   undefine r.entry;
+  r.from_store := false;
+  undefine r.store;
 end;
 
 procedure clear_part(var r: part_rec_t);
@@ -227,6 +240,11 @@ begin
   endfor;
   for g: global_t do
     free_entry(g);
+    undefine payload[g];
+  endfor;
+  for l: line_t do
+    pick[l].valid := false;
+    undefine pick[l].entry;
   endfor;
   clear_lane(ex3_lane);
   clear_lane(ex4_lane);
@@ -297,6 +315,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
     forward: boolean;
     forward_data: image_t;
     youngest: global_t;
+    pg: global_t;
     found: boolean;
     complete: boolean;
     all_granted: boolean;
@@ -312,6 +331,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
     s: slot_t;
     next_lane: lane_rec_t;
     next_part: array [line_t] of part_rec_t;
+    forward_store: boolean;
   begin
     for th: thread_t do
       returned[th] := 0;
@@ -361,6 +381,20 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
       endif;
     endfor;
 
+    -- EX3: a load forwarded from a store entry reads its data now. The entry
+    -- may have been freed at its grant, but it is not taken again before this.
+    if ex3_lane.valid & ex3_lane.from_store then
+      for l: line_t do
+        for h: half_t do
+          if covers(ex3_lane.acc.shape, l, h) then
+            ex3_lane.data[l][h] := payload[ex3_lane.store];
+          endif;
+        endfor;
+      endfor;
+      ex3_lane.from_store := false;
+      undefine ex3_lane.store;
+    endif;
+
     -- EX3 to EX4
     ex4_lane := ex3_lane;
     ex4_part := ex3_part;
@@ -380,20 +414,16 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
       endfor;
     endfor;
     for l: line_t do
-      for g: global_t do
-        if !bank_busy[l] & active(g) & entries[g].pending[l] & !blocked(g) then
-          found := false;
-          for o: global_t do
-            if o != g & active(o) & entries[o].pending[l] & !blocked(o) & older[o][g] then
-              found := true;
-            endif;
-          endfor;
-          if !found then
-            replay_grant[g][l] := true;
-            bank_busy[l] := true;
-          endif;
+      if pick[l].valid then
+        pg := pick[l].entry;
+        if !active(pg) | !entries[pg].pending[l] | blocked(pg) then
+          error "bank pick names an entry that is not ready";
         endif;
-      endfor;
+        if !bank_busy[l] then
+          replay_grant[pg][l] := true;
+          bank_busy[l] := true;
+        endif;
+      endif;
     endfor;
 
     -- Lanes go to finishing replayed loads, oldest first; no lane voids the grants
@@ -509,6 +539,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
         t := a.thread;
         behind := false;
         forward := false;
+        forward_store := false;
         clear_image(forward_data);
 
         -- Same-bundle older access first, then the thread's active entries
@@ -539,11 +570,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
           endfor;
           if a.kind = LOAD & found & contains(entries[youngest].acc.shape, a.shape) then
             forward := true;
-            for l: line_t do
-              for h: half_t do
-                forward_data[l][h] := entries[youngest].acc.op;
-              endfor;
-            endfor;
+            forward_store := true;
           else
             for g: global_t do
               if owner(g) = t & active(g) & hazard(entries[g].acc, a) then
@@ -566,6 +593,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
           if lanes_used = NumLanes then
             complete := false;
             forward := false;
+            forward_store := false;
             for l: line_t do
               new_grant[s][l] := false;
             endfor;
@@ -606,7 +634,11 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
             next_lane.acc := a;
             next_lane.from_entry := false;
             undefine next_lane.entry;
-            if forward then
+            if forward_store then
+              clear_image(next_lane.data);
+              next_lane.from_store := true;
+              next_lane.store := youngest;
+            elsif forward then
               next_lane.data := forward_data;
             else
               next_lane.data := d;
@@ -629,6 +661,11 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
           endif;
           entries[free_slot].valid := true;
           entries[free_slot].acc := a;
+          if a.kind = STORE then
+            payload[free_slot] := a.op;
+          else
+            undefine payload[free_slot];
+          endif;
           entries[free_slot].drain := 0;
           clear_image(entries[free_slot].data);
           for l: line_t do
@@ -664,6 +701,33 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
 
     ex3_lane := next_lane;
     ex3_part := next_part;
+
+    -- Store data is kept only while an entry or an EX3 read needs it
+    for g2: global_t do
+      if !entries[g2].valid & !(ex3_lane.valid & ex3_lane.from_store & ex3_lane.store = g2) then
+        undefine payload[g2];
+      endif;
+    endfor;
+
+    -- Pick each bank's oldest ready entry for the next cycle
+    for l: line_t do
+      pick[l].valid := false;
+      undefine pick[l].entry;
+      for g2: global_t do
+        if active(g2) & entries[g2].pending[l] & !blocked(g2) then
+          found := false;
+          for o: global_t do
+            if o != g2 & active(o) & entries[o].pending[l] & !blocked(o) & older[o][g2] then
+              found := true;
+            endif;
+          endfor;
+          if !found then
+            pick[l].valid := true;
+            pick[l].entry := g2;
+          endif;
+        endif;
+      endfor;
+    endfor;
 
     -- Issue for the next cycle; credits come back at the edge
     for s2: slot_t do
