@@ -223,25 +223,33 @@ the grant of its last line. The figures below come from the lines of
 
 .. table:: Replay targets in the LSU testbench
 
-   =================== ============ ============ ================= =============
-   Test                Issue stalls Longest wait 99th percentile   Target
-   =================== ============ ============ ================= =============
-   ``lsu_loads``       0            6            4                 0, 12, 3
-   ``lsu_half_stores`` 0            5            4 (loads only)    0, 12, 3
-   ``lsu_random``      0            7            4                 0, 12, 3
-   ``lsu_pairs``       0            9            5                 0, 12, 3
-   =================== ============ ============ ================= =============
+   =================== ============ ============ ================= ============= =============
+   Test                Issue stalls Longest wait 99th percentile   Within 3      Target
+   =================== ============ ============ ================= ============= =============
+   ``lsu_loads``       0            6            4                 97.78%        0, 12, 3
+   ``lsu_half_stores`` 0            5            4 (loads only)    97.79%        0, 12, 3
+   ``lsu_random``      0            7            4                 97.54%        0, 12, 3
+   ``lsu_pairs``       0            9            5                 96.95%        0, 12, 3
+   =================== ============ ============ ================= ============= =============
 
-The 99th percentile misses the specification's limit of 3 cycles. Without
-the DMA streams (plusarg ``+no_agents``) the same traffic as ``lsu_loads``
-gives a 99th percentile of 3 and a longest wait of 4. With them, a DMA stream
-that reaches its bound takes a bank from a waiting replay in about one cycle
-in fifteen (328 times in 5,000 cycles of ``lsu_loads``), and replays lose to
-older replays 1,052 times. Return lanes were never short.
+"Within 3" is the share of replayed loads that land no later than three
+cycles after their EX2, which the testbench prints at the end of each run.
+The 99th percentile misses the specification's limit of 3 cycles. The
+pipelined unit grants exactly what the unpipelined one granted, because each
+pick is chosen from the entry state that the same-cycle arbiter would have
+seen, so the figures did not change with it. Without the DMA streams
+(plusarg ``+no_agents``) the target is met: ``lsu_random``, ``lsu_loads`` and
+``lsu_pairs`` give a 99th percentile of 2, 3 and 2 and a longest wait of 4.
+With them, a DMA stream that reaches its bound takes a bank from a waiting
+replay, and replays lose to older replays. Return lanes were never short.
 
-Two changes to the arbiter were tried and measured on the four tests above.
-Both let a DMA stream that has lost some cycles go ahead of new accesses
-(still behind replays), so that it reaches its bound less often.
+Four changes to the arbiter were tried and measured on the four tests above,
+two on the unpipelined unit and two on the pipelined one. The first two let a
+DMA stream that has lost some cycles go ahead of new accesses (still behind
+replays), so that it reaches its bound less often. The third leaves the
+banks of a new access that is killed, placed behind an older entry or short
+of a lane to the DMA streams and the host. The fourth adds the second change
+to the third.
 
 .. table:: Arbiter attempts, 99th percentile and longest wait
 
@@ -251,22 +259,22 @@ Both let a DMA stream that has lost some cycles go ahead of new accesses
    As built                                 4, 6       4, 5        4, 7       5, 9
    DMA before new accesses after 1 loss     5, 8       5, 7        4, 4       4, 8
    DMA before new accesses after 2 losses   4, 7       4, 6        4, 5       4, 6
+   Unused new-access banks to the agents    4, 6       4, 5        4, 6       4, 6
+   The same and DMA after 2 losses          4, 7       4, 7        4, 5       4, 6
    ======================================== ========== =========== ========== ==========
 
 After one lost cycle, more new accesses lose to the DMA and the extra replays
 crowd the banks. After two, the 99th percentile is unchanged on the target
-tests and the longest wait grows by one cycle. Neither meets the target, and
-both depart from the arbitration order above, so the arbiter is kept as
-built.
+tests and the longest wait grows by one cycle. Leaving unused banks to the
+agents shortens the longest wait of ``lsu_pairs`` but leaves the 99th
+percentile at 4, and it would put the order search and ``kill_i`` into the
+DMA and host grants, which are outputs. None meets the target, the first two
+depart from the arbitration order above, and the third costs timing, so the
+arbiter is kept as built.
 
-At the top level, ``kern_replay`` reports 3 issue-stall cycles with seed 1.
-None of them is a thread short of credits. A probe of that run (not part of
-the project) saw the scheduler's credit-stall flag stay low throughout, and
-found that the control unit's issue-stall counter adds a cycle whenever some
-thread is ready and the scheduler's issue report, which is registered one
-cycle late, is empty. One count comes from the first issue of the run and
-two from the end, where the last running thread waits behind a control
-bundle.
+At the top level, ``kern_replay`` with seed 1 reports 0 issue-stall cycles
+and a longest wait of 5 cycles, and 1,079 of its 1,086 replays wait 3 cycles
+or less (99.4%), so it meets the targets.
 
 Directed tests
 --------------
@@ -289,6 +297,23 @@ takes a replay entry.
    Same-bundle order          Store and load, load and store, two loads and two stores of one
                               thread in one bundle, in both slot orders and three overlaps, with
                               physical M0's first line lost, then a read back of both lines
+   Load after a granted store A store that completes in EX2, or that loses its bank and is
+                              granted one cycle later, followed one or two cycles after its
+                              grant by a load of the same bytes, of two bytes further on or of
+                              a word inside it. The commit trace must show the store's write
+                              in the cycle after its grant.
+   Forwarding from a granted  A store that loses its bank, followed in the cycle its entry is
+   store                      granted by a load it contains (which must forward and not
+                              replay) or a load past its bytes (which must replay)
+   Kill under a replay grant  A store or load entry granted in a cycle in which its thread's
+                              new bundle is killed. The entry must complete and the killed
+                              store must not write. Then a store that loses its bank in the
+                              cycle it is killed, which must take no entry and never write.
+   Split unaligned access     An unaligned load or store whose second line loses its bank to
+                              a replay, with a younger overlapping access of the same thread in
+                              the same bundle or in the next one. The second line must be
+                              granted one cycle after the first, and a younger store must write
+                              only after it.
    Entries filling            One thread issues two vector accesses every bundle into one bank
                               for 400 cycles with both DMA streams and the host on that bank.
                               The test fails unless the thread runs out of credits and every
@@ -312,15 +337,16 @@ credit returns stay quiet in reset.
 Known limits
 ------------
 
-* The 99th percentile of the replay wait misses its target (see Results).
-* Synthesized alone at 2.5 ns, the unit misses timing by 3.7 ns
-  (``make -f syn/units/units.mk UNIT=lsu``). ``syn/units/README.rst`` gives
-  the worst paths and what was changed. EX2 has not been pipelined.
+* The 99th percentile of the replay wait misses its target in the LSU
+  testbench (see Results).
 * An assertion bounds every replay at 64 cycles. This bound has not been
   derived.
-* ``gj_lsu.sv`` still holds about 790 lines of logic. The DMA and host ports
-  (``gj_lsu_agents``), the bank port selection and RAM instances
-  (``gj_lsu_banks``), the return lanes (``gj_lsu_return``), the counters
-  (``gj_lsu_perf``) and the protection check (``gj_lsu_prot``) are in their
-  own files. The replay entries, arbitration and ordering share one set of
-  entry types and functions and are not split yet.
+* At most one entry that waits only for a lane claims a lane per cycle.
+* The order check of a new entry that waits for an older entry is covered by
+  the random tests only. A fault that drops that wait for new entries passed
+  ``lsu_directed``, because oldest-first grants on a shared bank keep the
+  two in order unless the older entry itself waits for a third one.
+* The entry payload (64 entries of 512 bits) is held in flip-flops, read
+  through 64-way multiplexers by the eight bank ports, the four lanes and the
+  two forwarding reads. The RAM macros of the PDK have one read port, too
+  few to hold it.
