@@ -17,6 +17,7 @@ module gj_lsu_perf
 );
 
   localparam int unsigned AllEntries = Cfg.threads * MemCredits;
+  localparam int unsigned EntryBits = $clog2(AllEntries);
   localparam int unsigned ShortWait = 3;
   localparam int unsigned MidWait = 12;
 
@@ -33,52 +34,93 @@ module gj_lsu_perf
   assign conflict = conflict_i;
   assign wait_q = wait_i;
 
-  // Sort the finished entries into the wait bins and find the longest wait
-  // The bins are popcounts and the maximum is a tree, because a per-entry running update
-  // chains 64 compares and increments into one path.
+  // Sort the finished entries into the wait bins and find each group's longest wait
+  // The maximum is split over two cycles, because a 64-entry tree of 16-bit compares is longer
+  // than one clock. The bins compare the wait before its increment for the same reason.
+  localparam int unsigned Groups = 8;
+  localparam int unsigned GroupSize = AllEntries / Groups;
+
   logic [AllEntries-1:0]               short_hit;
   logic [AllEntries-1:0]               mid_hit;
   logic [AllEntries-1:0]               long_hit;
   logic [AllEntries-1:0][WaitBits-1:0] longest;
+  logic [    Groups-1:0][WaitBits-1:0] group_longest;
+  logic [    Groups-1:0]               group_any;
 
   always_comb begin
     for (int e = 0; e < AllEntries; e++) begin
-      logic [WaitBits-1:0] waited;
-      waited = wait_q[e] + 1'b1;
-      short_hit[e] = finished_q[e] && waited <= WaitBits'(ShortWait);
-      mid_hit[e] = finished_q[e] && waited > WaitBits'(ShortWait) && waited <= WaitBits'(MidWait);
-      long_hit[e] = finished_q[e] && waited > WaitBits'(MidWait);
-      longest[e] = finished_q[e] ? waited : '0;
+      short_hit[e] = finished_q[e] && wait_q[e] < WaitBits'(ShortWait);
+      mid_hit[e] = finished_q[e] && wait_q[e] >= WaitBits'(ShortWait)
+                   && wait_q[e] < WaitBits'(MidWait);
+      long_hit[e] = finished_q[e] && wait_q[e] >= WaitBits'(MidWait);
+      longest[e] = finished_q[e] ? wait_q[e] : '0;
     end
-    for (int span = AllEntries >> 1; span > 0; span = span >> 1) begin
-      for (int i = 0; i < span; i++) begin
-        longest[i] = longest[2*i] > longest[2*i+1] ? longest[2*i] : longest[2*i+1];
+    for (int g = 0; g < Groups; g++) begin
+      logic [GroupSize-1:0][WaitBits-1:0] level;
+      level = longest[g*GroupSize+:GroupSize];
+      for (int span = GroupSize >> 1; span > 0; span = span >> 1) begin
+        for (int i = 0; i < span; i++) begin
+          level[i] = level[2*i] > level[2*i+1] ? level[2*i] : level[2*i+1];
+        end
       end
+      group_longest[g] = level[0];
+      group_any[g] = |finished_q[g*GroupSize+:GroupSize];
     end
   end
 
-  // Count one cycle behind the events
+  // Group results and bin counts, registered
+  logic [    Groups-1:0][WaitBits-1:0] group_longest_q;
+  logic [    Groups-1:0]               group_any_q;
+  logic [ EntryBits:0]                 short_count_q;
+  logic [ EntryBits:0]                 mid_count_q;
+  logic [ EntryBits:0]                 long_count_q;
+  logic [WaitBits-1:0]                 longest_waited;
+
+  always_comb begin
+    logic [Groups-1:0][WaitBits-1:0] level;
+    level = group_longest_q;
+    for (int span = Groups >> 1; span > 0; span = span >> 1) begin
+      for (int i = 0; i < span; i++) begin
+        level[i] = level[2*i] > level[2*i+1] ? level[2*i] : level[2*i+1];
+      end
+    end
+    longest_waited = level[0] + 1'b1;
+  end
+
+  // Count two cycles behind the events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       finished_q <= '0;
       replays_q <= '0;
       conflict_q <= '0;
+      group_any_q <= '0;
+      short_count_q <= '0;
+      mid_count_q <= '0;
+      long_count_q <= '0;
       perf_o <= '0;
     end else begin
       finished_q <= replay_done;
-      replays_q  <= alloc;
+      replays_q <= alloc;
       conflict_q <= conflict;
+      group_any_q <= group_any;
+      short_count_q <= (EntryBits + 1)'($countones(short_hit));
+      mid_count_q <= (EntryBits + 1)'($countones(mid_hit));
+      long_count_q <= (EntryBits + 1)'($countones(long_hit));
       if (perf_clear_i) begin
         perf_o <= '0;
       end else begin
         perf_o.replays <= perf_o.replays + 32'($countones(replays_q));
         perf_o.bank_conflicts <= perf_o.bank_conflicts + 32'($countones(conflict_q));
-        perf_o.wait_short <= perf_o.wait_short + 32'($countones(short_hit));
-        perf_o.wait_mid <= perf_o.wait_mid + 32'($countones(mid_hit));
-        perf_o.wait_long <= perf_o.wait_long + 32'($countones(long_hit));
-        if (longest[0] > perf_o.wait_max) perf_o.wait_max <= longest[0];
+        perf_o.wait_short <= perf_o.wait_short + 32'(short_count_q);
+        perf_o.wait_mid <= perf_o.wait_mid + 32'(mid_count_q);
+        perf_o.wait_long <= perf_o.wait_long + 32'(long_count_q);
+        if (|group_any_q && longest_waited > perf_o.wait_max) perf_o.wait_max <= longest_waited;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_longest_q <= group_longest;
   end
 
 endmodule
