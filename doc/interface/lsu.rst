@@ -186,7 +186,7 @@ Counters
    ``bank_conflicts``   bank cycles with more than one requester
    ==================== =====================================================
 
-The counters are updated one cycle after the event.
+The counters are updated two cycles after the event.
 
 Protocol models
 ---------------
@@ -339,6 +339,12 @@ Known limits
 
 * The 99th percentile of the replay wait misses its target in the LSU
   testbench (see Results).
+* Synthesized alone at 2.5 ns, the pipelined unit missed timing by
+  1,235.2 ps (``make -f syn/units/units.mk UNIT=lsu``), on a path through
+  the replay counters' longest-wait tree. That tree now spans two cycles,
+  and the counters are updated two cycles after the event. The change has
+  not been synthesized, and only the worst path of the run is known, so the
+  unit's timing is not closed. ``syn/units/README.rst`` gives the figures.
 * An assertion bounds every replay at 64 cycles. This bound has not been
   derived.
 * At most one entry that waits only for a lane claims a lane per cycle.
