@@ -27,8 +27,8 @@ Ports
    ``credit_ret_o[t]``   out    credits returned to thread t in this cycle
    ``replay_empty_o[t]`` out    thread t holds no entry (registered)
    ``dma_wr_*``          in/out DMA inbound line write, granted in the request cycle
-   ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant
-   ``host_*``            in/out host line access, read data two cycles after the grant
+   ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant, from the macros
+   ``host_*``            in/out host line access, read data two cycles after the grant, from the macros
    ``perf_clear_i``      in     clears ``perf_o``
    ``perf_o``            out    replay counters
    ===================== ====== ==================================================================
@@ -49,20 +49,34 @@ low never faults.
 Pipeline
 --------
 
+The unit is pipelined so that every stage starts and ends at flip-flops.
+The bank inputs of a grant in cycle g are registered at the end of g, the
+banks take them in g+1 and their read data is used in g+2. Load latency stays
+4, because the lane write port is still loaded at the end of g+2.
+
 .. table:: Timing of one line access granted in cycle g
 
    ===== ===============================================================
    Cycle Work
    ===== ===============================================================
-   g     EX2: protection, arbitration, bank request, lane claim, entry update
-   g+1   EX3: bank data, merge with the entry's or the store's bytes
-   g+2   EX4: rotate into register order, extend scalars
+   g-1   the bank's pick for g is chosen from the entries' state after g-1
+   g     EX2: protection, arbitration, lane claim, entry update, bank inputs
+         registered
+   g+1   EX3: bank access, forwarded store data read from its source
+   g+2   EX4: bank read data, merge with the entry's or the store's bytes,
+         rotate into register order, extend scalars
    g+3   lane write port valid, register file written at the end
    ===== ===============================================================
 
 Data for a line that a load receives before its last line is written into
-its entry in g+1. The entry's other line is granted at g+1 at the earliest,
-so its merge in g+2 always sees the first line.
+its entry at the end of g+2. The entry's other line is granted at g+1 at the
+earliest, so its merge in g+3 always sees the first line. A load entry is
+read for its merge in g+2 and freed at the end of g+1, and a new access can
+take the entry in g+2 at the earliest, so its writes land after that read.
+
+Note that ``kill_i`` reaches only the write enable of the registered bank
+inputs, the entry allocation and the lane and loss reports. A killed new
+access still reads its banks in g+1.
 
 Bank arbitration
 ----------------
@@ -80,11 +94,25 @@ host wins after losing 15 cycles running. When both DMA streams reach their
 bound on one bank in the same cycle, the read stream waits one more cycle.
 Each line of an unaligned access is arbitrated on its own.
 
+Each bank's replay is picked one cycle ahead. At the end of every cycle the
+unit forms the state that its entries will have in the next cycle, lines
+granted in this cycle removed and this cycle's new entries added, and picks
+for every bank the oldest entry that will still need that bank and will not
+wait for another entry. In EX2 each bank therefore sees one registered pick.
+A new entry is younger than every entry already held, so it is picked only
+for a bank that no older entry wants. Its pick is dropped in the next cycle
+when the bundle that made it was killed, and the bank is then left to the
+new accesses and the agents of that cycle.
+
 A new access requests its banks even when it will be placed behind an older
 entry or killed, and a load that gets no lane keeps its banks without using
 them. This keeps ``kill_i`` and the ordering checks out of the arbitration
 path. The cost is an unused bank cycle, which the other requesters of that
 bank see as a loss.
+
+The host's starvation bound is taken from the host line of the previous
+cycle, which the host holds while it loses, so that the late host request
+does not reach the thread grants.
 
 Return lanes
 ------------
@@ -95,11 +123,17 @@ gets no lane drops every grant it received in that cycle and tries again. A
 new load that is killed in EX2 still counts against the lanes of that cycle,
 so a new load on the other slot can miss a lane because of it.
 
+The replayed loads that can claim a lane in a cycle are the banks' picks and
+at most one entry that waits only for a lane (the oldest such entry, picked
+one cycle ahead like the banks). Their ranks come from the age bits of these
+nine candidates alone.
+
 Replay buffer
 -------------
 
 Every thread has ``MemCredits`` (16) entries, and all of them are alike. A
-new access that does not complete in EX2 takes a free entry of its thread.
+new access that does not complete in EX2 takes a free entry of its thread,
+and its order is checked against that thread's 16 entries only.
 The entry records the lines still to do, the store data in line byte order
 or the load bytes already read, and the entries of its thread that it must
 wait for. A store entry is freed when its last line is granted. A load entry
@@ -121,14 +155,18 @@ Ordering rules:
   line left to do.
 
 A forwarded load still needs a lane. When it gets none, it takes an entry
-that holds its data and waits only for a lane.
+that waits only for a lane. The forwarding choice is registered in EX2 and
+the store data is read from its source in EX3 (g+1), for the lane and for
+such an entry. A store entry granted in g is freed at the end of g and can be
+taken again in g+1 at the earliest, so its data still holds in g+1.
 
 Credits
 -------
 
 ``credit_ret_o[t]`` counts, for the current cycle, every new access of
 thread t that leaves EX2 without an entry (completed, forwarded, killed or
-``exec`` low) and every entry of thread t that is freed. Because a thread
+``exec`` low) and every entry of thread t that is freed. The count is formed
+for both values of ``kill_i[t]``, which selects one of them at the end. Because a thread
 holds as many credits as it has entries, a losing access always finds a free
 entry. An assertion checks this.
 
@@ -148,7 +186,7 @@ Counters
    ``bank_conflicts``   bank cycles with more than one requester
    ==================== =====================================================
 
-The counters are updated one cycle after the event.
+The counters are updated two cycles after the event.
 
 Protocol models
 ---------------
@@ -185,25 +223,33 @@ the grant of its last line. The figures below come from the lines of
 
 .. table:: Replay targets in the LSU testbench
 
-   =================== ============ ============ ================= =============
-   Test                Issue stalls Longest wait 99th percentile   Target
-   =================== ============ ============ ================= =============
-   ``lsu_loads``       0            6            4                 0, 12, 3
-   ``lsu_half_stores`` 0            5            4 (loads only)    0, 12, 3
-   ``lsu_random``      0            7            4                 0, 12, 3
-   ``lsu_pairs``       0            9            5                 0, 12, 3
-   =================== ============ ============ ================= =============
+   =================== ============ ============ ================= ============= =============
+   Test                Issue stalls Longest wait 99th percentile   Within 3      Target
+   =================== ============ ============ ================= ============= =============
+   ``lsu_loads``       0            6            4                 97.78%        0, 12, 3
+   ``lsu_half_stores`` 0            5            4 (loads only)    97.79%        0, 12, 3
+   ``lsu_random``      0            7            4                 97.54%        0, 12, 3
+   ``lsu_pairs``       0            9            5                 96.95%        0, 12, 3
+   =================== ============ ============ ================= ============= =============
 
-The 99th percentile misses the specification's limit of 3 cycles. Without
-the DMA streams (plusarg ``+no_agents``) the same traffic as ``lsu_loads``
-gives a 99th percentile of 3 and a longest wait of 4. With them, a DMA stream
-that reaches its bound takes a bank from a waiting replay in about one cycle
-in fifteen (328 times in 5,000 cycles of ``lsu_loads``), and replays lose to
-older replays 1,052 times. Return lanes were never short.
+"Within 3" is the share of replayed loads that land no later than three
+cycles after their EX2, which the testbench prints at the end of each run.
+The 99th percentile misses the specification's limit of 3 cycles. The
+pipelined unit grants exactly what the unpipelined one granted, because each
+pick is chosen from the entry state that the same-cycle arbiter would have
+seen, so the figures did not change with it. Without the DMA streams
+(plusarg ``+no_agents``) the target is met: ``lsu_random``, ``lsu_loads`` and
+``lsu_pairs`` give a 99th percentile of 2, 3 and 2 and a longest wait of 4.
+With them, a DMA stream that reaches its bound takes a bank from a waiting
+replay, and replays lose to older replays. Return lanes were never short.
 
-Two changes to the arbiter were tried and measured on the four tests above.
-Both let a DMA stream that has lost some cycles go ahead of new accesses
-(still behind replays), so that it reaches its bound less often.
+Four changes to the arbiter were tried and measured on the four tests above,
+two on the unpipelined unit and two on the pipelined one. The first two let a
+DMA stream that has lost some cycles go ahead of new accesses (still behind
+replays), so that it reaches its bound less often. The third leaves the
+banks of a new access that is killed, placed behind an older entry or short
+of a lane to the DMA streams and the host. The fourth adds the second change
+to the third.
 
 .. table:: Arbiter attempts, 99th percentile and longest wait
 
@@ -213,22 +259,22 @@ Both let a DMA stream that has lost some cycles go ahead of new accesses
    As built                                 4, 6       4, 5        4, 7       5, 9
    DMA before new accesses after 1 loss     5, 8       5, 7        4, 4       4, 8
    DMA before new accesses after 2 losses   4, 7       4, 6        4, 5       4, 6
+   Unused new-access banks to the agents    4, 6       4, 5        4, 6       4, 6
+   The same and DMA after 2 losses          4, 7       4, 7        4, 5       4, 6
    ======================================== ========== =========== ========== ==========
 
 After one lost cycle, more new accesses lose to the DMA and the extra replays
 crowd the banks. After two, the 99th percentile is unchanged on the target
-tests and the longest wait grows by one cycle. Neither meets the target, and
-both depart from the arbitration order above, so the arbiter is kept as
-built.
+tests and the longest wait grows by one cycle. Leaving unused banks to the
+agents shortens the longest wait of ``lsu_pairs`` but leaves the 99th
+percentile at 4, and it would put the order search and ``kill_i`` into the
+DMA and host grants, which are outputs. None meets the target, the first two
+depart from the arbitration order above, and the third costs timing, so the
+arbiter is kept as built.
 
-At the top level, ``kern_replay`` reports 3 issue-stall cycles with seed 1.
-None of them is a thread short of credits. A probe of that run (not part of
-the project) saw the scheduler's credit-stall flag stay low throughout, and
-found that the control unit's issue-stall counter adds a cycle whenever some
-thread is ready and the scheduler's issue report, which is registered one
-cycle late, is empty. One count comes from the first issue of the run and
-two from the end, where the last running thread waits behind a control
-bundle.
+At the top level, ``kern_replay`` with seed 1 reports 0 issue-stall cycles
+and a longest wait of 5 cycles, and 1,079 of its 1,086 replays wait 3 cycles
+or less (99.4%), so it meets the targets.
 
 Directed tests
 --------------
@@ -251,6 +297,23 @@ takes a replay entry.
    Same-bundle order          Store and load, load and store, two loads and two stores of one
                               thread in one bundle, in both slot orders and three overlaps, with
                               physical M0's first line lost, then a read back of both lines
+   Load after a granted store A store that completes in EX2, or that loses its bank and is
+                              granted one cycle later, followed one or two cycles after its
+                              grant by a load of the same bytes, of two bytes further on or of
+                              a word inside it. The commit trace must show the store's write
+                              in the cycle after its grant.
+   Forwarding from a granted  A store that loses its bank, followed in the cycle its entry is
+   store                      granted by a load it contains (which must forward and not
+                              replay) or a load past its bytes (which must replay)
+   Kill under a replay grant  A store or load entry granted in a cycle in which its thread's
+                              new bundle is killed. The entry must complete and the killed
+                              store must not write. Then a store that loses its bank in the
+                              cycle it is killed, which must take no entry and never write.
+   Split unaligned access     An unaligned load or store whose second line loses its bank to
+                              a replay, with a younger overlapping access of the same thread in
+                              the same bundle or in the next one. The second line must be
+                              granted one cycle after the first, and a younger store must write
+                              only after it.
    Entries filling            One thread issues two vector accesses every bundle into one bank
                               for 400 cycles with both DMA streams and the host on that bank.
                               The test fails unless the thread runs out of credits and every
@@ -274,15 +337,22 @@ credit returns stay quiet in reset.
 Known limits
 ------------
 
-* The 99th percentile of the replay wait misses its target (see Results).
-* Synthesized alone at 2.5 ns, the unit misses timing by 3.7 ns
-  (``make -f syn/units/units.mk UNIT=lsu``). ``syn/units/README.rst`` gives
-  the worst paths and what was changed. EX2 has not been pipelined.
+* The 99th percentile of the replay wait misses its target in the LSU
+  testbench (see Results).
+* Synthesized alone at 2.5 ns, the pipelined unit missed timing by
+  1,235.2 ps (``make -f syn/units/units.mk UNIT=lsu``), on a path through
+  the replay counters' longest-wait tree. That tree now spans two cycles,
+  and the counters are updated two cycles after the event. The change has
+  not been synthesized, and only the worst path of the run is known, so the
+  unit's timing is not closed. ``syn/units/README.rst`` gives the figures.
 * An assertion bounds every replay at 64 cycles. This bound has not been
   derived.
-* ``gj_lsu.sv`` still holds about 790 lines of logic. The DMA and host ports
-  (``gj_lsu_agents``), the bank port selection and RAM instances
-  (``gj_lsu_banks``), the return lanes (``gj_lsu_return``), the counters
-  (``gj_lsu_perf``) and the protection check (``gj_lsu_prot``) are in their
-  own files. The replay entries, arbitration and ordering share one set of
-  entry types and functions and are not split yet.
+* At most one entry that waits only for a lane claims a lane per cycle.
+* The order check of a new entry that waits for an older entry is covered by
+  the random tests only. A fault that drops that wait for new entries passed
+  ``lsu_directed``, because oldest-first grants on a shared bank keep the
+  two in order unless the older entry itself waits for a third one.
+* The entry payload (64 entries of 512 bits) is held in flip-flops, read
+  through 64-way multiplexers by the eight bank ports, the four lanes and the
+  two forwarding reads. The RAM macros of the PDK have one read port, too
+  few to hold it.
