@@ -6,6 +6,7 @@ dv/tb/gj_tests_pkg.sv
 dv/tb/gj_kernels_pkg.sv
 dv/tb/gj_sys_tests_pkg.sv
 dv/tb/gj_debug_tests_pkg.sv
+dv/tb/gj_cover_tests_pkg.sv
 dv/bfm/gj_axi_mem_bfm.sv
 dv/bfm/gj_axi_host_bfm.sv
 dv/bfm/gj_apb_bfm.sv

@@ -480,6 +480,18 @@ module tb_top;
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
+  // Run a case written for an unhit cover point
+  task automatic run_cover(string name, int seed);
+    tb_sys_env env = new();
+    bit        known;
+    gj_cover_tests_pkg::run_cover_case(name, env, seed, known);
+    if (!known) begin
+      $error("no cover case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
   // Kernel cases and the performance targets
 
   task automatic thread_reg_read(int unsigned thread, logic [15:0] offset,
@@ -767,6 +779,15 @@ module tb_top;
     end
     if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
       run_debug(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
+      run_cover(name, seed);
       if (errors != 0) begin
         $error("%0d errors", errors);
         $fatal(1, "TEST FAILED");

@@ -1,0 +1,188 @@
+// Cases for cover points that other cases leave unhit
+
+package gj_cover_tests_pkg;
+  import gj_pkg::*;
+  import gj_asm_pkg::*;
+  import gj_ref_pkg::*;
+  import gj_tests_pkg::*;
+  import gj_sys_tests_pkg::*;
+
+  // Every breakpoint of one thread
+  task automatic case_breakpoints(gj_sys_env env);
+    gj_run              run = new();
+    gj_program          prog = new(code_base(0));
+    logic        [15:0] stops     [$];
+    logic        [15:0] bp_pc     [NumBreakpoints];
+    logic        [15:0] pcs       [$];
+    int unsigned        at;
+    bit                 reached;
+
+    set_areg(prog, 0, data_base(0));
+    prog.load_const(10, 32'd4);
+    void'(prog.bundle('{m_mmov(0, 10), s_movi(1, 1), s_movi(2, 0, SlotS1)}));
+    prog.load_const(3, 2);
+    at = prog.bundle('{c_loop(0, 3, 0)});
+    bp_pc[0] = 16'(prog.bundle('{s_alui(SopAddi, 1, 1, 3)}));
+    bp_pc[1] = 16'(prog.bundle('{s_alu(SopAdd, 2, 2, 1), s_alui(SopShli, 4, 1, 1, SlotS1)}));
+    bp_pc[2] = 16'(prog.bundle('{m_post(MemStwp, 2, 0, AmodLinear), s_alu(SopSub, 5, 4, 2)}));
+    close_loop(prog, at, 0, 3);
+    bp_pc[3] = 16'(prog.bundle('{c_halt()}));
+    run.add(0, prog);
+    run.model_all(env.cfg);
+    load_run(env, run);
+
+    // Arm all four, each on its own bundle
+    for (int unsigned b = 0; b < NumBreakpoints; b++) begin
+      reg_wr(env, treg(0, RegBreakBase + 16'(8 * b)), 32'(bp_pc[b]));
+      reg_wr(env, treg(0, RegBreakBase + 16'(8 * b + 4)), 1);
+    end
+    for (int unsigned pass = 0; pass < 2; pass++)
+      for (int unsigned b = 0; b < 3; b++) stops.push_back(bp_pc[b]);
+    stops.push_back(bp_pc[3]);
+    start_run(env, run);
+
+    // Stop at each in program order and resume past it
+    foreach (stops[i]) begin
+      $display("cover: breakpoint stop %0d at %h", i, stops[i]);
+      wait_state(env, 0, StateHalted, 20000, reached);
+      expect_halt(env, 0, ReasonBreak, 0, "breakpoint");
+      reg_expect(env, treg(0, RegFaultPc), 32'(stops[i]), "FAULT_PC at breakpoint");
+      reg_expect(env, treg(0, RegPc), 32'(stops[i]), "PC at breakpoint");
+      check_pc_at(env, 0, run.models[0], "breakpoint");
+      run_cmd(env, 0, RunResume);
+    end
+    wait_state(env, 0, StateHalted, 20000, reached);
+    expect_halt(env, 0, ReasonHaltOp, 0, "end of run");
+    env.trace_pcs(0, pcs);
+    void'(compare_thread(env, 0, run.models[0]));
+    compare_memory(env, run.models[0], data_base(0), data_base(0) + 32'h100);
+  endtask
+
+  // A thread asleep on SEMTAKE, soft reset, halted, interrupted, then woken
+  task automatic case_sem_sleep(gj_sys_env env);
+    int unsigned        line = 9;
+    int unsigned        sem = 5;
+    logic        [31:0] vector_base = 32'h0400;
+    logic        [31:0] counter = data_base(0) + 32'h800;
+    gj_run              run = new();
+    gj_program          prog = new(code_base(0));
+    int unsigned        take_pc;
+    logic        [15:0] epcs                   [$];
+    logic        [15:0] resumed                [$];
+    logic        [31:0] value;
+    bit                 reached;
+
+    handler_setup(prog, counter);
+    enable_interrupts(prog);
+    set_areg(prog, 0, data_base(0));
+    void'(prog.bundle('{s_movi(1, 77)}));
+    take_pc = prog.bundle('{c_imm(CopSemtake, sem)});
+    void'(prog.bundle('{s_alui(SopAddi, 2, 1, 5)}));
+    void'(prog.bundle('{m_mem(MemStw, 2, 0, 0)}));
+    void'(prog.bundle('{c_imm(CopSemgive, sem)}));
+    void'(prog.bundle('{c_halt()}));
+    while (prog.pc() < vector_base + 32 * line) void'(prog.bundle('{c_nop()}));
+    handler(prog);
+    run.add(0, prog);
+    run.model_all(env.cfg);
+    load_run(env, run);
+    reg_wr(env, treg(0, RegIrqEnable), 32'(1) << line);
+    reg_wr(env, treg(0, RegVectorBase), vector_base);
+
+    // Hold the semaphore from the host
+    reg_rd(env, RegSemBase + 16'(4 * sem), value);
+    if (value[0] !== 1'b0) env.fail("semaphore taken before the case");
+
+    $display("cover: soft reset asleep on SEMTAKE");
+    start_thread(env, 0, 16'(code_base(0)));
+    wait_state(env, 0, StateSleeping, 5000, reached);
+    run_cmd(env, 0, RunSoftReset);
+    wait_state(env, 0, StateHalted, 2000, reached);
+    expect_halt(env, 0, ReasonSoftReset, 0, "soft reset on SEMTAKE");
+
+    $display("cover: halt asleep on SEMTAKE, then resume");
+    env.trace_clear();
+    start_thread(env, 0, 16'(code_base(0)));
+    wait_state(env, 0, StateSleeping, 5000, reached);
+    run_cmd(env, 0, RunHalt);
+    wait_state(env, 0, StateHalted, 2000, reached);
+    expect_halt(env, 0, ReasonHost, 0, "halt on SEMTAKE");
+    reg_expect(env, treg(0, RegPc), 32'(take_pc), "PC of a thread halted on SEMTAKE");
+    run_cmd(env, 0, RunResume);
+    wait_state(env, 0, StateSleeping, 5000, reached);
+
+    $display("cover: interrupt asleep on SEMTAKE");
+    env.irq_pulse(line, 1);
+    env.clocks(200);
+    wait_state(env, 0, StateSleeping, 20, reached);
+
+    $display("cover: host frees the semaphore");
+    reg_wr(env, RegSemBase + 16'(4 * sem), 0);
+    wait_state(env, 0, StateHalted, 5000, reached);
+    expect_halt(env, 0, ReasonHaltOp, 0, "semaphore run");
+    check_entries(env, 0, vector_base + 32 * line, prog.pc(), line, 1, 0, epcs, resumed);
+    if (epcs.size() != 1 || epcs[0] != 16'(take_pc))
+      env.fail("EPC of a thread asleep on SEMTAKE is not its SEMTAKE");
+    void'(compare_thread(
+        env, 0, run.models[0], HandlerSkipRegs, HandlerSkipAregs, vector_base + 32 * line, prog.pc()
+    ));
+    compare_memory(env, run.models[0], data_base(0), data_base(0) + 16);
+    check_counter(env, counter, 1, "SEMTAKE interrupt");
+    reg_expect(env, RegSemFlags, 0, "SEM_FLAGS after the run", 32'(1) << sem);
+  endtask
+
+  // Loops nested one to three deep, with bodies that fit the loop buffer and bodies that do not
+  function automatic void loop_nest(gj_program prog, int unsigned depth, int unsigned body,
+                                    int unsigned count, int unsigned first_reg);
+    int unsigned at[3];
+    for (int unsigned level = 0; level < depth; level++) begin
+      prog.load_const(20 + level, count);
+      at[level] = prog.bundle('{c_loop(level, 20 + level, 0)});
+      void'(prog.bundle('{s_alui(SopAddi, first_reg + level, first_reg + level, 1)}));
+    end
+    for (int unsigned k = 0; k < body; k++)
+      void'(prog.bundle('{s_alui(SopAddi, first_reg + 3, first_reg + 3, int'(k % 7) + 1)}));
+    for (int level = int'(depth) - 1; level >= 0; level--) begin
+      close_loop(prog, at[level], level, 20 + level);
+      void'(prog.bundle('{s_alui(SopXori, first_reg + 4, first_reg + 3, level + 1)}));
+    end
+  endfunction
+
+  task automatic case_loop_nest(gj_sys_env env);
+    gj_run     run = new();
+    gj_program prog = new(code_base(0));
+    bit        reached;
+
+    for (int unsigned r = 1; r < 16; r++) void'(prog.bundle('{s_movi(r, 0)}));
+    for (int unsigned depth = 1; depth <= LoopLevels; depth++) begin
+      loop_nest(prog, depth, 3, 3, 1);
+      loop_nest(prog, depth, 40, 2, 6);
+    end
+    loop_nest(prog, 1, LoopBufBundles, 3, 11);
+    set_areg(prog, 0, data_base(0));
+    for (int unsigned r = 1; r < 16; r++) void'(prog.bundle('{m_mem(MemStw, r, 0, r - 1)}));
+    void'(prog.bundle('{c_halt()}));
+    run.add(0, prog);
+    run.model_all(env.cfg);
+    load_run(env, run);
+    $display("cover: loop nests of depth 1 to 3, %0d bundles", run.models[0].bundles);
+    start_run(env, run);
+    wait_state(env, 0, StateHalted, 50000, reached);
+    expect_halt(env, 0, ReasonHaltOp, 0, "loop nests");
+    void'(compare_thread(env, 0, run.models[0]));
+    compare_memory(env, run.models[0], data_base(0), data_base(0) + 64);
+  endtask
+
+  task automatic run_cover_case(input string name, input gj_sys_env env, input int seed,
+                                output bit known);
+    known = 1'b1;
+    $display("cover: case %s, seed %0d", name, seed);
+    case (name)
+      "cov_breakpoints": case_breakpoints(env);
+      "cov_sem_sleep":   case_sem_sleep(env);
+      "cov_loop_nest":   case_loop_nest(env);
+      default:           known = 1'b0;
+    endcase
+  endtask
+
+endpackage
