@@ -42,6 +42,7 @@ module gj_axi_mem_bfm
   bit              error_en = 1'b0;
   addr_t           error_lo = '0;
   addr_t           error_hi = '0;
+  logic [1:0]      error_resp = AxiSlvErr;
   int unsigned     max_reads = 64;
   int unsigned     max_writes = 64;
 
@@ -211,7 +212,7 @@ module gj_axi_mem_bfm
         end else begin
           write_beat(aw_queue[0], req_i.w.data, req_i.w.strb);
           if (in_error(beat_addr(aw_queue[0], aw_queue[0].beat), 1 << aw_queue[0].size))
-            aw_queue[0].resp = AxiSlvErr;
+            aw_queue[0].resp = error_resp;
           write_beats++;
           if (req_i.w.last != (aw_queue[0].beat == aw_queue[0].len))
             protocol_error(
@@ -280,11 +281,11 @@ module gj_axi_mem_bfm
         if (r_active < 0) r_active = pick_read(cycles);
         if (r_active >= 0 && $urandom_range(99) < r_valid_pct) begin
           b = ar_list[r_active];
-          if (in_error(beat_addr(b, b.beat), 1 << b.size)) ar_list[r_active].resp = AxiSlvErr;
+          if (in_error(beat_addr(b, b.beat), 1 << b.size)) ar_list[r_active].resp = error_resp;
           rsp_q.r_valid <= 1'b1;
           rsp_q.r.id    <= b.id;
           rsp_q.r.data  <= read_beat(b);
-          rsp_q.r.resp  <= in_error(beat_addr(b, b.beat), 1 << b.size) ? AxiSlvErr : AxiOkay;
+          rsp_q.r.resp  <= in_error(beat_addr(b, b.beat), 1 << b.size) ? error_resp : AxiOkay;
           rsp_q.r.last  <= (b.beat == b.len);
         end
       end

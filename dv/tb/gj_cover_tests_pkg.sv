@@ -7,6 +7,11 @@ package gj_cover_tests_pkg;
   import gj_tests_pkg::*;
   import gj_sys_tests_pkg::*;
 
+  // Testbench services beyond the system environment
+  virtual class gj_cover_hooks;
+    pure virtual function void error_response(logic [1:0] resp);
+  endclass
+
   // Every breakpoint of one thread
   task automatic case_breakpoints(gj_sys_env env);
     gj_run              run = new();
@@ -173,14 +178,118 @@ package gj_cover_tests_pkg;
     compare_memory(env, run.models[0], data_base(0), data_base(0) + 64);
   endtask
 
-  task automatic run_cover_case(input string name, input gj_sys_env env, input int seed,
-                                output bit known);
+  // Channel ends: poll BUSY low and compare STATUS
+  task automatic dma_wait_status(gj_sys_env env, int unsigned channel, logic [4:0] expected,
+                                 string what);
+    logic [31:0] status;
+    longint unsigned start = env.now();
+    do begin
+      env.clocks(20);
+      reg_rd(env, dreg(channel, DmaStatus), status);
+    end while (status[0] && env.now() - start < 100000);
+    if (status[4:0] != expected)
+      env.fail($sformatf("%s: channel %0d STATUS %b, expected %b", what, channel, status[4:0],
+                         expected));
+  endtask
+
+  task automatic dma_program(gj_sys_env env, int unsigned channel, bit outbound,
+                             logic [39:0] sys_addr, logic [31:0] local_addr, int unsigned length,
+                             int unsigned rows, logic [31:0] extra = 0);
+    reg_wr(env, dreg(channel, DmaSysLo), sys_addr[31:0]);
+    reg_wr(env, dreg(channel, DmaSysHi), 32'(sys_addr[39:32]));
+    reg_wr(env, dreg(channel, DmaLocal), local_addr);
+    reg_wr(env, dreg(channel, DmaSize), {16'(rows), 16'(length)});
+    reg_wr(env, dreg(channel, DmaSysStride), length);
+    reg_wr(env, dreg(channel, DmaLocalStride), length);
+    reg_wr(env, dreg(channel, DmaCtrl),
+           DmaMaxLen16 | (outbound ? DmaOutbound : 32'h0) | extra | DmaStart);
+  endtask
+
+  // Decode and slave errors in both directions, aborts by APB and MTCR, and a refused descriptor
+  task automatic case_dma_ends(gj_sys_env env, gj_cover_hooks hooks);
+    int unsigned          bus = env.cfg.axi_data_bits / 8;
+    int unsigned          channel = 4;
+    int unsigned          length = 8 * bus;
+    logic          [39:0] sys_base = 40'h00_0004_0000;
+    logic          [31:0] local_base = 32'hc000;
+    logic          [39:0] error_lo = sys_base + 2 * bus;
+    logic          [39:0] error_hi = sys_base + 3 * bus - 1;
+    gj_image              fill = new();
+    byte unsigned         held   [$];
+    byte unsigned         back   [$];
+    logic          [31:0] status;
+    gj_run                run = new();
+    gj_program            prog = new(code_base(0));
+    bit                   reached;
+
+    fill.add_random(local_base, length, 61);
+    load_image(env, fill);
+    held = fill.bytes[0];
+    for (int unsigned k = 0; k < length; k++) env.sys_poke(sys_base + k, 8'(k * 5 + 1));
+
+    $display("cover: DMA inbound burst with a decode error");
+    hooks.error_response(AxiDecErr);
+    env.sys_errors(1'b1, error_lo, error_hi);
+    dma_program(env, channel, 1'b0, sys_base, local_base, length, 1);
+    dma_wait_status(env, channel, 5'b00100, "inbound decode error");
+    env.read_data(local_base, length, back);
+    for (int unsigned k = 0; k < length; k++) begin
+      logic [39:0] sys_addr = sys_base + k;
+      byte unsigned expected = (sys_addr >= error_lo && sys_addr <= error_hi) ? held[k] :
+          8'(k * 5 + 1);
+      if (back[k] !== expected) begin
+        env.fail($sformatf("data %h after the decode error: %h, expected %h", local_base + k,
+                           back[k], expected));
+        break;
+      end
+    end
+
+    $display("cover: DMA outbound bursts with a decode and a slave error");
+    dma_program(env, channel, 1'b1, sys_base, local_base, length, 1);
+    dma_wait_status(env, channel, 5'b00100, "outbound decode error");
+    hooks.error_response(AxiSlvErr);
+    dma_program(env, channel, 1'b1, sys_base, local_base, length, 1);
+    dma_wait_status(env, channel, 5'b00100, "outbound slave error");
+    env.sys_errors(1'b0, 0, 0);
+
+    $display("cover: DMA refused descriptor");
+    dma_program(env, channel, 1'b0, sys_base, local_base, 6, 1);
+    dma_wait_status(env, channel, 5'b01000, "row length not a multiple of 4");
+
+    $display("cover: DMA aborts through APB");
+    for (int unsigned outbound = 0; outbound < 2; outbound++) begin
+      dma_program(env, channel, outbound[0], sys_base, 32'h1_0000, 1024, 32);
+      env.clocks(100);
+      reg_rd(env, dreg(channel, DmaStatus), status);
+      if (!status[0]) env.fail("channel not busy 100 cycles into a 32 KiB transfer");
+      reg_wr(env, dreg(channel, DmaCtrl), 32'h2);
+      dma_wait_status(env, channel, 5'b10000, outbound ? "outbound abort" : "inbound abort");
+    end
+
+    $display("cover: DMA abort by MTCR");
+    mtcr_const(prog, CrDmaBase + 8 * channel, 32'h2);
+    void'(prog.bundle('{c_halt()}));
+    run.add(0, prog);
+    run.model_all(env.cfg);
+    load_run(env, run);
+    dma_program(env, channel, 1'b0, sys_base, 32'h1_0000, 1024, 32);
+    env.clocks(100);
+    start_run(env, run);
+    wait_state(env, 0, StateHalted, 5000, reached);
+    expect_halt(env, 0, ReasonHaltOp, 0, "MTCR abort program");
+    dma_wait_status(env, channel, 5'b10000, "abort by MTCR");
+    void'(compare_thread(env, 0, run.models[0]));
+  endtask
+
+  task automatic run_cover_case(input string name, input gj_sys_env env,
+                                input gj_cover_hooks hooks, input int seed, output bit known);
     known = 1'b1;
     $display("cover: case %s, seed %0d", name, seed);
     case (name)
       "cov_breakpoints": case_breakpoints(env);
       "cov_sem_sleep":   case_sem_sleep(env);
       "cov_loop_nest":   case_loop_nest(env);
+      "cov_dma_ends":    case_dma_ends(env, hooks);
       default:           known = 1'b0;
     endcase
   endtask

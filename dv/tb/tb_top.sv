@@ -480,11 +480,18 @@ module tb_top;
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
+  class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
+    virtual function void error_response(logic [1:0] resp);
+      u_mem.error_resp = resp;
+    endfunction
+  endclass
+
   // Run a case written for an unhit cover point
   task automatic run_cover(string name, int seed);
-    tb_sys_env env = new();
-    bit        known;
-    gj_cover_tests_pkg::run_cover_case(name, env, seed, known);
+    tb_sys_env     env = new();
+    tb_cover_hooks hooks = new();
+    bit            known;
+    gj_cover_tests_pkg::run_cover_case(name, env, hooks, seed, known);
     if (!known) begin
       $error("no cover case named %s", name);
       $fatal(1, "TEST FAILED");
