@@ -281,6 +281,79 @@ package gj_cover_tests_pkg;
     void'(compare_thread(env, 0, run.models[0]));
   endtask
 
+  // Vector loads on both M slots into one bank, every bundle of the loop
+  function automatic gj_program bank_program(gj_cfg_t cfg, int unsigned thread,
+                                             logic [31:0] line_addr, logic [31:0] out_addr,
+                                             int unsigned rounds);
+    gj_program   prog = new(code_base(thread));
+    int unsigned vb = cfg.vec_bits / 8;
+    int unsigned at;
+    set_areg(prog, 0, line_addr);
+    set_areg(prog, 1, line_addr + 8 * vb);
+    set_areg(prog, 3, out_addr);
+    void'(prog.bundle('{s_movi(1, 0)}));
+    void'(prog.bundle('{v_alu(ValSplat, 15, 1)}));
+    prog.load_const(2, rounds);
+    at = prog.bundle('{c_loop(0, 2, 0)});
+    for (int unsigned k = 0; k < 8; k += 2)
+      void'(prog.bundle('{m_mem(MemLdv, k, 0, 0, SlotM0), m_mem(MemLdv, k + 1, 1, 0, SlotM1)}));
+    nops(prog, 3);
+    for (int unsigned k = 0; k < 8; k += 2) begin
+      void'(prog.bundle('{v_alu(ValAdd, 15, 15, k)}));
+      void'(prog.bundle('{v_alu(ValXor, 15, 15, k + 1)}));
+    end
+    close_loop(prog, at, 0, 2);
+    void'(prog.bundle('{m_mem(MemStv, 15, 3, 0)}));
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  // Host halt and soft reset of a thread whose loads are replaying
+  task automatic case_stop_replays(gj_sys_env env);
+    int unsigned        vb = env.cfg.vec_bits / 8;
+    logic        [31:0] lines = 32'h2_0000;
+    gj_run              run = new();
+    bit                 reached;
+
+    for (int unsigned t = 0; t < 2; t++)
+      run.add(t, bank_program(env.cfg, t, lines + 32'(t * 16 * vb), data_base(t), 150));
+    run.image.add_random(lines, 40 * vb, 71);
+    run.model_all(env.cfg);
+    load_run(env, run);
+
+    for (int unsigned round = 0; round < 3; round++) begin
+      $display("cover: host halt in replay traffic, round %0d", round);
+      start_run(env, run);
+      env.clocks(200 + 37 * round);
+      run_cmd(env, 0, RunHalt);
+      wait_state(env, 0, StateHalted, 2000, reached);
+      expect_halt(env, 0, ReasonHost, 0, "halt in replay traffic");
+      check_pc_at(env, 0, run.models[0], "halt in replay traffic");
+      run_cmd(env, 0, RunResume);
+      wait_halted(env, run.mask, 100000);
+      for (int unsigned t = 0; t < 2; t++) begin
+        expect_halt(env, t, ReasonHaltOp, 0, "run with a host halt");
+        void'(compare_thread(env, t, run.models[t]));
+        compare_memory(env, run.models[t], data_base(t), data_base(t) + vb);
+      end
+
+      $display("cover: soft reset in replay traffic, round %0d", round);
+      start_run(env, run);
+      env.clocks(200 + 37 * round);
+      run_cmd(env, 0, RunSoftReset);
+      wait_state(env, 0, StateHalted, 2000, reached);
+      expect_halt(env, 0, ReasonSoftReset, 0, "soft reset in replay traffic");
+      reg_expect(env, treg(0, RegPc), code_base(0), "PC after soft reset");
+      wait_halted(env, 2'b10, 100000);
+      env.trace_clear();
+      start_thread(env, 0, 16'(code_base(0)));
+      wait_halted(env, 2'b01, 100000);
+      expect_halt(env, 0, ReasonHaltOp, 0, "run after a soft reset");
+      void'(compare_thread(env, 0, run.models[0]));
+      compare_memory(env, run.models[0], data_base(0), data_base(0) + vb);
+    end
+  endtask
+
   task automatic run_cover_case(input string name, input gj_sys_env env,
                                 input gj_cover_hooks hooks, input int seed, output bit known);
     known = 1'b1;
@@ -290,6 +363,7 @@ package gj_cover_tests_pkg;
       "cov_sem_sleep":   case_sem_sleep(env);
       "cov_loop_nest":   case_loop_nest(env);
       "cov_dma_ends":    case_dma_ends(env, hooks);
+      "cov_stop_replays": case_stop_replays(env);
       default:           known = 1'b0;
     endcase
   endtask
