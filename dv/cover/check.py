@@ -35,6 +35,11 @@ def declared_points():
     return properties, groups
 
 
+def page_name(fields):
+    # Verilator appends a suffix such as __Cz1 to parameterized module names
+    return re.sub(r"__.*$", "", fields.get("page", "").split("/", 1)[-1])
+
+
 def read_data(paths):
     # Sum the counts of every point over instances and files
     counts = {}
@@ -54,11 +59,9 @@ def read_data(paths):
             fields = dict(re.findall(r"\x01([^\x02]+)\x02([^\x01]*)", match.group(1)))
             kind = fields.get("t")
             if kind == "user":
-                page = fields.get("page", "")
-                key = ("property", page.split("/", 1)[-1], fields.get("o", ""))
+                key = ("property", page_name(fields), fields.get("o", ""))
             elif kind == "covergroup":
-                page = fields.get("page", "")
-                key = ("bin", page.split("/", 1)[-1], fields.get("h", ""))
+                key = ("bin", page_name(fields), fields.get("h", ""))
             else:
                 continue
             counts[key] = counts.get(key, 0) + int(match.group(2))
