@@ -354,6 +354,45 @@ package gj_cover_tests_pkg;
     end
   endtask
 
+  // Two loads to one register in consecutive bundles while another thread holds their bank
+  task automatic case_load_pair(gj_sys_env env);
+    int unsigned        vb = env.cfg.vec_bits / 8;
+    logic        [31:0] lines = 32'h2_0000;
+    gj_run              run = new();
+    gj_program          prog = new(code_base(0));
+    int unsigned        at;
+
+    set_areg(prog, 0, lines + 32'(16 * vb) + 8);
+    set_areg(prog, 1, lines + 32'(24 * vb) + 12);
+    set_areg(prog, 2, data_base(0));
+    void'(prog.bundle('{s_movi(6, 0), s_movi(7, 0, SlotS1)}));
+    prog.load_const(3, 200);
+    at = prog.bundle('{c_loop(0, 3, 0)});
+    void'(prog.bundle('{m_mem(MemLdw, 5, 0, 0)}));
+    void'(prog.bundle('{m_mem(MemLdw, 5, 1, 0)}));
+    void'(prog.bundle('{s_alu(SopAdd, 6, 6, 5)}));
+    void'(prog.bundle('{m_mem(MemLdv, 2, 0, 0), m_mem(MemLdv, 4, 1, 0, SlotM1)}));
+    void'(prog.bundle('{s_alu(SopXor, 7, 7, 6)}));
+    close_loop(prog, at, 0, 3);
+    void'(prog.bundle('{v_alu(ValAdd, 3, 2, 4)}));
+    void'(prog.bundle('{m_mem(MemStw, 6, 2, 0), m_mem(MemStw, 7, 2, 1, SlotM1)}));
+    void'(prog.bundle('{m_mem(MemStv, 3, 2, 2)}));
+    void'(prog.bundle('{c_halt()}));
+    run.add(0, prog);
+    run.add(1, bank_program(env.cfg, 1, lines, data_base(1), 150));
+    run.image.add_random(lines, 40 * vb, 73);
+    run.model_all(env.cfg);
+    load_run(env, run);
+    $display("cover: load pairs to one register against a bank hammer");
+    start_run(env, run);
+    wait_halted(env, run.mask, 100000);
+    for (int unsigned t = 0; t < 2; t++) begin
+      expect_halt(env, t, ReasonHaltOp, 0, "load pair run");
+      void'(compare_thread(env, t, run.models[t]));
+      compare_memory(env, run.models[t], data_base(t), data_base(t) + 2 * vb);
+    end
+  endtask
+
   task automatic run_cover_case(input string name, input gj_sys_env env,
                                 input gj_cover_hooks hooks, input int seed, output bit known);
     known = 1'b1;
@@ -364,6 +403,7 @@ package gj_cover_tests_pkg;
       "cov_loop_nest":   case_loop_nest(env);
       "cov_dma_ends":    case_dma_ends(env, hooks);
       "cov_stop_replays": case_stop_replays(env);
+      "cov_load_pair":   case_load_pair(env);
       default:           known = 1'b0;
     endcase
   endtask
