@@ -172,25 +172,216 @@ The generator therefore uses it for byte accesses only.
 Cover points
 ------------
 
-.. table:: Cover points and where they are reached
+The test plan's cover points are SystemVerilog cover properties and
+covergroups in ``dv/cover/``. Each file holds one module that is bound into a
+unit of the design, so a testbench that contains the unit carries its points
+and a testbench without it binds nothing. The coverage run compiles
+``dv/cover/cover.f`` beside every testbench in its Verilator build and then
+runs::
 
-   ================================================== ============================================
-   Cover point                                        Case
-   ================================================== ============================================
-   every defined operation of every slot               scalar_ops, control_ops, memory_ops,
-                                                       gold_ops, random_*
-   guard true and false on every slot                  scalar_ops, random_*
-   stop bit on every slot                              random_*
-   loop counts 0, 1, 2 and 3, two levels nested        control_ops
-   vector access aligned, unaligned, over the top      memory_ops, cc_wrap_top
-   M0 and M1 overlap in both orders with a lost line   dr1_slot_order
-   load lost with consumer at latency 4                dr2_lost_load
-   write-after-write of latencies 3 and 1              dr8_mac_move_waw
-   replay buffer full for one thread                   dr7_replay_fill
-   replayed store then same-line load                  cc_replay_store_load
-   DMA error response                                  not reached yet
-   reset in mid-traffic, access in the first cycle     bfm_selftest (bus models only)
-   ================================================== ============================================
+   python3 dv/cover/check.py MERGED.dat [MORE.dat ...]
+
+The checker takes the list of points from the sources named in ``cover.f``
+(every ``cover property`` label and every covergroup). It reads Verilator's
+coverage data files itself, because ``get_coverage()`` returns 0 in
+Verilator. A property is identified by its module and label and a covergroup
+bin by its group and bin, and counts are summed over instances, testbenches
+and files. The checker prints each point that is not hit, or is missing from
+the data because no testbench that binds it was built, and then exits 1. An
+unreadable file or line stops it with an error. The covergroups use plain
+crosses only, because Verilator ignores ``binsof``, and every bin of a cross
+is reachable.
+
+``cover.f`` lists ``rtl/gj_pkg.sv`` again for the testbenches that do not
+compile the package. Verilator then reports the package as a duplicate
+(MODDUP) in the others and keeps one copy. The simulator accepts the same
+list, so you can compile the points there with
+``poppy sim -f dv/tb/tb_top.f -f dv/cover/cover.f``, although it reports no
+counts.
+
+.. table:: Bind modules
+
+   ====================== ==================== ================================================
+   Module                 Bound into           Signals used
+   ====================== ==================== ================================================
+   ``gj_cover_sched``     ``gj_sched``         ``rd_op_o`` and ``perf_o``
+   ``gj_cover_lsu``       ``gj_lsu``           its ports (requests, loss, landing and lane
+                                               reports, ``replay_empty_o``, DMA and host
+                                               bank ports)
+   ``gj_cover_thread``    ``gj_ctrl_thread``   its ports (commands, state, halt reason,
+                                               fault cause, EPC, loops, breakpoints)
+   ``gj_cover_ctrl``      ``gj_ctrl``          the APB4 port and the debug write port
+   ``gj_cover_fetch``     ``gj_fetch_thread``  ``redirect_i`` and the front end's loop state
+                                               (``loops_q``, ``playing_q``, ``take``,
+                                               ``loop_again``, ``loop_back``, ``begin_play``,
+                                               ``fill_index``), which has no port
+   ``gj_cover_dma``       ``gj_dma``           the AXI4 manager port and ``reg_req_i``
+   ``gj_cover_dma_chan``  ``gj_dma_chan``      its register write ports, ``regs_o``,
+                                               ``busy_o`` and ``outbound_o``
+   ``gj_cover_host``      ``gj_host``          the AXI4 subordinate port
+   ``gj_cover_top``       ``gj_dsp``           ``rd_op``, ``ctl``, ``redirect``, ``mfault``,
+                                               ``mloss``, ``replay_empty`` and the
+                                               synchronized reset
+   ====================== ==================== ================================================
+
+The load-store points use only the LSU's ports. Two of them can therefore
+only infer what happened inside it. ``buffer_forward_load`` is a new load
+that a store of its thread from the last four cycles covers, reported without
+a loss while the thread holds replay entries. ``cc_replay_store_then_load`` is
+a load of the line of such a store while the thread holds entries. Neither
+point can tell which access holds the entry.
+
+.. table:: Cover points
+
+   ================================================ ============================================== =========================
+   Requirement item                                 Points (module)                                Case that hits it
+   ================================================ ============================================== =========================
+   MAC and scalar-to-vector move on one register    ``dr8_move_one_after_readout``, ``_two_``,     top_dr8_mac_move_waw
+                                                    ``_three_`` (sched)
+   replayed store, then a same-line load            ``cc_replay_store_then_load`` (lsu)            lsu_random, lsu_pairs [m]
+   fault with older MACs in flight and replays      ``cc_fault_with_macs_and_replays`` (top)       sys_fault_mac
+   interrupt at the end of a buffered loop          ``irq_at_loop_end`` (thread),                  sys_irq_loop_end
+                                                    ``redirect_while_playing`` (fetch)
+   unaligned load wrapping at the top of memory     ``wrap_load``, ``wrap_store`` (lsu)            lsu_directed [m], top_cc_wrap_top
+   DR-1 slot order                                  ``bundle_store_then_load``,                    lsu_directed, lsu_pairs [m]
+                                                    ``bundle_load_then_store``,
+                                                    ``bundle_store_then_store``,
+                                                    ``bundle_older_load_lost`` (lsu)
+   DR-2 lost load and its consumer                  ``dr2_consumer_of_lost_load`` (top)            top_dr2_lost_load
+   DR-3 guard from the compare before               ``dr3_guard_after_compare`` (sched)            top_dr3_compare_guard
+   DR-4 interrupt in a loop                         ``irq_in_loop`` (thread)                       sys_irq_loop_end
+   DR-5 return lanes                                ``four_lanes``, ``unaligned_load_lost`` (lsu)  lsu_loads, lsu_pairs [m]
+   DR-6 partial stores                              ``byte_store``, ``half_store`` (lsu)           lsu_random, lsu_pairs [m]
+   DR-7 and SR-4 credits                            ``credit_stall`` (sched), ``bundle_one_lost``  top_dr7_replay_fill, lsu_pairs [m]
+                                                    (lsu)
+   DR-8 write-after-write                           as the first corner case                       see above
+   DR-9 full loop buffer                            ``dr9_full_body_buffered`` (fetch)             cov_loop_nest
+   SR-1 two loads to one register                   ``sr1_lost_load_then_load`` (lsu)              cov_load_pair
+   SR-2 taken branch in a loop body                 ``sr2_branch_in_loop`` (top)                   top_sr2_branch_in_loop
+   SR-3 Gold state per thread                       ``sr3_gold_two_threads`` (sched)               random_t4
+   SR-5 withdrawn waits                             ``cg_sleep_exits`` (thread)                    see below
+   SR-6 long bursts                                 ``sr6_long_read_burst``,                       kern_dma
+                                                    ``sr6_long_write_burst`` (dma)
+   every fault cause                                ``cg_thread_halts.fault_cp`` (thread)          sys_faults, sys_fault_mac
+   every operation of every slot                    ``cg_scalar_ops``, ``cg_control_ops``,         top_scalar_ops, top_control_ops, top_memory_ops, top_gold_ops, top_random_*
+                                                    ``cg_mac_ops``, ``cg_valu_ops``,
+                                                    ``cg_mem_ops`` (sched), by encoded slot
+   twin steering of each pair, both ways            ``steer_v0_to_v1`` to ``steer_s1_to_s0``       top_random_t2, top_random_t4
+                                                    (sched)
+   replay sources and bank priority                 ``replay_load_lands``,                         lsu_random, lsu_loads, lsu_pairs [m]
+                                                    ``replay_and_new_load_land``,
+                                                    ``dma_write_loses_to_new_access``,
+                                                    ``dma_read_loses``,
+                                                    ``host_loses_to_new_access``,
+                                                    ``dma_write_wins_fourth_cycle``,
+                                                    ``dma_read_wins_fourth_cycle``,
+                                                    ``dma_wins_over_new_access``,
+                                                    ``dma_wins_over_replays``,
+                                                    ``dma_streams_bound_together``,
+                                                    ``host_wins_sixteenth_cycle`` (lsu)
+   forwarding within a bundle and from the buffer   ``bundle_forward``, ``buffer_forward_load``    lsu_directed, lsu_pairs [m]
+                                                    (lsu)
+   unaligned accesses                               ``unaligned_load``, ``unaligned_store`` (lsu)  lsu_random, lsu_pairs [m]
+   loop nesting 1 to 3, buffered and not            ``cg_loop_backs`` (fetch), depth by body       cov_loop_nest
+   interrupts at loop ends and while asleep         ``irq_at_loop_end``, ``irq_asleep`` (thread)   sys_irq_loop_end, cov_sem_sleep
+   single-step                                      ``step_from_halt``, ``step_in_loop``,          dbg_step, sys_run_control
+                                                    ``cg_thread_halts.reason_cp`` (thread)
+   each breakpoint                                  ``breakpoint_0`` to ``breakpoint_3`` (thread)  cov_breakpoints
+   semaphore and barrier waits with withdrawal      ``cg_sleep_exits`` (kind by exit: wake,        sys_sem_barrier, sys_barrier_sleep, sys_wait_irq, cov_sem_sleep
+                                                    interrupt, halt, soft reset), ``wait_woken``,
+                                                    ``wait_interrupted``, ``give_withdrawn``
+                                                    (thread)
+   each DMA error and abort                         ``read_slave_error``, ``read_decode_error``,   cov_dma_ends, sys_dma_error_event
+                                                    ``write_slave_error``,
+                                                    ``write_decode_error`` (dma),
+                                                    ``abort_by_register``, ``abort_by_mtcr``,
+                                                    ``error_inbound``, ``error_outbound``,
+                                                    ``descriptor_refused``, ``aborted_inbound``,
+                                                    ``aborted_outbound`` (dma_chan)
+   each reset in mid-traffic, then a first access   ``reset_with_new_access``,                     lsu_reset [m], sys_reset_traffic, cov_stop_replays, dma_reset, host_reset
+                                                    ``reset_with_replays``,
+                                                    ``reset_with_dma_or_host``,
+                                                    ``access_after_reset`` (lsu),
+                                                    ``reset_with_reads``, ``reset_with_writes``,
+                                                    ``register_access_after_reset`` (dma),
+                                                    ``reset_in_write_burst``,
+                                                    ``reset_in_read_burst``,
+                                                    ``write_at_first_ready``,
+                                                    ``read_at_first_ready`` (host),
+                                                    ``reset_in_access``, ``access_after_reset``
+                                                    (ctrl), ``soft_reset_running``,
+                                                    ``soft_reset_with_replays``,
+                                                    ``halt_with_replays`` (thread)
+   debug access                                     ``debug_write_scalar``,                        dbg_regs
+                                                    ``debug_write_predicate``,
+                                                    ``debug_write_address``,
+                                                    ``debug_write_modifier``,
+                                                    ``debug_read_started``,
+                                                    ``debug_start_refused`` (ctrl)
+   ================================================ ============================================== =========================
+
+DR-10 is a timing finding and has no cover point. Its runs are the unit
+synthesis runs named in the design review.
+
+A case marked [m] was run in a Verilator build with the points compiled in,
+and its coverage data file shows the point hit. Every other case in the last
+column is the case written or chosen to reach the point, and its hit has not
+been measured yet (see the results below).
+
+The block has one reset input, and every unit is reset by its synchronized
+copy. At the top level a reset of one unit alone is therefore a reset of the
+block (``sys_reset_traffic``), and the unit testbenches reset their unit
+alone. A soft reset of one thread is the per-thread reset.
+
+Cases for cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/cover.list`` were written for points that no other
+case hit. They live in ``dv/tb/gj_cover_tests_pkg.sv``, run on ``tb_top`` with
+``+test=NAME`` like the system cases, and compare every thread they start
+with the reference model run alone.
+
+.. table:: Cover cases
+
+   ==================== ======================================================================
+   Case                 What it checks
+   ==================== ======================================================================
+   cov_breakpoints      all four breakpoints of one thread on four bundles, two loop passes,
+                        STATUS, FAULT_PC and PC at each of the seven stops, resume past each
+   cov_sem_sleep        a thread asleep on SEMTAKE that the host holds is soft reset, then
+                        halted and resumed, then interrupted (EPC is the SEMTAKE), and runs
+                        on when the host frees the semaphore
+   cov_loop_nest        loop nests of depth 1, 2 and 3 with 3-bundle and 40-bundle bodies,
+                        and a 32-bundle body, with the registers and stores compared
+   cov_dma_ends         decode errors on an inbound read and an outbound write, a slave
+                        error on an outbound write, a refused descriptor, aborts through
+                        APB in both directions and an abort by a thread's MTCR, each with
+                        its STATUS, and the inbound data around the failed beat
+   cov_stop_replays     host halt and soft reset of a thread whose loads replay on one bank
+                        against another thread, three times, then full runs against the
+                        model
+   ==================== ======================================================================
+
+The memory model's error responses are SLVERR unless a case sets
+``error_resp`` (``cov_dma_ends`` sets DECERR through a hook in ``tb_top``).
+
+Cover point results
+~~~~~~~~~~~~~~~~~~~
+
+The points were compiled with every testbench of ``dv/tests/*.list``, both in
+Verilator (``--lint-only``) and in the simulator. Only the AGU testbench does
+not build in Verilator, with or without the points, because of an internal
+error of the tool in the testbench itself.
+
+Counts were measured only for the seven LSU tests of ``dv/tests/lsu.list``, in
+a Verilator build of ``tb_lsu`` with ``--coverage-user`` and the points,
+checked with ``dv/cover/check.py``. They hit 31 of the 32 LSU points. The one
+left is ``sr1_lost_load_then_load``, which ``cov_load_pair`` was written for
+at the top level. The Verilator build of ``tb_top`` with the points needs a
+testbench change that the Verilator port of the testbenches makes (a wide
+constant passed to a base-class constructor does not compile), so the
+top-level counts, and with them the full figure of ``make coverage``, have
+not been measured here.
 
 Status
 ------
