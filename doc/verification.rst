@@ -377,11 +377,12 @@ Counts were measured only for the seven LSU tests of ``dv/tests/lsu.list``, in
 a Verilator build of ``tb_lsu`` with ``--coverage-user`` and the points,
 checked with ``dv/cover/check.py``. They hit 31 of the 32 LSU points. The one
 left is ``sr1_lost_load_then_load``, which ``cov_load_pair`` was written for
-at the top level. The Verilator build of ``tb_top`` with the points needs a
-testbench change that the Verilator port of the testbenches makes (a wide
-constant passed to a base-class constructor does not compile), so the
-top-level counts, and with them the full figure of ``make coverage``, have
-not been measured here.
+at the top level. A Verilator build of ``tb_top`` with the points compiles
+once a wide constant is no longer passed to the system environment's
+constructor, but every case then stops at its first step with a null handle
+in the testbench, so the top-level counts, and with them the full figure of
+``make coverage``, have not been measured here. Every cover case passes in
+the simulator.
 
 Status
 ------
