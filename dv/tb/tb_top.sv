@@ -578,6 +578,25 @@ module tb_top;
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
+  class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
+    virtual function void error_response(logic [1:0] resp);
+      u_mem.error_resp = resp;
+    endfunction
+  endclass
+
+  // Run a case written for an unhit cover point
+  task automatic run_cover(string name, int seed);
+    tb_sys_env     env = new();
+    tb_cover_hooks hooks = new();
+    bit            known;
+    gj_cover_tests_pkg::run_cover_case(name, env, hooks, seed, known);
+    if (!known) begin
+      $error("no cover case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
   // Kernel cases and the performance targets
 
   task automatic thread_reg_read(int unsigned thread, logic [15:0] offset,
@@ -884,6 +903,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     if (name.len() > 4 && name.substr(0, 3) == "lsu_") begin
       run_lsu(name, seed);
@@ -893,6 +913,17 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
+    end
+    if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
+      run_cover(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+      disable main;
     end
     if (name.substr(0, 4) == "kern_") begin
       kernel_test(name, seed);
