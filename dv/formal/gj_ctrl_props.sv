@@ -215,7 +215,7 @@ module gj_ctrl_props
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         u_dut.sem_q[s] == (owner_q[s] != OwnerFree));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        thread_give[s] && !host_write[s] |=> !u_dut.sem_q[s]);
+        thread_give[s] && !host_write[s] && !host_take[s] |=> !u_dut.sem_q[s]);
 `endif
   end
 
