@@ -3,47 +3,66 @@
 set -uo pipefail
 
 build_dir=${1:-build/formal}
-jobs=(fifo rr_arb sched)
-job_timeout=${GJ_FORMAL_TIMEOUT:-1800}
+jobs=(fifo rr_arb sched ctrl dec_sb)
+task_timeout=${GJ_FORMAL_TIMEOUT:-900}
+parallel=${GJ_FORMAL_JOBS:-$(nproc)}
 
 command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }
 command -v yosys >/dev/null || { echo "formal: yosys not found" >&2; exit 1; }
 
-rm -rf "$build_dir"
-mkdir -p "$build_dir"
-passed=0
-failed=0
-
-for job in "${jobs[@]}"; do
-  echo "formal: $job"
+# Run one task and leave its verdict in a file
+if [ "${1:-}" = --one ]; then
+  build_dir=$2
+  job=$3
+  task=$4
   start=$(date +%s)
-  timeout "$job_timeout" sby -f --prefix "$build_dir/$job" "dv/formal/$job.sby" \
-    >"$build_dir/$job.log" 2>&1
+  timeout "$task_timeout" sby -f --prefix "$build_dir/$job" "dv/formal/$job.sby" "$task" \
+    >"$build_dir/${job}_$task.log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))
+  result=missing
   if [ "$status" -eq 124 ]; then
-    echo "FAIL  $job timed out after $job_timeout s"
-    failed=$((failed + 1))
-    continue
+    result="TIMEOUT after $task_timeout s"
+  elif [ -f "$build_dir/${job}_$task/status" ]; then
+    read -r result _ <"$build_dir/${job}_$task/status"
   fi
+  echo "$result" >"$build_dir/${job}_$task.verdict"
+  echo "done  $job $task: $result in $seconds s"
+  exit 0
+fi
 
-  # Read every task's own status, so that an error or an unknown counts as a failure
+rm -rf "$build_dir"
+mkdir -p "$build_dir"
+
+# List every task of every job
+pairs=()
+for job in "${jobs[@]}"; do
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;s/ .*//;p}' "dv/formal/$job.sby")
+  [ -n "$tasks" ] || { echo "FAIL  $job has no tasks"; exit 1; }
   for task in $tasks; do
-    result=missing
-    if [ -f "$build_dir/${job}_$task/status" ]; then
-      read -r result _ <"$build_dir/${job}_$task/status"
-    fi
-    if [ "$result" = PASS ]; then
-      echo "PASS  $job $task"
-      passed=$((passed + 1))
-    else
-      echo "FAIL  $job $task ($result, log $build_dir/${job}_$task/logfile.txt)"
-      failed=$((failed + 1))
-    fi
+    pairs+=("$job $task")
   done
-  echo "formal: $job took $seconds s"
 done
 
-echo "$passed passed, $failed failed"
+echo "formal: ${#pairs[@]} tasks, $parallel at a time"
+start=$(date +%s)
+printf '%s\n' "${pairs[@]}" | xargs -P "$parallel" -L 1 "$0" --one "$build_dir"
+
+# Read every task's own status, so that an error, a time-out or an unknown counts as a failure
+passed=0
+failed=0
+for pair in "${pairs[@]}"; do
+  read -r job task <<<"$pair"
+  result=missing
+  [ -f "$build_dir/${job}_$task.verdict" ] && result=$(cat "$build_dir/${job}_$task.verdict")
+  if [ "$result" = PASS ]; then
+    echo "PASS  $job $task"
+    passed=$((passed + 1))
+  else
+    echo "FAIL  $job $task ($result, log $build_dir/${job}_$task.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "formal: $passed passed, $failed failed in $(($(date +%s) - start)) s"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
