@@ -1,0 +1,5 @@
++define+GJ_SVA
+rtl/gj_pkg.sv
+-f rtl/dma/dma.f
+dv/formal/gj_dma_props.sv
+dv/formal/tb_dma_props.sv
