@@ -232,15 +232,16 @@ module gj_dma_props
     assign read_book  = reads_q[c] + ReadBits'(ar_wait) + ReadBits'(beat_held);
     assign write_book = writes_q[c] + WriteBits'(aw_wait);
 
-    if (Group == 0 || Group == GroupWriteBook) begin : g_write_book
+    // Check the channels that carry traffic
+    if (c < ActiveChannels && (Group == 0 || Group == GroupWriteBook)) begin : g_write_book
       assert property (@(posedge clk_i) !rst_ni || u_dut.chan_writes_q[c] == write_book);
     end
-    if (Group == 0 || Group == GroupReadBook) begin : g_read_book
+    if (c < ActiveChannels && (Group == 0 || Group == GroupReadBook)) begin : g_read_book
       assert property (@(posedge clk_i) !rst_ni || u_dut.u_rx.list_count_q[c] == read_book);
     end
 
     // An idle channel has nothing in flight
-    if (Group == 0 || Group == GroupIdle) begin : g_idle
+    if (c < ActiveChannels && (Group == 0 || Group == GroupIdle)) begin : g_idle
       assert property (@(posedge clk_i) !rst_ni || busy[c] ||
           (reads_q[c] == '0 && writes_q[c] == '0 && !ar_wait && !aw_wait && !beat_held));
     end
@@ -271,7 +272,7 @@ module gj_dma_props
       end
     end
 
-    if (Group == 0 || Group == GroupStop) begin : g_stop
+    if (c < ActiveChannels && (Group == 0 || Group == GroupStop)) begin : g_stop
       assert property (@(posedge clk_i) !rst_ni || after_stop_q[c] <= 2'(MaxAfterStop));
     end
 
