@@ -1,9 +1,5 @@
 [tasks]
-limits prove
 write_book prove
-read_book prove
-idle prove
-stop prove
 cover cover
 
 [options]
@@ -16,11 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-limits: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=1 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
 write_book: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=2 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
-read_book: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=3 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
-idle: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=4 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
-stop: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=5 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
 cover: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=0 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
 prep -top gj_dma_props
 

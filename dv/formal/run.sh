@@ -3,7 +3,7 @@
 set -uo pipefail
 
 build_dir=${1:-build/formal}
-jobs=(fifo rr_arb sched ctrl dec_sb)
+jobs=(dma sched ctrl dec_sb fifo rr_arb)
 task_timeout=${GJ_FORMAL_TIMEOUT:-900}
 parallel=${GJ_FORMAL_JOBS:-$(nproc)}
 
@@ -34,7 +34,7 @@ fi
 rm -rf "$build_dir"
 mkdir -p "$build_dir"
 
-# List every task of every job
+# List every task of every job, the slowest jobs first
 pairs=()
 for job in "${jobs[@]}"; do
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$/d;s/ .*//;p}' "dv/formal/$job.sby")
