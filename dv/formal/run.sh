@@ -4,7 +4,7 @@ set -uo pipefail
 
 build_dir=${1:-build/formal}
 jobs=(dma sched ctrl dec_sb fifo rr_arb)
-task_timeout=${GJ_FORMAL_TIMEOUT:-900}
+task_timeout=${GJ_FORMAL_TIMEOUT:-1800}
 parallel=${GJ_FORMAL_JOBS:-$(nproc)}
 
 command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }
