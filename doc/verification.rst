@@ -505,3 +505,244 @@ has issue-stall cycles, as the results show. All four are in
 
 The kernel cases are not run in the small build, because the Gold kernel
 takes 32 soft bits per vector and the layouts assume 64-byte vectors.
+
+Formal proofs
+-------------
+
+SymbiYosys proves, at small sizes, the properties that random simulation
+reaches least reliably: ordering, exclusive ownership, nothing lost or
+duplicated, and progress within a bound. Each job reads the RTL unchanged
+through a property wrapper (``dv/formal/gj_<module>_props.sv``) that
+instantiates the module, models its interface contract and states the
+properties. The wrapper starts every proof in reset and then leaves
+``rst_ni`` free, so resets in mid-operation are part of every proof.
+
+You run every job with ``make formal``. The script ``dv/formal/run.sh`` runs
+every task of every job in parallel (``GJ_FORMAL_JOBS`` tasks at a time, all
+cores by default), reads each task's own status and fails when any task ends
+in anything but PASS. An error, an undecided engine and a task that runs
+past ``GJ_FORMAL_TIMEOUT`` (1,800 seconds by default) are failures. Logs are
+placed under ``build/formal/``.
+
+Property form
+~~~~~~~~~~~~~
+
+The prover reads SystemVerilog through ``read_slang`` with ``SYNTHESIS`` and
+``FORMAL`` defined, so the modules' own assertion blocks are left out. It
+accepts only immediate assertions and clocked ``assert property`` statements
+of one expression. Every property is therefore written as one expression
+with reset folded in (``!rst_ni || ...``), and history that a concurrent
+property would express with ``$past`` is kept in registers of the wrapper.
+
+Each wrapper also states its properties as concurrent SVA under the
+``GJ_SVA`` define. A testbench per wrapper drives random legal traffic with
+a reset in mid-traffic, runs both forms and the wrapper's assumptions as
+assertions in the simulator, and fails unless the corners that the
+properties speak about were reached. These tests are listed in
+``dv/tests/signoff.list`` (FIFO, arbiter, scheduler) and
+``dv/tests/formal_sva.list`` (control unit, scoreboard, DMA) and run with
+``make test``.
+
+Jobs
+~~~~
+
+.. table:: Formal jobs
+
+   ========= ================================================ ========== =========
+   Job       Module and sizes                                 Engine     Bound
+   ========= ================================================ ========== =========
+   fifo      ``gj_fifo``, 3 and 4 entries of 4 bits           abc pdr    unbounded
+   rr_arb    ``gj_rr_arb``, 3, 4 and 5 requesters             abc pdr    unbounded
+   sched     ``gj_sched``, 4 threads and 2 threads            abc pdr    unbounded
+   ctrl      ``gj_ctrl``, 2 threads and 4 threads, with the   abc pdr    unbounded
+             host on APB as a further requester
+   dec_sb    ``gj_dec_sb``, 2 registers (one load target, one abc pdr    unbounded
+             accumulator), up to 6 writes in flight to each
+   dma       ``gj_dma`` in the small build, 2 active channels abc pdr    unbounded
+             of the 8, single-beat bursts, properties on the
+             2 active channels
+   ========= ================================================ ========== =========
+
+The DMA properties are proved one group per task, because one prover run on
+all of them is slow. Only the write-book group has closed so far. The other
+four groups (``limits``, ``read_book``, ``idle``, ``stop``) are in the job
+``dma_open``, which ``make formal`` does not run, because they did not
+finish within 50 minutes (see Results). Their concurrent forms pass in the
+simulation test ``formal_dma_sva``.
+
+Every job also has a cover task (smtbmc with yices; 12 cycles for ``fifo``
+and ``rr_arb``, 16 for ``sched``, ``dec_sb`` and ``dma``, 20 for ``ctrl``)
+that must reach the wrapper's cover statements. It shows that the corners
+behind the proofs can be reached under the assumptions, so a proof cannot
+pass only because the assumptions exclude all traffic.
+
+Properties
+~~~~~~~~~~
+
+Every property below is proven except those of ``dma_open``, which are
+stated and checked in simulation but not yet proven.
+
+.. table:: Properties of the formal jobs
+
+   ========= ==================================================================
+   Job       Property
+   ========= ==================================================================
+   fifo      ``count_o`` equals the fill level of a reference queue, and
+             ``full_o`` and ``empty_o`` are asserted exactly when it is full or
+             empty
+   fifo      while not empty, ``data_o`` equals the oldest word of the
+             reference queue, so no word is lost, duplicated or reordered
+   rr_arb    the grant is one-hot or zero, and only requesters are granted
+   rr_arb    a pending request always produces a grant
+   rr_arb    a held request is passed over by at most N-1 advancing grants to
+             other requesters
+   sched     a thread issues only when it is ready, running, not redirected,
+             not blocked behind a control bundle and holds enough credits
+   sched     every issued bundle appears whole in RD on the next cycle: each of
+             its operations exactly once, on its encoded slot or that slot's
+             twin, with its own opcode, and no RD slot carries an operation of
+             a thread that did not issue
+   sched     the scheduler's credit count equals 16 less the credits held in
+             RD, EX1 and the LSU, counted from the ports, and never exceeds 16
+   sched     a thread whose bundle stays issuable is issued at the latest
+             after ``wait_bound + threads`` cycles without issue
+   ctrl      a semaphore has at most one owner: a SEMTAKE commits and a host
+             SEMn read takes the flag only while no thread and not the host
+             holds it, never both in one cycle, and SEM_FLAGS equals the
+             owner model at every cycle
+   ctrl      a SEMGIVE frees its semaphore whoever holds it, the host or
+             another thread included, as the ISA chapter specifies, unless the
+             host writes that semaphore in the same cycle
+   ctrl      SEMGIVE and BARRIER commit only with the thread's replay buffer
+             empty
+   ctrl      a BARRIER completes a round only when every other thread of its
+             mask sleeps at a BARRIER with its arrival standing, so a withdrawn
+             arrival (interrupt, halt, soft reset or wake) never releases a
+             round
+   ctrl      a BARRIER with an empty replay buffer is withdrawn only when it
+             holds no release and some other thread of its mask has not
+             arrived, so the round completes exactly when the last one arrives
+   ctrl      a released thread asleep at the barrier leaves the sleep in the
+             next cycle
+   dec_sb    ``ready_o`` is high exactly when, for every operand, each write in
+             flight to that register lands by the reading cycle (EX1, or EX3
+             for a late accumulator read), each write in flight to a
+             destination lands strictly before the new write, and no load to
+             a destination is unresolved or waiting on a replay
+   dec_sb    writes to one register land in issue order and never two in one
+             cycle, replayed loads included
+   dma_open  read bursts in flight never exceed 16 and write bursts never
+             exceed 8, counted from the AXI handshakes
+   dma       each channel's own count of outstanding write bursts
+             (``chan_writes_q``) equals the bursts issued on AW less the B
+             responses taken, counting a burst from the cycle its address is
+             presented, so every write burst is retired by exactly one
+             response
+   dma_open  the same for read bursts (``list_count_q`` of the inbound
+             slots against AR and the last R beats), counting a read until
+             its beat leaves the inbound beat stage
+   dma_open  a channel that is not busy has no burst in flight, so an error or
+             an abort ends the transfer only after its outstanding bursts
+             return
+   dma_open  at most two bursts of a channel are accepted on AR or AW after a
+             B error response or an abort write to it
+   ========= ==================================================================
+
+Disjoint slot sets follow from the scheduler's RD property. Two bundles that
+claimed one slot would leave one of their operations out of RD.
+
+The scoreboard model keeps every write in flight in a tracker of its own
+with its landing cycle, where the RTL keeps only the latest write per
+register. A write of latency L issued in cycle p lands at the end of cycle
+``p + 2 + L``. A load lost in its EX2 cycle lands three cycles after its
+replay grant (``mland``).
+
+Assumptions
+~~~~~~~~~~~
+
+The assumptions are the interface rules of each module and nothing else.
+
+* ``gj_fifo``: no push while full and no pop while empty.
+* ``gj_sched``: every valid operation carries its own thread and encoded
+  slot, ``num_mem`` counts the valid M0 and M1 operations, ``share`` and
+  ``wait_bound`` stay constant after reset, the LSU returns only credits that
+  have passed EX1 without a kill, and ``wait_bound`` is at most 3 in the
+  proof (16 in the simulation test). A killed or redirected thread restarts
+  its wait count.
+* ``gj_ctrl``: the control outcome names a thread of the build, has a
+  defined kind and belongs to a control bundle in that thread's EX2, and no
+  younger bundle of a thread enters RD while its control bundle is in EX1 or
+  EX2, as the scheduler's block guarantees. APB, interrupts, faults and the
+  replay-empty flags are free.
+* ``gj_dec_sb``: only a ready bundle issues, latencies are 1 to 4 with loads
+  at 4, loads target the first register and late reads the second, a loss
+  comes only in a load's EX2 cycle and a landing report only for a load
+  waiting on a replay.
+* ``gj_dma``: register writes and MTCR reach channels 0 and 1 only, every
+  CTRL write sets MAX_LEN to 0, so every burst is one beat, R beats carry
+  RLAST, and R and B responses come only for an ID with a burst
+  outstanding. Ready signals, response timing and IDs, error responses and
+  the bank grants are free.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``ctrl``: the semaphore model follows the flags, not the program, so it
+  does not show that a program's critical sections exclude each other, only
+  that the flag is never taken twice. The same-cycle race of a BARRIER
+  completion and a sleep exit of another member is ordered completion first
+  (the member's arrival counts in that cycle), which the RTL does. Debug
+  access, the register map and run control are not proven.
+* ``dec_sb``: the proof covers one thread's scoreboard. The decode masks that
+  feed it (P0, illegal bundles) are left out, and killed writes are counted
+  as landing, as the RTL counts them, so the no-needless-stall direction
+  holds relative to that choice.
+* ``dma``: bursts are one beat, so the inbound beat counting of longer
+  bursts and the outbound data path are not covered, and six of the eight
+  channels stay idle. The 16-read and 8-write limits are reached in the
+  simulation test, not in the cover task, whose depth of 16 cycles reaches
+  4 reads and 2 writes in flight. A read error response is not in the stop
+  property (see below). The limits, the read book, the idle rule and the
+  stop rule are proven only once ``dma_open`` closes.
+* The load-store unit has no proof. Its pipelined RTL was committed on its
+  own branch during this work, and its proofs (same-thread order, entries
+  and lines granted exactly once, credits summing to 16 per thread, the
+  replay bound) were not written.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+These deliberate test bugs were applied to copies of the RTL outside the
+repository to show that the new properties can fail. None is kept.
+
+.. table:: Planted faults
+
+   ============================================= ============================================
+   Fault                                         Seen
+   ============================================= ============================================
+   ``gj_dec_sb``: a source may read a write that ``dec_sb`` fails at step 3, and
+   lands one cycle after EX1 (``ReadEx1`` 3)     ``formal_dec_sb_sva`` fails
+   ``gj_dec_sb``: the destination check ignores  ``formal_dec_sb_sva`` fails (ready and
+   the pending landing cycle                     landing order), the proof was not run
+   ``gj_ctrl``: an arrival stays when its thread ``ctrl`` small fails at step 17, and
+   leaves the sleep                              ``formal_ctrl_sva`` fails
+   ``gj_dma``: a channel counts as idle with     ``formal_dma_sva`` fails (idle rule), the
+   write bursts outstanding                      proof was not run
+   ============================================= ============================================
+
+Planted faults in copies of the scheduler (a pair allowed three operations,
+urgency one cycle late) and of the FIFO (a read pointer that wraps early)
+made those proofs fail when they were added.
+
+Known failure
+~~~~~~~~~~~~~
+
+The job ``dma_read_error`` adds an R error response to the stop property and
+fails. After an R beat with SLVERR or DECERR is taken, the channel learns of
+the error only when the beat leaves the inbound beat stage, which waits for
+the bank write queue. Meanwhile the channel keeps issuing bursts, three with
+no backpressure at all and more while the bank grant is held back, where the
+interface chapter promises at most two. The job is kept out of
+``make formal``. The simulation test ``formal_dma_read_error_sva`` fails for
+the same reason and is listed in ``dv/known_issues.txt``. You run the job
+with ``sby -f --prefix build/formal/dma_read_error dv/formal/dma_read_error.sby``.
