@@ -734,6 +734,39 @@ Planted faults in copies of the scheduler (a pair allowed three operations,
 urgency one cycle late) and of the FIFO (a read pointer that wraps early)
 made those proofs fail when they were added.
 
+Results
+~~~~~~~
+
+``make formal`` was run once with ``GJ_FORMAL_JOBS=4`` while the machine's
+8 cores carried a load average of 45 to 64 from other work, with a limit of
+900 seconds per task. It took 1,937 seconds. Thirteen tasks passed and four
+ran out of time. Those four were then run again through the same script
+(``dv/formal/run.sh --one``), two at a time, with the limit of 1,800
+seconds that ``run.sh`` now sets, while the load fell from 37 to 12, and
+passed. Every figure below is wall-clock time under such load, so it says
+little about an idle machine, and the target of about 8 minutes for the
+whole run on 8 cores was not measured.
+
+.. table:: Results of ``make formal``
+
+   ========= ============================= ====== ===========================
+   Job       Task                          Result Time (s)
+   ========= ============================= ====== ===========================
+   fifo      depth3, depth4, depth4_cover  PASS   18, 45, 8
+   rr_arb    n3, n4, n5, n4_cover          PASS   9, 10, 13, 8
+   sched     large                         PASS   738 (second run)
+   sched     small                         PASS   330 (second run)
+   sched     large_cover                   PASS   139
+   ctrl      small, small_cover            PASS   517, 172
+   ctrl      large                         PASS   445 (second run)
+   dec_sb    regs2                         PASS   461 (second run)
+   dec_sb    regs2_cover                   PASS   19
+   dma       write_book, cover             PASS   710, 488
+   ========= ============================= ====== ===========================
+
+The four ``dma_open`` tasks were run with a limit of 3,000 seconds under
+the same load and all four ran out of time, so they are undecided.
+
 Known failure
 ~~~~~~~~~~~~~
 
