@@ -222,7 +222,7 @@ module tb_ctrl_props;
       if (cycles >= Cycles / 2 && cycles < Cycles / 2 + 40) begin
         $display("reset at cycle %0d", cycles);
         #2 rst_ni = 1'b0;
-        @(posedge clk_i);
+        repeat (2) @(posedge clk_i);
         #2 rst_ni = 1'b1;
         while (cycles < Cycles / 2 + 40) @(posedge clk_i);
       end
