@@ -644,8 +644,8 @@ stated and checked in simulation but not yet proven.
    dma_open  a channel that is not busy has no burst in flight, so an error or
              an abort ends the transfer only after its outstanding bursts
              return
-   dma_open  at most two bursts of a channel are accepted on AR or AW after a
-             B error response or an abort write to it
+   dma_open  at most two bursts of a channel are accepted on AR or AW after an
+             R or B error response or an abort write to it
    ========= ==================================================================
 
 Disjoint slot sets follow from the scheduler's RD property. Two bundles that
@@ -701,8 +701,7 @@ What the proofs leave out
   bursts and the outbound data path are not covered, and six of the eight
   channels stay idle. The 16-read and 8-write limits are reached in the
   simulation test, not in the cover task, whose depth of 16 cycles reaches
-  4 reads and 2 writes in flight. A read error response is not in the stop
-  property (see below). The limits, the read book, the idle rule and the
+  4 reads and 2 writes in flight. The limits, the read book, the idle rule and the
   stop rule are proven only once ``dma_open`` closes.
 * The load-store unit has no proof. Its pipelined RTL was committed on its
   own branch during this work, and its proofs (same-thread order, entries
@@ -767,15 +766,12 @@ whole run on 8 cores was not measured.
 The four ``dma_open`` tasks were run with a limit of 3,000 seconds under
 the same load and all four ran out of time, so they are undecided.
 
-Known failure
-~~~~~~~~~~~~~
+Read error stop
+~~~~~~~~~~~~~~~
 
-The job ``dma_read_error`` adds an R error response to the stop property and
-fails. After an R beat with SLVERR or DECERR is taken, the channel learns of
-the error only when the beat leaves the inbound beat stage, which waits for
-the bank write queue. Meanwhile the channel keeps issuing bursts, three with
-no backpressure at all and more while the bank grant is held back, where the
-interface chapter promises at most two. The job is kept out of
-``make formal``. The simulation test ``formal_dma_read_error_sva`` fails for
-the same reason and is listed in ``dv/known_issues.txt``. You run the job
-with ``sby -f --prefix build/formal/dma_read_error dv/formal/dma_read_error.sby``.
+A bounded run of the stop property first found that a channel issued three
+bursts after a read error response, and more while the bank grant was held
+back, because the error was reported only when the beat left the inbound
+beat stage. The DMA now reports a read error when the beat is accepted. The
+stop property counts read errors, and ``formal_dma_sva`` passes with them.
+Its proof is part of ``dma_open`` and is still undecided.

@@ -246,15 +246,9 @@ module gj_dma_props
           (reads_q[c] == '0 && writes_q[c] == '0 && !ar_wait && !aw_wait && !beat_held));
     end
 
-    // Count bursts handed over after an error response or an abort. A read error counts only
-    // where GJ_DMA_READ_ERROR_BOUND is defined, because the channel stops only once the beat
-    // leaves the beat stage, which bank backpressure can hold back.
-`ifdef GJ_DMA_READ_ERROR_BOUND
+    // Count bursts handed over after an error response or an abort
     assign stop_event = (r_fire && axi_rsp_i.r.id == ChanBits'(c) && axi_rsp_i.r.resp[1]) ||
                         (b_here && axi_rsp_i.b.resp[1]) || u_dut.g_chan[c].u_chan.abort;
-`else
-    assign stop_event = (b_here && axi_rsp_i.b.resp[1]) || u_dut.g_chan[c].u_chan.abort;
-`endif
     assign stop_events[c] = stop_event;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
