@@ -766,6 +766,14 @@ whole run on 8 cores was not measured.
 The four ``dma_open`` tasks were run with a limit of 3,000 seconds under
 the same load and all four ran out of time, so they are undecided.
 
+These runs were made before later changes to the control unit and the DMA
+(debug register access, address requests taken only into an empty
+register, the read error reported at the beat). On the RTL with those
+changes, ``ctrl`` small and large, ``dec_sb`` regs2 and ``dma`` write_book
+were run again through ``dv/formal/run.sh --one``, four at a time, and
+passed in 220, 344, 383 and 188 seconds. The cover tasks of ``ctrl`` and
+``dma`` were not run again on it.
+
 Read error stop
 ~~~~~~~~~~~~~~~
 
