@@ -16,15 +16,18 @@ if [ "${1:-}" = --one ]; then
   job=$3
   task=$4
   start=$(date +%s)
-  timeout "$task_timeout" sby -f --prefix "$build_dir/$job" "dv/formal/$job.sby" "$task" \
+  # Give every task a folder of its own, because tasks of one job that start together
+  # can collide in the status database that the prover keeps beside its prefix.
+  mkdir -p "$build_dir/$job.$task"
+  timeout "$task_timeout" sby -f --prefix "$build_dir/$job.$task/$job" "dv/formal/$job.sby" "$task" \
     >"$build_dir/${job}_$task.log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))
   result=missing
   if [ "$status" -eq 124 ]; then
     result="TIMEOUT after $task_timeout s"
-  elif [ -f "$build_dir/${job}_$task/status" ]; then
-    read -r result _ <"$build_dir/${job}_$task/status"
+  elif [ -f "$build_dir/$job.$task/${job}_$task/status" ]; then
+    read -r result _ <"$build_dir/$job.$task/${job}_$task/status"
   fi
   echo "$result" >"$build_dir/${job}_$task.verdict"
   echo "done  $job $task: $result in $seconds s"
