@@ -771,8 +771,10 @@ These runs were made before later changes to the control unit and the DMA
 register, the read error reported at the beat). On the RTL with those
 changes, ``ctrl`` small and large, ``dec_sb`` regs2 and ``dma`` write_book
 were run again through ``dv/formal/run.sh --one``, four at a time, and
-passed in 220, 344, 383 and 188 seconds. The cover tasks of ``ctrl`` and
-``dma`` were not run again on it.
+passed in 220, 344, 383 and 188 seconds, and the cover tasks ``ctrl``
+small_cover and ``dma`` cover passed in 42 and 84 seconds. The scheduler,
+which also changed, was not proven again on that RTL. Its simulation test
+``formal_sched_sva`` passes on it.
 
 Read error stop
 ~~~~~~~~~~~~~~~
