@@ -773,9 +773,8 @@ changes, ``ctrl`` small and large, ``dec_sb`` regs2 and ``dma`` write_book
 were run again through ``dv/formal/run.sh --one``, four at a time, and
 passed in 220, 344, 383 and 188 seconds, and the cover tasks ``ctrl``
 small_cover and ``dma`` cover passed in 42 and 84 seconds. The scheduler
-also changed. Its ``small`` task passed again in 105 seconds and its
-simulation test ``formal_sched_sva`` passes, but its ``large`` task had not
-finished on that RTL when these results were written.
+also changed. Its ``large`` and ``small`` tasks passed again in 703 and 105
+seconds, and its simulation test ``formal_sched_sva`` passes.
 
 Read error stop
 ~~~~~~~~~~~~~~~
