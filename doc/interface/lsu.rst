@@ -314,6 +314,16 @@ takes a replay entry.
                               the same bundle or in the next one. The second line must be
                               granted one cycle after the first, and a younger store must write
                               only after it.
+   Lane-only load beside a    Stores of threads 2 and 3 queue on banks 2 and 3 until a store of
+   kill on the other slot     thread 0 and one of thread 1 are granted together, so that the four
+                              loads placed behind them take every lane in one cycle. In that
+                              cycle M0 carries a load or store of thread 0 and M1 a word load of
+                              thread 1 that forwards from a held store, and exactly one of the
+                              two threads is killed. A killed access must take no lane and
+                              return its credit in EX2. A live load must report its loss, land
+                              in the next cycle and return its data three cycles later. Every
+                              cycle's credits, landing reports and lane returns of both threads
+                              are compared with these rules.
    Entries filling            One thread issues two vector accesses every bundle into one bank
                               for 400 cycles with both DMA streams and the host on that bank.
                               The test fails unless the thread runs out of credits and every

@@ -132,6 +132,8 @@ module tb_lsu;
   bit                       lost           [   Threads] [32];
   int                       write_cycle    [int];
   int                       write_thread   [int];
+  int                       landings       [   Threads];
+  int                       lane_returns   [   Threads];
 
   // Random traffic knobs
   function automatic logic [31:0] random_addr(int thread, bit vector, int size);
@@ -373,6 +375,7 @@ module tb_lsu;
     end
     for (int l = 0; l < ReturnLanes; l++) begin
       if (mland[l].valid) begin
+        landings[mland[l].thread]++;
         if (!pending_valid[mland[l].thread][mland[l].dest])
           fail("landing report for no pending load");
         else if (!pending[mland[l].thread][mland[l].dest].replayed)
@@ -400,6 +403,7 @@ module tb_lsu;
   task automatic check_lanes();
     for (int l = 0; l < ReturnLanes; l++) begin
       if (lane[l].valid) begin
+        lane_returns[lane[l].thread]++;
         if (!pending_valid[lane[l].thread][lane[l].idx]) begin
           fail($sformatf("lane %0d returned an unknown load", l));
         end else begin
@@ -978,6 +982,124 @@ module tb_lsu;
     end
   endtask
 
+  int landings_before[Threads];
+  int returns_before [Threads];
+
+  // Remember the report counts before a cycle
+  task automatic mark_counts();
+    landings_before = landings;
+    returns_before  = lane_returns;
+  endtask
+
+  // Compare one thread's credits, landing reports and lane returns of the last cycle
+  task automatic expect_counts(string what, int thread, int credit, int land, int returns);
+    if (returned[thread] != credit)
+      fail($sformatf("%s: thread %0d returned %0d credits, expected %0d", what, thread,
+                     returned[thread], credit));
+    if (landings[thread] - landings_before[thread] != land)
+      fail($sformatf("%s: thread %0d landed %0d loads, expected %0d", what, thread,
+                     landings[thread] - landings_before[thread], land));
+    if (lane_returns[thread] - returns_before[thread] != returns)
+      fail($sformatf("%s: thread %0d returned %0d loads on the lanes, expected %0d", what, thread,
+                     lane_returns[thread] - returns_before[thread], returns));
+  endtask
+
+  // A forwarded load on M1 finds every lane taken while the other slot's thread differs in its kill
+  task automatic test_lane_only_kill();
+    $display("tb_lsu: directed lane-only load beside another thread's access under a kill");
+    for (int i = 0; i < 8; i++) begin
+      int          row;
+      int          queue_row;
+      int          m0_dest;
+      int          m1_dest;
+      int          ex2;
+      bit          kill_m1;
+      bit          m0_store;
+      bit          m0_lives;
+      logic [31:0] word;
+      logic [31:0] m0_addr;
+      gj_mreq_t    m0;
+      gj_mreq_t    m1;
+      kill_m1   = i % 2 == 0;
+      m0_store  = (i / 2) % 2;
+      m0_lives  = !m0_store && kill_m1;
+      row       = $urandom_range(0, 40);
+      queue_row = $urandom_range(0, 38);
+      word      = line_addr(1, row, 3, 4 * $urandom_range(0, VecBytes / 8 - 1));
+      m0_addr   = line_addr(0, row, 6);
+
+      // Queue stores of threads 2 and 3 on banks 2 and 3, one more each cycle
+      drive(access (2, line_addr(2, queue_row, 2, VecBytes / 2), 1'b1, 1'b1),
+            access (3, line_addr(3, queue_row, 2, VecBytes / 2), 1'b1, 1'b1));
+      expect_replay(3, "first queued store");
+      drive(access (2, line_addr(2, queue_row + 1, 2, VecBytes / 2), 1'b1, 1'b1),
+            access (3, line_addr(3, queue_row + 1, 2, VecBytes / 2), 1'b1, 1'b1));
+      drive(access (2, line_addr(2, queue_row + 2, 2, VecBytes / 2), 1'b1, 1'b1),
+            access (3, line_addr(3, queue_row + 2, 2, VecBytes / 2), 1'b1, 1'b1));
+
+      // Hold stores of thread 0 (banks 1 and 2) and thread 1 (banks 3 and 4) behind the queue
+      drive(access (0, line_addr(0, row, 1, VecBytes / 2), 1'b1, 1'b1),
+            access (1, line_addr(1, row, 3, VecBytes / 2), 1'b1, 1'b1));
+      expect_replay(0, "store of thread 0 behind the queue");
+      expect_replay(1, "store of thread 1 behind the queue");
+
+      // Place loads on banks 1 and 3 behind the two stores
+      drive(access (0, line_addr(0, row, 1), 1'b0, 1'b1),
+            access (1, line_addr(1, row, 3), 1'b0, 1'b1));
+
+      // Place a load on bank 2, and a word store of thread 1 behind its bank 3 load
+      drive(access (0, line_addr(0, row, 2), 1'b0, 1'b1), access (1, word, 1'b1, 1'b0, 2));
+
+      // Place a load on bank 4 in the cycle both stores are granted
+      drive(access (1, line_addr(1, row, 4), 1'b0, 1'b1));
+
+      // Issue a thread 0 access on M0 and a thread 1 load of the held word on M1
+      m0 = access (0, m0_addr, m0_store, 1'b1);
+      m0_dest = last_dest(0);
+      m1 = access (1, word, 1'b0, 1'b0, 2);
+      m1_dest = last_dest(1);
+      mark_counts();
+      drive(m0, m1, kill_m1 ? Threads'(2) : Threads'(1));
+      ex2 = cycle;
+      expect_counts($sformatf("case %0d EX2", i), 0, m0_lives ? 0 : 1, 2, 0);
+      expect_counts($sformatf("case %0d EX2", i), 1, kill_m1 ? 1 : 0, 2, 0);
+      if (m0_lives && !lost[0][m0_dest]) fail($sformatf("case %0d: live M0 load found a lane", i));
+      if (!kill_m1 && !lost[1][m1_dest]) fail($sformatf("case %0d: live M1 load found a lane", i));
+
+      // Check the cycle after EX2, when the held load claims its lane
+      mark_counts();
+      idle(1);
+      expect_counts($sformatf("case %0d EX2+1", i), 0, 2, m0_lives ? 1 : 0, 0);
+      expect_counts($sformatf("case %0d EX2+1", i), 1, 3, kill_m1 ? 0 : 1, 0);
+      if (!kill_m1 && land_cycle[1][m1_dest] != ex2 + 1)
+        fail($sformatf("case %0d: held M1 load did not land in cycle %0d", i, ex2 + 1));
+
+      // Check the drain of the load entries
+      mark_counts();
+      idle(1);
+      expect_counts($sformatf("case %0d EX2+2", i), 0, m0_lives ? 1 : 0, 0, 0);
+      expect_counts($sformatf("case %0d EX2+2", i), 1, kill_m1 ? 0 : 1, 0, 0);
+
+      // Check the lane returns three cycles after each grant
+      mark_counts();
+      idle(1);
+      expect_counts($sformatf("case %0d EX2+3", i), 0, 0, 0, 2);
+      expect_counts($sformatf("case %0d EX2+3", i), 1, 0, 0, 2);
+      mark_counts();
+      idle(1);
+      expect_counts($sformatf("case %0d EX2+4", i), 0, 0, 0, m0_lives ? 1 : 0);
+      expect_counts($sformatf("case %0d EX2+4", i), 1, 0, 0, kill_m1 ? 0 : 1);
+
+      // Check the word store's write and the M0 store's write or its absence
+      expect_write(word, ex2 + 2, $sformatf("case %0d word store", i));
+      if (m0_store && kill_m1) expect_write(m0_addr, ex2 + 1, $sformatf("case %0d M0 store", i));
+      if (m0_store && !kill_m1 && write_cycle.exists(line_of(m0_addr))
+          && write_cycle[line_of(m0_addr)] == ex2 + 1)
+        fail($sformatf("case %0d: killed M0 store wrote its bank", i));
+      idle(8);
+    end
+  endtask
+
   task automatic directed();
     test_replay_store_load();
     drain();
@@ -988,6 +1110,8 @@ module tb_lsu;
     test_kill_window();
     drain();
     test_split_line();
+    drain();
+    test_lane_only_kill();
     drain();
     test_wrap_top();
     drain();
