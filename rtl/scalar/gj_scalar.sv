@@ -283,31 +283,16 @@ module gj_scalar
     end
 
     // Complete in EX1 from the write ports
-    // The ports are merged with an AND-OR select instead of a priority chain, to shorten the
-    // path from the load lanes into the multiplier. Two ports meet on one register only when one
-    // of them is killed, and then the reader of that thread is dropped by the same kill.
-    logic [SwbDebug-1:0] hit_sa;
-    logic [SwbDebug-1:0] hit_sb;
-    logic [        31:0] merged_sa;
-    logic [        31:0] merged_sb;
-
     always_comb begin
-      merged_sa = '0;
-      merged_sb = '0;
+      ex1_sa_o[s] = ex1_sa_q[s];
+      ex1_sb_o[s] = ex1_sb_q[s];
+      ex1_pred    = ex1_pred_q[s];
       for (int p = 0; p < SwbDebug; p++) begin
-        hit_sa[p] = swb_port[p].valid && swb_port[p].thread == ex1_op_q[s].thread
-            && swb_port[p].idx == ex1_op_q[s].sa;
-        hit_sb[p] = swb_port[p].valid && swb_port[p].thread == ex1_op_q[s].thread
-            && swb_port[p].idx == ex1_op_q[s].sb;
-        merged_sa |= {32{hit_sa[p]}} & swb_port[p].data;
-        merged_sb |= {32{hit_sb[p]}} & swb_port[p].data;
+        if (swb_port[p].valid && swb_port[p].thread == ex1_op_q[s].thread) begin
+          if (swb_port[p].idx == ex1_op_q[s].sa) ex1_sa_o[s] = swb_port[p].data;
+          if (swb_port[p].idx == ex1_op_q[s].sb) ex1_sb_o[s] = swb_port[p].data;
+        end
       end
-      ex1_sa_o[s] = merged_sa | ({32{~|hit_sa}} & ex1_sa_q[s]);
-      ex1_sb_o[s] = merged_sb | ({32{~|hit_sb}} & ex1_sb_q[s]);
-    end
-
-    always_comb begin
-      ex1_pred = ex1_pred_q[s];
       for (int p = 0; p < PwbDebug; p++) begin
         if (pwb_port[p].valid && pwb_port[p].thread == ex1_op_q[s].thread &&
             pwb_port[p].idx == ex1_op_q[s].gpred && ex1_op_q[s].gpred != '0) begin
