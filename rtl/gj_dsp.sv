@@ -83,6 +83,7 @@ module gj_dsp
   gj_vwb_t        [            1:0]                  mac_wb;
   logic           [            1:0][    VecBits-1:0] mac_wdata;
   gj_vwb_t        [            1:0]                  alu_wb;
+  gj_vwb_t        [            1:0]                  alu_bypass;
   logic           [            1:0][    VecBits-1:0] alu_wdata;
   gj_lane_t       [ReturnLanes-1:0]                  lane;
   logic           [ReturnLanes-1:0][    VecBits-1:0] lane_data;
@@ -245,6 +246,7 @@ module gj_dsp
       .mac_wb_i    (mac_wb),
       .mac_wdata_i (mac_wdata),
       .alu_wb_i    (alu_wb),
+      .alu_bypass_i(alu_bypass),
       .alu_wdata_i (alu_wdata),
       .lane_i      (lane),
       .lane_data_i (lane_data),
@@ -293,6 +295,7 @@ module gj_dsp
       .ex1_va_i   (ex1_va),
       .ex1_vb_i   (ex1_vb),
       .wb_o       (alu_wb),
+      .wb_bypass_o(alu_bypass),
       .wdata_o    (alu_wdata),
       .swb_o      (v2_swb),
       .crw_i      (crw),

@@ -78,6 +78,15 @@ The commit trace is read at ``u_vrf.trace_vwb`` and ``u_vrf.trace_vdata`` with
 these eight entries. The scoreboard must keep two ports from writing one
 register in the same cycle, and an assertion checks it.
 
+The write-through and the EX1 bypass take the two V2 ports from
+``alu_bypass`` (``wb_bypass_o`` of ``gj_valu``), which carries ``alu_wb[0]``
+before the commit decision and ``alu_wb[1]`` as it is. Because a kill of a
+thread also drops its operations in RD and EX1, a killed latency-1 result only
+ever reaches readers that are dropped in the same cycle. The late ``kill``
+therefore gates only the register write enables. The register write takes its
+data with the same early selects, and a latency-1 V2 write has the lowest
+priority, so a killed one never replaces a committed write of the same cycle.
+
 The debug port (``dbg_thread_i``, ``dbg_index_i``, ``dbg_word_i``,
 ``dbg_we_i``, ``dbg_wdata_i``) writes one 32-bit word of one register at the
 end of the cycle, and ``dbg_rdata_o`` holds the selected word one cycle

@@ -20,6 +20,7 @@ module gj_valu
     input  logic    [NumSlots-1:0][VecBits-1:0] ex1_vb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output gj_vwb_t [         1:0]              wb_o,
+    output gj_vwb_t [         1:0]              wb_bypass_o,
     output logic    [         1:0][VecBits-1:0] wdata_o,
     output gj_swb_t                             swb_o,
     input  gj_crw_t                             crw_i,
@@ -339,6 +340,12 @@ module gj_valu
 
   assign wb_o[1] = '{valid: lat2_vector_q, thread: lat2_thread_q, idx: lat2_d_q[3:0]};
   assign wdata_o[1] = wb1_data_q;
+
+  // Offer both writes to the bypasses before the commit decision
+  // A kill of the thread also drops its readers in RD and EX1, so the bypasses can take the
+  // latency-1 write from its register and leave the late kill to the register write alone.
+  assign wb_bypass_o[0] = '{valid: wb0_valid_q, thread: wb0_thread_q, idx: wb0_idx_q};
+  assign wb_bypass_o[1] = wb_o[1];
   assign swb_o = '{
           valid: lat2_scalar_q,
           thread: lat2_thread_q,

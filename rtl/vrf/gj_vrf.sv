@@ -18,6 +18,7 @@ module gj_vrf
     input  gj_vwb_t  [            1:0]              mac_wb_i,
     input  logic     [            1:0][VecBits-1:0] mac_wdata_i,
     input  gj_vwb_t  [            1:0]              alu_wb_i,
+    input  gj_vwb_t  [            1:0]              alu_bypass_i,
     input  logic     [            1:0][VecBits-1:0] alu_wdata_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Scalar load lanes carry a 5-bit index, of which the vector file uses four bits
@@ -55,6 +56,7 @@ module gj_vrf
   // Commit-trace point
   gj_vwb_t [  Ports-1:0]               trace_vwb;
   vec_t    [  Ports-1:0]               trace_vdata;
+  gj_vwb_t [  Ports-1:0]               bypass_vwb;
 
   vec_t    [Threads-1:0][NumVregs-1:0] regs_q;
 
@@ -78,18 +80,35 @@ module gj_vrf
     end
   end
 
+  // Take the V2 writes before the commit decision for the bypasses
+  always_comb begin
+    bypass_vwb    = trace_vwb;
+    bypass_vwb[2] = alu_bypass_i[0];
+    bypass_vwb[3] = alu_bypass_i[1];
+  end
+
   // Write the register entries
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     for (genvar r = 0; r < NumVregs; r++) begin : g_reg
       logic [Ports-1:0] hit;
       vec_t             data;
 
+      // Select the data before the commit decision, with the latency-1 V2 write lowest
+      // The late kill then reaches only the register enable. A killed V2 write that meets
+      // a committed write of the same register must not take the data, so it comes first.
       always_comb begin
         data = '0;
         for (int p = 0; p < Ports; p++) begin
           hit[p] = trace_vwb[p].valid && trace_vwb[p].thread == ThreadBits'(t)
               && trace_vwb[p].idx == 4'(r);
-          if (hit[p]) begin
+        end
+        if (bypass_vwb[2].valid && bypass_vwb[2].thread == ThreadBits'(t)
+            && bypass_vwb[2].idx == 4'(r)) begin
+          data = trace_vdata[2];
+        end
+        for (int p = 0; p < Ports; p++) begin
+          if (p != 2 && bypass_vwb[p].valid && bypass_vwb[p].thread == ThreadBits'(t)
+              && bypass_vwb[p].idx == 4'(r)) begin
             data = trace_vdata[p];
           end
         end
@@ -152,8 +171,8 @@ module gj_vrf
         always_comb begin
           rd_data = regs_q[TidBits'(rd_ref.thread)][rd_ref.idx];
           for (int p = 0; p < Ports; p++) begin
-            if (trace_vwb[p].valid && trace_vwb[p].thread == rd_ref.thread
-                && trace_vwb[p].idx == rd_ref.idx) begin
+            if (bypass_vwb[p].valid && bypass_vwb[p].thread == rd_ref.thread
+                && bypass_vwb[p].idx == rd_ref.idx) begin
               rd_data = trace_vdata[p];
             end
           end
@@ -168,8 +187,8 @@ module gj_vrf
         always_comb begin
           ex1_data = ex1_data_q;
           for (int p = 0; p < Ports; p++) begin
-            if (trace_vwb[p].valid && trace_vwb[p].thread == ex1_ref_q.thread
-                && trace_vwb[p].idx == ex1_ref_q.idx) begin
+            if (bypass_vwb[p].valid && bypass_vwb[p].thread == ex1_ref_q.thread
+                && bypass_vwb[p].idx == ex1_ref_q.idx) begin
               ex1_data = trace_vdata[p];
             end
           end

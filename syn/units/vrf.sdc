@@ -10,8 +10,8 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Operations in RD, debug requests, the MAC write ports and the load lanes come from registers
-set early_ports [get_ports {rd_op_i* dbg_*_i* mac_wb_i* mac_wdata_i* alu_wdata_i* lane_i* lane_data_i*}]
+# Operations in RD, debug requests, the MAC write ports, the V2 bypass ports and the load lanes come from registers
+set early_ports [get_ports {rd_op_i* dbg_*_i* mac_wb_i* mac_wdata_i* alu_bypass_i* alu_wdata_i* lane_i* lane_data_i*}]
 
 # The latency-1 V2 write is gated by the commit decision of its own cycle
 set late_ports [get_ports {alu_wb_i*}]

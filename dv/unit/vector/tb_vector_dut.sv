@@ -36,6 +36,8 @@ module tb_vector_dut
     output logic     [           31:0]              dbg_acc_rdata_o
 );
 
+  gj_vwb_t [1:0] alu_bypass;
+
   gj_vrf #(
       .Cfg(Cfg)
   ) u_vrf (
@@ -47,6 +49,7 @@ module tb_vector_dut
       .mac_wb_i    (mac_wb_o),
       .mac_wdata_i (mac_wdata_o),
       .alu_wb_i    (alu_wb_o),
+      .alu_bypass_i(alu_bypass),
       .alu_wdata_i (alu_wdata_o),
       .lane_i      (lane_i),
       .lane_data_i (lane_data_i),
@@ -93,6 +96,7 @@ module tb_vector_dut
       .ex1_va_i   (ex1_va_o),
       .ex1_vb_i   (ex1_vb_o),
       .wb_o       (alu_wb_o),
+      .wb_bypass_o(alu_bypass),
       .wdata_o    (alu_wdata_o),
       .swb_o      (v2_swb_o),
       .crw_i      (crw_i),
