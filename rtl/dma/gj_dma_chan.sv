@@ -109,6 +109,10 @@ module gj_dma_chan
   logic   [     OffBits-1:0] tail_off;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      row_end;
+  logic                      page_first;
+  logic   [            15:0] run_bytes;
+  logic   [ DmaAddrBits-1:0] next_page_sys;
+  logic   [ DmaAddrBits-1:0] next_max_sys;
   logic                      load_offer;
 
   assign busy_o = state_q != StIdle;
@@ -213,7 +217,16 @@ module gj_dma_chan
   assign local_span = 17'(local_off) + 17'(burst_bytes) + 17'(BeatBytes - 1);
   assign local_base = cur_local_q - LocalBits'(sys_off);
   assign tail_off = sys_off + OffBits'(burst_bytes);
-  assign row_end = burst_bytes == row_left_q;
+
+  // Step within a row without the three-way minimum
+  // A burst that does not end its row stops at the page or at the burst limit, so the next
+  // address is one of two sums formed beside the compare rather than after it.
+  assign row_end = row_left_q <= to_page && row_left_q <= to_max;
+  assign page_first = to_page <= to_max;
+  assign run_bytes = page_first ? to_page : to_max;
+  assign next_page_sys = {cur_sys_q[DmaAddrBits-1:12] + (DmaAddrBits - 12)'(1), 12'b0};
+  assign next_max_sys = {cur_sys_q[DmaAddrBits-1:OffBits], OffBits'(0)} +
+      DmaAddrBits'((16'(max_len_q) + 16'd1) * 16'(BeatBytes));
   assign load_offer = state_q == StRun && !stop && rows_left_q != '0 &&
       (!offer_valid_o || offer_take_i);
 
@@ -296,9 +309,9 @@ module gj_dma_chan
         row_local_q <= row_local_q + local_stride_q;
         row_left_q  <= row_len_q;
       end else begin
-        cur_sys_q   <= cur_sys_q + DmaAddrBits'(burst_bytes);
-        cur_local_q <= cur_local_q + LocalBits'(burst_bytes);
-        row_left_q  <= row_left_q - burst_bytes;
+        cur_sys_q   <= page_first ? next_page_sys : next_max_sys;
+        cur_local_q <= cur_local_q + LocalBits'(run_bytes);
+        row_left_q  <= row_left_q - run_bytes;
       end
     end
   end
@@ -327,6 +340,9 @@ module gj_dma_chan
   assert property (@(posedge clk_i) disable iff (!rst_ni) offer_valid_o |-> busy_o);
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) offer_take_i |-> offer_valid_o);
+  a_run_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_offer && !row_end |-> run_bytes == burst_bytes);
   a_burst_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_offer |-> burst_bytes != '0);
   a_no_page_cross :
