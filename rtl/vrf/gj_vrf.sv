@@ -57,6 +57,7 @@ module gj_vrf
   gj_vwb_t [  Ports-1:0]               trace_vwb;
   vec_t    [  Ports-1:0]               trace_vdata;
   gj_vwb_t [  Ports-1:0]               bypass_vwb;
+  gj_vwb_t [  Ports-1:0]               write_vwb;
 
   vec_t    [Threads-1:0][NumVregs-1:0] regs_q;
 
@@ -87,6 +88,12 @@ module gj_vrf
     bypass_vwb[3] = alu_bypass_i[1];
   end
 
+  // Apply the commit decision to the latency-1 V2 write alone
+  always_comb begin
+    write_vwb          = bypass_vwb;
+    write_vwb[2].valid = alu_wb_i[0].valid;
+  end
+
   // Write the register entries
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     for (genvar r = 0; r < NumVregs; r++) begin : g_reg
@@ -94,13 +101,14 @@ module gj_vrf
       vec_t             data;
 
       // Select the data before the commit decision, with the latency-1 V2 write lowest
-      // The late kill then reaches only the register enable. A killed V2 write that meets
-      // a committed write of the same register must not take the data, so it comes first.
+      // The register is matched on the early thread and index, so the late kill reaches only
+      // the enable. A killed V2 write that meets a committed write of the same register must
+      // not take the data, so it comes first.
       always_comb begin
         data = '0;
         for (int p = 0; p < Ports; p++) begin
-          hit[p] = trace_vwb[p].valid && trace_vwb[p].thread == ThreadBits'(t)
-              && trace_vwb[p].idx == 4'(r);
+          hit[p] = write_vwb[p].valid && write_vwb[p].thread == ThreadBits'(t)
+              && write_vwb[p].idx == 4'(r);
         end
         if (bypass_vwb[2].valid && bypass_vwb[2].thread == ThreadBits'(t)
             && bypass_vwb[2].idx == 4'(r)) begin
