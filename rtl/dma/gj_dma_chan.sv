@@ -100,6 +100,7 @@ module gj_dma_chan
   logic   [     OffBits-1:0] local_off;
   logic   [            15:0] to_page;
   logic   [            15:0] to_max;
+  logic   [            15:0] max_bytes;
   logic   [            15:0] burst_bytes;
   // Byte offsets below a word and counts above a beat are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
@@ -205,7 +206,8 @@ module gj_dma_chan
   assign sys_off = cur_sys_q[OffBits-1:0];
   assign local_off = cur_local_q[OffBits-1:0];
   assign to_page = 16'(PageBytes) - 16'(cur_sys_q[11:0]);
-  assign to_max = (16'(max_len_q) + 16'd1) * 16'(BeatBytes) - 16'(sys_off);
+  assign max_bytes = (16'(max_len_q) + 16'd1) * 16'(BeatBytes);
+  assign to_max = max_bytes - 16'(sys_off);
 
   always_comb begin
     burst_bytes = row_left_q;
@@ -225,8 +227,7 @@ module gj_dma_chan
   assign page_first = to_page <= to_max;
   assign run_bytes = page_first ? to_page : to_max;
   assign next_page_sys = {cur_sys_q[DmaAddrBits-1:12] + (DmaAddrBits - 12)'(1), 12'b0};
-  assign next_max_sys = {cur_sys_q[DmaAddrBits-1:OffBits], OffBits'(0)} +
-      DmaAddrBits'((16'(max_len_q) + 16'd1) * 16'(BeatBytes));
+  assign next_max_sys = {cur_sys_q[DmaAddrBits-1:OffBits], OffBits'(0)} + DmaAddrBits'(max_bytes);
   assign load_offer = state_q == StRun && !stop && rows_left_q != '0 &&
       (!offer_valid_o || offer_take_i);
 
