@@ -85,7 +85,9 @@ module gj_dma_chan
   logic   [   LocalBits-1:0] row_local_q;
   logic   [            15:0] row_left_q;
   logic   [            15:0] rows_left_q;
-  logic   [LocalBits+16-1:0] extent_q;
+  logic   [LocalBits+8-1:0]  extent_low_q;
+  logic   [LocalBits+8-1:0]  extent_high_q;
+  logic   [LocalBits+17-1:0] end_base_q;
 
   logic                      stop;
   logic                      start;
@@ -197,10 +199,11 @@ module gj_dma_chan
   assign bad_desc = sys_addr_q[1:0] != 2'b00 || local_addr_q[1:0] != 2'b00 ||
       row_len_q[1:0] != 2'b00 || sys_stride_q[1:0] != 2'b00 || local_stride_q[1:0] != 2'b00 ||
       row_len_q == '0 || row_count_q == '0;
-  // The extent holds every row's stride, and the last stride comes off here, to keep the
-  // decrement out of the multiply. A row count of 0 is caught by bad_desc either way.
-  assign local_end = (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(extent_q) -
-      (LocalBits + 17)'(local_stride_q) + (LocalBits + 17)'(row_len_q);
+  // The extent holds every row's stride, and the last stride comes off the base, to keep the
+  // decrement out of the multiply. A row count of 0 is caught by bad_desc either way. The
+  // extent is kept as two byte products of the row count, which the check adds in StLimit.
+  assign local_end = end_base_q + (LocalBits + 17)'(extent_low_q) +
+      ((LocalBits + 17)'(extent_high_q) << 8);
 
   // Size the next burst
   assign sys_off = cur_sys_q[OffBits-1:0];
@@ -296,12 +299,15 @@ module gj_dma_chan
 
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
-      cur_sys_q   <= sys_addr_q;
-      row_sys_q   <= sys_addr_q;
-      cur_local_q <= local_addr_q;
-      row_local_q <= local_addr_q;
-      row_left_q  <= row_len_q;
-      extent_q    <= (LocalBits + 16)'(row_count_q) * (LocalBits + 16)'(local_stride_q);
+      cur_sys_q     <= sys_addr_q;
+      row_sys_q     <= sys_addr_q;
+      cur_local_q   <= local_addr_q;
+      row_local_q   <= local_addr_q;
+      row_left_q    <= row_len_q;
+      extent_low_q  <= (LocalBits + 8)'(row_count_q[7:0]) * (LocalBits + 8)'(local_stride_q);
+      extent_high_q <= (LocalBits + 8)'(row_count_q[15:8]) * (LocalBits + 8)'(local_stride_q);
+      end_base_q    <= (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(row_len_q) -
+          (LocalBits + 17)'(local_stride_q);
     end else if (load_offer) begin
       if (row_end) begin
         cur_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
