@@ -138,6 +138,14 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  gj_lsu_mon #(
+      .Threads (Threads),
+      .VecBytes(VecBytes)
+  ) u_lsu_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   function automatic void fail(string what);
     errors++;
     $error("%s", what);
@@ -151,6 +159,34 @@ module tb_top;
     repeat (4) @(posedge clk);
   endtask
 
+  // Reach the port models and run_case through one object, because Verilator copies a module
+  // task into every place that calls it and the copies make its build many times longer
+  class tb_calls;
+    task apb_write(input logic [15:0] addr, input logic [31:0] value, output logic error);
+      u_apb.write(addr, value, error);
+    endtask
+
+    task apb_read(input logic [15:0] addr, output logic [31:0] value, output logic error);
+      u_apb.read(addr, value, error);
+    endtask
+
+    task host_write_bytes(input logic [31:0] addr, input byte unsigned bytes[$],
+                          output logic [1:0] resp);
+      u_host.write_bytes(addr, bytes, resp);
+    endtask
+
+    task host_read_bytes(input logic [31:0] addr, input int unsigned count,
+                         output byte unsigned bytes[$], output logic [1:0] resp);
+      u_host.read_bytes(addr, count, bytes, resp);
+    endtask
+
+    task run_case(gj_test_case tc);
+      tb_top.run_one_case(tc);
+    endtask
+  endclass
+
+  tb_calls calls = new();
+
   // Program and data memory through the host port
   task automatic load_program(gj_program prog);
     packet_t            packets[$];
@@ -159,32 +195,32 @@ module tb_top;
     prog.pack(packets);
     foreach (packets[p])
       for (int unsigned k = 0; k < PacketBits / 8; k++) bytes.push_back(packets[p][8*k+:8]);
-    u_host.write_bytes(PmemWindow + (prog.base / 32) * 32, bytes, resp);
+    calls.host_write_bytes(PmemWindow + (prog.base / 32) * 32, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("program load at %h answered %0d", prog.base, resp));
   endtask
 
   task automatic load_data(logic [31:0] addr, byte unsigned bytes[$]);
     logic [1:0] resp;
-    u_host.write_bytes(DmemWindow + addr, bytes, resp);
+    calls.host_write_bytes(DmemWindow + addr, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("data load at %h answered %0d", addr, resp));
   endtask
 
   task automatic read_data(logic [31:0] addr, int unsigned count, output byte unsigned bytes[$]);
     logic [1:0] resp;
-    u_host.read_bytes(DmemWindow + addr, count, bytes, resp);
+    calls.host_read_bytes(DmemWindow + addr, count, bytes, resp);
     if (resp != AxiOkay) fail($sformatf("data read at %h answered %0d", addr, resp));
   endtask
 
   // Thread control through APB
   task automatic reg_write(logic [15:0] addr, logic [31:0] value);
     logic error;
-    u_apb.write(addr, value, error);
+    calls.apb_write(addr, value, error);
     if (error) fail($sformatf("APB write %h answered PSLVERR", addr));
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] value);
     logic error;
-    u_apb.read(addr, value, error);
+    calls.apb_read(addr, value, error);
     if (error) fail($sformatf("APB read %h answered PSLVERR", addr));
   endtask
 
@@ -213,8 +249,12 @@ module tb_top;
     end
   endtask
 
-  // Run a test case and compare every thread with the reference model
   task automatic run_case(gj_test_case tc);
+    calls.run_case(tc);
+  endtask
+
+  // Run a test case and compare every thread with the reference model
+  task automatic run_one_case(gj_test_case tc);
     gj_ref_thread                  models    [MaxThreads];
     logic         [          31:0] status    [MaxThreads];
     logic         [MaxThreads-1:0] mask = '0;
@@ -331,10 +371,14 @@ module tb_top;
     reg_read(RegThreadBase + RegThreadStride * thread + RegPerfStall, value);
   endtask
 
+  // Hand the configuration to super.new through a variable, because Verilator 5.052 uses the
+  // temporary of a wide constant argument there before declaring it
+  gj_cfg_t sys_cfg = Cfg;
+
   // Port services for the system cases
   class tb_sys_env extends gj_sys_tests_pkg::gj_sys_env;
     function new();
-      super.new(Cfg);
+      super.new(sys_cfg);
     endfunction
 
     virtual task apb(input logic [15:0] addr, input bit write, input logic [31:0] wdata,
@@ -475,6 +519,79 @@ module tb_top;
     gj_debug_tests_pkg::run_debug_case(name, env, seed, known);
     if (!known) begin
       $error("no debug case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
+  // Load-store window cases, with commit and bank write cycles from the window monitor
+  class tb_lsu_probe extends gj_lsu_tests_pkg::gj_lsu_probe;
+    virtual function void clear();
+      u_lsu_mon.clear();
+    endfunction
+
+    virtual function void commits(input int unsigned thread, output longint unsigned cycles[$],
+                                  output logic [15:0] pcs[$]);
+      cycles = u_lsu_mon.commit_cycles[thread];
+      pcs    = u_lsu_mon.commit_pcs[thread];
+    endfunction
+
+    virtual function void stores(input int unsigned thread, output longint unsigned cycles[$],
+                                 output int unsigned lines[$], output logic [63:0] masks[$]);
+      cycles = u_lsu_mon.store_cycles[thread];
+      lines  = u_lsu_mon.store_lines[thread];
+      masks  = u_lsu_mon.store_masks[thread];
+    endfunction
+
+    virtual function void memory_pace(int unsigned latency_min, int unsigned latency_max);
+      u_mem.aw_ready_pct = 100;
+      u_mem.w_ready_pct  = 100;
+      u_mem.ar_ready_pct = 100;
+      u_mem.r_valid_pct  = 100;
+      u_mem.b_valid_pct  = 100;
+      u_mem.latency_min  = latency_min;
+      u_mem.latency_max  = latency_max;
+    endfunction
+  endclass
+
+  task automatic run_lsu(string name, int seed);
+    tb_sys_env   env = new();
+    tb_lsu_probe probe = new();
+    bit          known;
+    gj_lsu_tests_pkg::run_lsu_test(name, env, probe, seed, known);
+    if (!known) begin
+      $error("no load-store case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
+  // Register access cases of halted threads
+  task automatic run_regs(string name, int seed);
+    tb_sys_env env = new();
+    bit        known;
+    gj_regs_tests_pkg::run_regs_test(name, env, seed, known);
+    if (!known) begin
+      $error("no register access case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
+  class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
+    virtual function void error_response(logic [1:0] resp);
+      u_mem.error_resp = resp;
+    endfunction
+  endclass
+
+  // Run a case written for an unhit cover point
+  task automatic run_cover(string name, int seed);
+    tb_sys_env     env = new();
+    tb_cover_hooks hooks = new();
+    bit            known;
+    gj_cover_tests_pkg::run_cover_case(name, env, hooks, seed, known);
+    if (!known) begin
+      $error("no cover case named %s", name);
       $fatal(1, "TEST FAILED");
     end
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
@@ -742,7 +859,9 @@ module tb_top;
     end
   endtask
 
-  initial begin
+  // Leave the block after each $finish, because Verilator runs on to the next statement until
+  // the process waits
+  initial begin : main
     string       name;
     int          seed;
     gj_test_case tc;
@@ -764,6 +883,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
       run_debug(name, seed);
@@ -773,6 +893,37 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
+    end
+    if (name.len() > 5 && name.substr(0, 4) == "regs_") begin
+      run_regs(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+      disable main;
+    end
+    if (name.len() > 4 && name.substr(0, 3) == "lsu_") begin
+      run_lsu(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+      disable main;
+    end
+    if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
+      run_cover(name, seed);
+      if (errors != 0) begin
+        $error("%0d errors", errors);
+        $fatal(1, "TEST FAILED");
+      end
+      $display("TEST PASSED");
+      $finish;
+      disable main;
     end
     if (name.substr(0, 4) == "kern_") begin
       kernel_test(name, seed);
@@ -782,6 +933,7 @@ module tb_top;
       end
       $display("TEST PASSED");
       $finish;
+      disable main;
     end
     tc = build_case(name, Cfg, seed);
     if (tc == null) begin
