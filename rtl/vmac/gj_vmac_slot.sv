@@ -334,8 +334,6 @@ module gj_vmac_slot
     for (int lane = 0; lane < Lanes; lane++) begin
       sum_t first;
       sum_t second;
-      logic negate_first;
-      logic negate_second;
       logic odd;
       int unsigned m;
       odd = lane % 2 == 1;
@@ -347,12 +345,13 @@ module gj_vmac_slot
         first  = sum_t'(ex2_prod[lane]);
         second = '0;
       end
-      negate_first  = odd ? ex2_q.signs.odd_first : ex2_q.signs.even_first;
-      negate_second = odd ? ex2_q.signs.odd_second : ex2_q.signs.even_second;
-
-      // Negate as the inverse plus one, with both ones folded into the single add
-      ex2_sum[lane] = (first ^ {$bits(sum_t){negate_first}}) +
-          (second ^ {$bits(sum_t){negate_second}}) + sum_t'(negate_first) + sum_t'(negate_second);
+      if (odd ? ex2_q.signs.odd_first : ex2_q.signs.even_first) begin
+        first = -first;
+      end
+      if (odd ? ex2_q.signs.odd_second : ex2_q.signs.even_second) begin
+        second = -second;
+      end
+      ex2_sum[lane] = first + second;
     end
   end
 
