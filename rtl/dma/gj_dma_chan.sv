@@ -85,7 +85,9 @@ module gj_dma_chan
   logic   [   LocalBits-1:0] row_local_q;
   logic   [            15:0] row_left_q;
   logic   [            15:0] rows_left_q;
-  logic   [LocalBits+16-1:0] extent_q;
+  logic   [LocalBits+8-1:0]  extent_low_q;
+  logic   [LocalBits+8-1:0]  extent_high_q;
+  logic   [LocalBits+17-1:0] end_base_q;
 
   logic                      stop;
   logic                      start;
@@ -100,6 +102,7 @@ module gj_dma_chan
   logic   [     OffBits-1:0] local_off;
   logic   [            15:0] to_page;
   logic   [            15:0] to_max;
+  logic   [            15:0] max_bytes;
   logic   [            15:0] burst_bytes;
   // Byte offsets below a word and counts above a beat are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,6 +112,10 @@ module gj_dma_chan
   logic   [     OffBits-1:0] tail_off;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      row_end;
+  logic                      page_first;
+  logic   [            15:0] run_bytes;
+  logic   [ DmaAddrBits-1:0] next_page_sys;
+  logic   [ DmaAddrBits-1:0] next_max_sys;
   logic                      load_offer;
 
   assign busy_o = state_q != StIdle;
@@ -192,16 +199,18 @@ module gj_dma_chan
   assign bad_desc = sys_addr_q[1:0] != 2'b00 || local_addr_q[1:0] != 2'b00 ||
       row_len_q[1:0] != 2'b00 || sys_stride_q[1:0] != 2'b00 || local_stride_q[1:0] != 2'b00 ||
       row_len_q == '0 || row_count_q == '0;
-  // The extent holds every row's stride, and the last stride comes off here, to keep the
-  // decrement out of the multiply. A row count of 0 is caught by bad_desc either way.
-  assign local_end = (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(extent_q) -
-      (LocalBits + 17)'(local_stride_q) + (LocalBits + 17)'(row_len_q);
+  // The extent holds every row's stride, and the last stride comes off the base, to keep the
+  // decrement out of the multiply. A row count of 0 is caught by bad_desc either way. The
+  // extent is kept as two byte products of the row count, which the check adds in StLimit.
+  assign local_end = end_base_q + (LocalBits + 17)'(extent_low_q) +
+      ((LocalBits + 17)'(extent_high_q) << 8);
 
   // Size the next burst
   assign sys_off = cur_sys_q[OffBits-1:0];
   assign local_off = cur_local_q[OffBits-1:0];
   assign to_page = 16'(PageBytes) - 16'(cur_sys_q[11:0]);
-  assign to_max = (16'(max_len_q) + 16'd1) * 16'(BeatBytes) - 16'(sys_off);
+  assign max_bytes = (16'(max_len_q) + 16'd1) * 16'(BeatBytes);
+  assign to_max = max_bytes - 16'(sys_off);
 
   always_comb begin
     burst_bytes = row_left_q;
@@ -213,7 +222,15 @@ module gj_dma_chan
   assign local_span = 17'(local_off) + 17'(burst_bytes) + 17'(BeatBytes - 1);
   assign local_base = cur_local_q - LocalBits'(sys_off);
   assign tail_off = sys_off + OffBits'(burst_bytes);
-  assign row_end = burst_bytes == row_left_q;
+
+  // Step within a row without the three-way minimum
+  // A burst that does not end its row stops at the page or at the burst limit, so the next
+  // address is one of two sums formed beside the compare rather than after it.
+  assign row_end = row_left_q <= to_page && row_left_q <= to_max;
+  assign page_first = to_page <= to_max;
+  assign run_bytes = page_first ? to_page : to_max;
+  assign next_page_sys = {cur_sys_q[DmaAddrBits-1:12] + (DmaAddrBits - 12)'(1), 12'b0};
+  assign next_max_sys = {cur_sys_q[DmaAddrBits-1:OffBits], OffBits'(0)} + DmaAddrBits'(max_bytes);
   assign load_offer = state_q == StRun && !stop && rows_left_q != '0 &&
       (!offer_valid_o || offer_take_i);
 
@@ -282,12 +299,15 @@ module gj_dma_chan
 
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
-      cur_sys_q   <= sys_addr_q;
-      row_sys_q   <= sys_addr_q;
-      cur_local_q <= local_addr_q;
-      row_local_q <= local_addr_q;
-      row_left_q  <= row_len_q;
-      extent_q    <= (LocalBits + 16)'(row_count_q) * (LocalBits + 16)'(local_stride_q);
+      cur_sys_q     <= sys_addr_q;
+      row_sys_q     <= sys_addr_q;
+      cur_local_q   <= local_addr_q;
+      row_local_q   <= local_addr_q;
+      row_left_q    <= row_len_q;
+      extent_low_q  <= (LocalBits + 8)'(row_count_q[7:0]) * (LocalBits + 8)'(local_stride_q);
+      extent_high_q <= (LocalBits + 8)'(row_count_q[15:8]) * (LocalBits + 8)'(local_stride_q);
+      end_base_q    <= (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(row_len_q) -
+          (LocalBits + 17)'(local_stride_q);
     end else if (load_offer) begin
       if (row_end) begin
         cur_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
@@ -296,9 +316,9 @@ module gj_dma_chan
         row_local_q <= row_local_q + local_stride_q;
         row_left_q  <= row_len_q;
       end else begin
-        cur_sys_q   <= cur_sys_q + DmaAddrBits'(burst_bytes);
-        cur_local_q <= cur_local_q + LocalBits'(burst_bytes);
-        row_left_q  <= row_left_q - burst_bytes;
+        cur_sys_q   <= page_first ? next_page_sys : next_max_sys;
+        cur_local_q <= cur_local_q + LocalBits'(run_bytes);
+        row_left_q  <= row_left_q - run_bytes;
       end
     end
   end
@@ -327,6 +347,9 @@ module gj_dma_chan
   assert property (@(posedge clk_i) disable iff (!rst_ni) offer_valid_o |-> busy_o);
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) offer_take_i |-> offer_valid_o);
+  a_run_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_offer && !row_end |-> run_bytes == burst_bytes);
   a_burst_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_offer |-> burst_bytes != '0);
   a_no_page_cross :
