@@ -132,6 +132,7 @@ module tb_gj_dma
   byte unsigned                       exp_smem            [     addr_t];
   logic            [Cfg.vec_bits-1:0] dmem                [      Lines];
   byte unsigned                       exp_dmem            [   MemBytes];
+  logic            [             1:0] r_resp              [     addr_t];
 
   function automatic void fail(string what);
     errors++;
@@ -266,6 +267,7 @@ module tb_gj_dma
       // Read data
       if (axi_rsp.r_valid && axi_req.r_ready) begin
         i = find_tag(ar_list, r_tag);
+        r_resp[beat_base(ar_list[i])] = axi_rsp.r.resp;
         if (axi_rsp.r.resp != AxiOkay && now < stop_time[axi_rsp.r.id])
           stop_time[axi_rsp.r.id] = now;
         if (r_beats == 0) r_first = now;
@@ -522,6 +524,47 @@ module tb_gj_dma
     else $display("  %s: memories match", what);
   endtask
 
+  // Expected image of an inbound transfer stopped by an error response
+  task automatic apply_read_error(desc_t d);
+    int unsigned moved = 0;
+    int unsigned refused = 0;
+    int unsigned unread = 0;
+    int unsigned visible = 0;
+    int unsigned bad = 0;
+    for (int unsigned r = 0; r < d.rows; r++) begin
+      for (int unsigned j = 0; j < d.row_len; j++) begin
+        addr_t        s = d.sys + addr_t'(r) * d.sys_stride + j;
+        addr_t        base = s / BeatBytes * BeatBytes;
+        int unsigned  l = d.local_addr + r * d.local_stride + j;
+        byte unsigned data = exp_smem.exists(s) ? exp_smem[s] : fill_byte(s);
+
+        // Sort each row byte by the beat that carried it
+        if (!r_resp.exists(base)) begin
+          unread++;
+        end else if (r_resp[base] == AxiOkay) begin
+          exp_dmem[l] = data;
+          moved++;
+        end else begin
+          refused++;
+          if (data != exp_dmem[l]) visible++;
+          if (local_byte(l) != exp_dmem[l]) begin
+            if (bad < 8)
+              fail($sformatf("local byte %h of an error beat is %h, expected its old value %h", l,
+                             local_byte(l), exp_dmem[l]));
+            bad++;
+          end
+        end
+      end
+    end
+
+    // Report the split and reject a check that could not fail
+    $display("  channel %0d: %0d row bytes in error beats, %0d in other beats, %0d never read",
+             d.local_addr / SliceBytes, refused, moved, unread);
+    if (refused == 0) fail("no row byte was carried by an error beat");
+    else if (visible == 0) fail("every error beat byte equals its old value");
+    if (bad != 0) fail($sformatf("%0d bytes of error beats were written to the data memory", bad));
+  endtask
+
   // Take the actual contents of a region as expected, after an error or abort
   task automatic resync(int unsigned ch);
     addr_t lo = addr_t'(ch + 1) << 32;
@@ -565,6 +608,7 @@ module tb_gj_dma
       stop_time[c]  = '1;
       after_stop[c] = 0;
     end
+    r_resp.delete();
   endfunction
 
   task automatic reset_dut(int unsigned cycles);
@@ -679,7 +723,11 @@ module tb_gj_dma
         fail($sformatf("error channel issued %0d bursts after its error", after_stop[2+dir]));
       $display("  channel %0d issued %0d bursts after the error", 2 + dir, after_stop[2+dir]);
       error_en = 1'b0;
-      resync(2 + dir);
+
+      // Bursts issued after the error are held to the same rule, because the channel finishes every
+      // burst it has issued and writes each beat that has no error response
+      if (dir == 0) apply_read_error(d[2]);
+      else resync(2 + dir);
       check_memories($sformatf("%s error", dir ? "write" : "read"));
       clear_stats();
     end
