@@ -530,7 +530,45 @@ DMA burst or a host burst was in flight at the moment of reset. It only
 starts them a fixed number of cycles before. The fault case counts replays
 over the whole run but cannot show that a load of another thread sat in the
 replay buffer in the fault's own cycle. Register access to a halted thread is
-not tested, because the control unit does not provide it.
+tested by the cases of ``dv/tests/debug.list`` and ``dv/tests/debug_all.list``
+below.
+
+Load-store windows and register access
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/lsu_top.list`` (``dv/tb/gj_lsu_tests_pkg.sv``) run on
+both builds and compare every thread's commit trace, halt cause and every
+loaded or stored byte with the model. A monitor (``dv/tb/gj_lsu_mon.sv``)
+records commit cycles and the LSU's bank writes, and each case fails when a
+window that it needs was never reached.
+
+.. table:: Load-store window cases
+
+   ================ ==========================================================================
+   Case             What it runs
+   ================ ==========================================================================
+   store_load       a load one and two bundles after a store that another thread delays
+   dma_store_load   the same, with the store delayed by the DMA
+   forward_grant    a load forwarded from a buffered store in the cycle that store is written
+   fault_kill       an older access still replaying when a younger bundle takes a protection
+                    fault
+   split            an unaligned access whose two lines are written in different cycles, with
+                    a younger overlapping store of the same thread waiting
+   wrap_top         unaligned accesses over the top of memory with both banks contended
+   slot_overlap     M0 and M1 of one bundle overlapping, in both slot and word orders
+   wrap_regions     protection of wrapped, aliased and holed accesses
+   random           same-thread store and load pairs on a few lines, every thread on the same
+                    banks, two DMA streams, on six seeds
+   overload         three threads and both DMA streams on one bank (a known issue)
+   ================ ==========================================================================
+
+The cases in ``dv/tests/debug_all.list`` (``dv/tb/gj_regs_tests_pkg.sv``)
+halt one thread at a breakpoint inside a buffered loop while the others run,
+read every register word of every class and the PC, compare them with the
+model stepped to the same bundle, write every class (the loop count and the
+Gold state included), resume, and compare every thread's trace and memory
+with the model started from the written state. They also check that an
+access to a running thread returns ``PSLVERR``.
 
 Kernels and targets
 -------------------

@@ -61,8 +61,9 @@ AXI4 host port, APB4 registers and 32 interrupt lines connect it to the SoC.
   with 16 credits per thread, store-to-load forwarding and four return lanes.
 - An eight-channel 2D DMA with up to 16 read and 8 write bursts in flight,
   a host port into both memories, and APB registers for run control, halt,
-  single-step, four breakpoints per thread, register access to halted
-  threads, interrupts, events, eight protection regions per thread,
+  single-step, four breakpoints per thread, access to every register of a
+  halted thread (vectors, accumulators, control registers and the PC
+  included), interrupts, events, eight protection regions per thread,
   semaphores, a barrier and performance counters.
 - Precise faults per bundle, taken in EX2, while other threads run on.
 
@@ -92,18 +93,24 @@ make lint test elab formal mutants
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Every test in `dv/tests/*.list` in the simulator, from random initial state with assertions on |
 | `make elab` | Elaboration by the synthesis tool, refusing latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, the arbiter and the thread scheduler |
+| `make formal` | SymbiYosys proofs of the FIFO, the arbiter, the thread scheduler, the semaphores and barrier, the scoreboard and the DMA's write bursts |
 | `make mutants` | The 30-row mutant table of deliberate test bugs, each applied to a copy and run against its test |
-| `make coverage` | Verilator line and branch coverage (not in CI, see known issues) |
+| `make coverage` | Verilator line, branch and cover point coverage (not in CI, see known issues) |
 | `make model` | Murphi models of the replay protocol (outside CI) |
-| `make synth` | Synthesis of the large build to ASAP7 at 400 MHz (outside CI) |
-| `make -f syn/units/units.mk UNIT=...` | Synthesis of one unit (`fetch`, `issue`, `vmac`, `lsu`) with its own constraints |
-| `make pnr` | Place and route, not written |
+| `make synth` | Synthesis of the large build to ASAP7 at 400 MHz, with the worst path of every unit (outside CI) |
+| `make -f syn/units/units.mk UNIT=...` | Synthesis of one unit with its own constraints (`fetch`, `issue`, `lsu`, `vmac`, `vrf`, `valu`, `ctrl`, `scalar`, `agu`, `dma`, `host`) |
+| `make pnr` | Place and route of the units listed below, equivalence of each routed netlist, and a gate-level test of the small build (outside CI) |
 
-`make synth` needs `FLOW_HOME` to point to OpenROAD-flow-scripts, whose ASAP7
-platform supplies the cell libraries and the RAM macros. The tools that run
-each step, and their versions, are listed in `tools/README.rst`. Lint waivers
-are in `rtl/common/lint_waivers.vlt` or inline, each with its reason.
+`make synth`, the unit runs and `make pnr` need `FLOW_HOME` to point to
+OpenROAD-flow-scripts, whose ASAP7 platform supplies the cell libraries and
+the RAM macros. The tools that run each step, and their versions, are listed
+in `tools/README.rst`. Lint waivers are in `rtl/common/lint_waivers.vlt` or
+inline, each with its reason.
+
+The block is far past 40,000 cells, so `make pnr` lays it out unit by unit
+from one config and one SDC (`syn/pnr/`): the host port, the scheduler and
+the AGU at full size, and the control unit and the front end at the small
+build's sizes. The other units are not laid out yet.
 
 ## Results
 
@@ -112,27 +119,54 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 119 of 120 pass, the known issue `kern_smt` fails | `make test` |
+| Tests | all pass | @TESTS@ | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | 10 jobs proved (FIFO, arbiter, scheduler at 4 and 2 threads) | `make formal` |
-| Mutants | 30 rows, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Formal proofs | proved | @FORMAL@ | `make formal` |
+| Mutants | 30 rows, at most two waived | @MUTANTS@ | `make mutants` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 | `kern_replay` |
 | Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic) | `kern_replay`, `lsu_*` |
-| Replays within 3 cycles | 99th percentile | 99.36% (top level), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
-| DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.7% out (longest bursts); 94.0% in, 57.0% out with 16-beat bursts | `kern_dma`, `dma_perf` |
-| Protocol models | no error within 5 minutes | both pass (1,059,927 and 210,753 states) | `make model` |
-| Front end at 2.5 ns | slack at least 0 | +13.1 ps | `make -f syn/units/units.mk UNIT=fetch` |
-| Issue stage at 2.5 ns | slack at least 0 | -95.6 ps | `make -f syn/units/units.mk UNIT=issue` |
-| Vector MAC at 2.5 ns | slack at least 0 | +3.8 ps | `make -f syn/units/units.mk UNIT=vmac` |
-| Load-store unit at 2.5 ns | slack at least 0 | -3,740.6 ps | `make -f syn/units/units.mk UNIT=lsu` |
-| Whole block at 2.5 ns | slack at least 0 | -2,980.7 ps, 397,070 µm² with the RAM macros; worst path in the load-store unit, from its replay state to a bank write enable | `make synth` |
+| Replays within 3 cycles | 99th percentile | 99.4% (top level), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
+| DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.7% out (longest bursts); 98.2% in, 99.3% out with 64-beat bursts; 92.6% in, 59.1% out with 16-beat bursts | `kern_dma`, `dma_perf` |
+| Protocol models | no error within 5 minutes | no error (pipeline model 210,753 states in 599 s alone), over the 5 minutes on a loaded machine, see known issues | `make model` |
+| Whole block at 2.5 ns | slack at least 0 | @SYNTH@ | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
-corner, with the port budgets in `syn/units/README.rst`. The issue-stall
-counter counts cycles in which a ready bundle was held back for lack of
-replay credits, the only way the memory system can stop issue.
+corner, with the port budgets in `syn/units/README.rst`, which also gives
+the worst path of each run and the attempts made.
+
+| Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
+|---|---|---|---|
+| Front end | +13.1 ps | 32,086 | `make -f syn/units/units.mk UNIT=fetch` |
+| Issue stage (decode and scheduler) | +139.4 ps | 11,251 | `UNIT=issue` |
+| Vector register file | +89.4 ps | 59,154 | `UNIT=vrf` |
+| Vector ALU and Gold generator | +30.9 ps | 4,413 | `UNIT=valu` |
+| AGU | +33.8 ps | 2,507 | `UNIT=agu` |
+| Host port | +110.5 ps | 658 | `UNIT=host` |
+| Vector MAC | -14.4 ps | 48,424 | `UNIT=vmac` |
+| DMA | -131.4 ps | 11,754 | `UNIT=dma` |
+| Control unit | -141.7 ps | 4,635 | `UNIT=ctrl` |
+| Scalar unit | -262.9 ps | 11,213 | `UNIT=scalar` |
+| Load-store unit | @LSU@ | @LSUAREA@ | `UNIT=lsu` |
+
+Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
+slow (WC) and fast (BC) corners. Area is standard cells without fill.
+
+| Unit | Cells | Area (µm²) | Utilization | Setup WC / BC | Hold WC / BC | Router DRC | Routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|
+| `host` | 8,566 | 926.5 | 56.9% | +448.8 / +692.0 ps | +42.8 / +19.9 ps | 0 | proved |
+| `sched` | 15,929 | 1,647.6 | 32.9% | +90.8 / +145.4 ps | +40.4 / +18.8 ps | 0 | proved |
+| `agu` | 29,083 | 3,453.3 | 55.4% | +246.1 / +665.1 ps | +49.5 / +17.9 ps | 0 | proved |
+| `ctrl_small` | 22,875 | 2,918.3 | 50.9% | +43.3 / +124.9 ps | +36.4 / +17.9 ps | 0 | proved |
+| `fetch_small` | 53,986 | 6,047.1 and 23,774 of macros | 43.2% | +102.6 / +153.0 ps | -78.4 / -41.0 ps | 0 | not proved |
+
+`make pnr-gate` synthesizes the whole small build (742,693 cells), runs the
+scalar case on it against the reference model, and starts it from unknown
+state to check that every control output is known after reset. It passes.
+
+The issue-stall counter counts cycles in which a ready bundle was held back
+for lack of replay credits, the only way the memory system can stop issue.
 
 ## Known issues
 
@@ -144,24 +178,39 @@ test runner reads.
   under the required 1.6. The kernels' own slot mix bounds the ratio at about
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
-- The LSU's own random traffic (every thread on both slots every cycle)
-  gives a 99th percentile replay wait of 4 to 5 cycles against 3.
-- DMA write bursts of 16 beats keep only 57% of beats busy. Longer bursts,
+- `top_lsu_overload`: with three threads and both DMA streams hammering one
+  bank, a replay waits up to 66 cycles and the LSU's assertion of a 64-cycle
+  wait bound fires. Data and traces still match the model. The bound was
+  never derived from the arbitration order, so the assertion and the
+  specification both need a derived worst case.
+@FAULTKILL@- The LSU's own random traffic (every thread on both slots every cycle)
+  gives a 99th percentile replay wait of 4 to 5 cycles against 3, after two
+  arbiter attempts on the pipelined unit, because a DMA stream at its
+  starvation bound takes a bank from a waiting replay.
+- DMA write bursts of 16 beats keep only 59% of beats busy. Longer bursts,
   set per channel, meet the target.
-- Timing at 400 MHz is not met. The load-store unit alone misses by 3.7 ns
-  (EX2 arbitration into the bank write enables and addresses, not yet
-  pipelined), the issue stage misses by 95.6 ps on the late kill into the IS
-  register enables, and the whole block inherits the load-store unit's paths.
-  Two attempts were made at each, as `syn/units/README.rst` records.
-- `make coverage` gives no complete figure. Several testbenches do not build
-  or do not pass under Verilator (the AGU testbench crashes Verilator, the
-  issue testbench did not finish building, the DMA and host testbenches fail
-  there), so the 90% line and branch target is unmeasured and coverage is not
-  in CI.
-- `make pnr` (place and route, equivalence of the routed netlist, gate-level
-  simulation from unknown state) is not written.
-- Register access through APB reaches the scalar, predicate, address and
-  modifier registers of a halted thread, not its vector registers,
-  accumulators or control registers.
-- The formal proofs cover the FIFO, the arbiter and the scheduler. There is
-  no proof of the LSU's credit accounting.
+- Timing at 400 MHz is not met. The load-store unit is pipelined (bank picks
+  a cycle ahead, registered bank inputs, a thread-local order search) but
+  still misses, as the table above gives. The vector MAC, the DMA, the
+  control unit and the scalar unit miss by 14 to 263 ps after the attempts
+  that `syn/units/README.rst` records. @SYNTHNOTE@
+- `make coverage` gives no complete figure. Every unit testbench builds and
+  passes in Verilator except the issue testbench, whose build did not finish
+  within 30 minutes, and most top-level cases stop in Verilator on the
+  decoder's held-bundle assertion, which the simulator does not report and
+  which has not been explained. The 90% line and branch target and the cover
+  points (`dv/cover/`) are therefore unmeasured over the whole test list,
+  and coverage is not in CI.
+- The formal proofs do not cover the load-store unit. Of the DMA properties
+  only the count of write bursts in flight is proved; the burst limits, the
+  read-burst count, the idle rule and the stop after an error did not finish
+  within 50 minutes (`dv/formal/dma_open.sby`, outside `make formal`). Their
+  concurrent forms pass in the simulator.
+- `make pnr` fails on the front end at the small build's sizes, which misses
+  hold by 78.4 ps at the slow corner on the reset's removal check after one
+  attempt, and its routed netlist was not proved equal. The vector units,
+  the register file, the DMA, the scalar unit, decode and the load-store unit
+  are not laid out.
+- `make model` ran past its five minutes on a loaded machine (472 s, of which
+  186 s was the C compile). The pipeline model alone took 599 s. Neither was
+  timed on a quiet machine.
