@@ -16,6 +16,7 @@ module gj_lsu_mon
   longint unsigned        store_cycles [MaxThreads][$];
   int unsigned            store_lines  [MaxThreads][$];
   logic            [63:0] store_masks  [MaxThreads][$];
+  longint unsigned        kill_cycles  [MaxThreads][$];
 
   function automatic void clear();
     for (int t = 0; t < MaxThreads; t++) begin
@@ -24,10 +25,11 @@ module gj_lsu_mon
       store_cycles[t].delete();
       store_lines[t].delete();
       store_masks[t].delete();
+      kill_cycles[t].delete();
     end
   endfunction
 
-  // Record commits and thread bank writes with their cycle
+  // Record commits, kills and thread bank writes with their cycle
   always @(posedge clk_i) begin
     cycle++;
     if (rst_ni) begin
@@ -36,6 +38,8 @@ module gj_lsu_mon
         commit_cycles[t].push_back(cycle);
         commit_pcs[t].push_back(u_dut.u_ctrl.trace_pc[t]);
       end
+      for (int t = 0; t < Threads; t++)
+      if (u_dut.u_lsu.kill_i[t]) kill_cycles[t].push_back(cycle);
       for (int b = 0; b < NumBanks; b++)
       if (u_dut.u_lsu.trace_memw[b].valid && u_dut.u_lsu.trace_memw[b].source == SrcThread) begin
         automatic int unsigned t = u_dut.u_lsu.trace_memw[b].thread;

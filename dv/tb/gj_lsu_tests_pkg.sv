@@ -27,10 +27,12 @@ package gj_lsu_tests_pkg;
                                        output logic [15:0] pcs[$]);
     pure virtual function void stores(input int unsigned thread, output longint unsigned cycles[$],
                                       output int unsigned lines[$], output logic [63:0] masks[$]);
+    pure virtual function void kills(input int unsigned thread, output longint unsigned cycles[$]);
     pure virtual function void memory_pace(int unsigned latency_min, int unsigned latency_max);
   endclass
 
-  // Store of an anchor bundle against the commit of a younger bundle
+  // Store of an anchor bundle against the commit of a younger bundle, or against the thread's
+  // first kill after the anchor's commit
   typedef struct {
     string       kind;
     int unsigned thread;
@@ -41,6 +43,7 @@ package gj_lsu_tests_pkg;
     int          other_line;
     int          lo;
     int          hi;
+    bit          to_kill;
   } gj_window_t;
 
   // Hits per window kind over one test
@@ -76,7 +79,7 @@ package gj_lsu_tests_pkg;
       foreach (seen[kind]) begin
         string line = "";
         foreach (hist[kind][d]) line = {line, $sformatf(" %0d:%0d", d, hist[kind][d])};
-        $display("lsu: window '%s' hit %0d of %0d, write minus commit cycles%s", kind, hits[kind],
+        $display("lsu: window '%s' hit %0d of %0d, write minus commit or kill cycles%s", kind, hits[kind],
                  seen[kind], line);
       end
       foreach (missing[kind])
@@ -115,8 +118,9 @@ package gj_lsu_tests_pkg;
 
     function void window(string kind, int unsigned thread, logic [15:0] anchor_pc,
                          logic [15:0] follow_pc, int unsigned line, logic [63:0] mask, int lo,
-                         int hi, int other_line = -1);
-      windows.push_back('{kind, thread, anchor_pc, follow_pc, line, mask, other_line, lo, hi});
+                         int hi, int other_line = -1, bit to_kill = 1'b0);
+      windows.push_back('{kind, thread, anchor_pc, follow_pc, line, mask, other_line, lo, hi,
+                          to_kill});
     endfunction
 
     // Inbound rows of row bytes, all at one place, and outbound reads likewise
@@ -390,6 +394,7 @@ package gj_lsu_tests_pkg;
     logic [31:0] store_at;
     int unsigned store_bytes;
     bit          has_store = 1'b1;
+    int unsigned spacing;
 
     thread_init(cfg, prog, HotBank, line_addr(cfg, SeedLine));
     set_areg(prog, 7, guard_lo);
@@ -474,18 +479,23 @@ package gj_lsu_tests_pkg;
         limit: 32'hffff_ffff
     };
 
-    // The younger bundle reaches EX2 gap + 1 cycles after the older one at the earliest
+    // Measure the older store against the kill of the younger bundle. The bank inputs are
+    // registered at the end of EX2 and kill gates only their write enable, so the hazard is a
+    // replay granted in the kill cycle, whose bank write lands one cycle after it.
     if (has_store) begin
       lc.window("older store waits while the thread is killed", 0, 16'(older), 16'(older),
                 line_of(cfg, store_at),
-                line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
-                1 + gap, 1000);
-      lc.window("older store written in the kill cycle", 0, 16'(older), 16'(older),
+                line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)), 1, 1000, -1, 1'b1);
+      lc.window("older store granted in the kill cycle", 0, 16'(older), 16'(older),
                 line_of(cfg, store_at),
-                line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)),
-                1 + gap, 2 + gap);
+                line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)), 1, 1, -1, 1'b1);
     end
-    add_hammers(cfg, lc, banks, 40, seed + round, round % 3 == 0 ? 0 : 1 + round % 3);
+
+    // Leave the bank lightly loaded in the later rounds, so that the older store's replay can
+    // win its bank in the cycle right after its EX2 or the cycle after that
+    if (round < 8) spacing = round % 3 == 0 ? 0 : 1 + round % 3;
+    else spacing = 1 + (round / 2) % 4;
+    add_hammers(cfg, lc, banks, 40, seed + round, spacing);
     if (round % 2) add_dma(cfg, lc, HotBank);
     lc.start_delay = 20 + 7 * round;
     return lc;
@@ -1142,31 +1152,44 @@ package gj_lsu_tests_pkg;
       longint unsigned        store_cycles [$];
       int unsigned            store_lines  [$];
       logic            [63:0] store_masks  [$];
+      longint unsigned        kill_cycles  [$];
+      longint unsigned        start;
+      longint unsigned        reference;
       int                     anchor = -1;
       int                     follow = -1;
+      int                     kill = -1;
       int                     write = -1;
       int                     other = -1;
       int                     distance;
       bit                     hit;
       probe.commits(win.thread, commit_cycles, commit_pcs);
       probe.stores(win.thread, store_cycles, store_lines, store_masks);
+      probe.kills(win.thread, kill_cycles);
       foreach (commit_pcs[i])
         if (anchor < 0 && commit_pcs[i] == win.anchor_pc) anchor = i;
       if (anchor >= 0)
         for (int i = anchor; i < commit_pcs.size() && follow < 0; i++)
           if (commit_pcs[i] == win.follow_pc) follow = i;
+      if (anchor >= 0 && win.to_kill)
+        foreach (kill_cycles[i])
+          if (kill < 0 && kill_cycles[i] > commit_cycles[anchor]) kill = i;
+
+      // Skip bank writes of older bundles in a kill window. The anchor's own store writes its
+      // bank one cycle after its EX2 at the earliest, because the bank inputs are registered.
+      if (anchor >= 0) start = commit_cycles[anchor] + (win.to_kill ? 1 : 0);
       if (anchor >= 0)
         foreach (store_cycles[i]) begin
-          if (store_cycles[i] < commit_cycles[anchor]) continue;
+          if (store_cycles[i] < start) continue;
           if (write < 0 && store_lines[i] == win.line && (store_masks[i] & win.mask) != 0)
             write = i;
           if (other < 0 && win.other_line >= 0 && store_lines[i] == win.other_line) other = i;
         end
-      if (anchor < 0 || follow < 0 || write < 0) begin
+      if (anchor < 0 || follow < 0 || write < 0 || (win.to_kill && kill < 0)) begin
         stats.lost(win.kind);
         continue;
       end
-      distance = int'(store_cycles[write]) - int'(commit_cycles[follow]);
+      reference = win.to_kill ? kill_cycles[kill] : commit_cycles[follow];
+      distance = int'(store_cycles[write]) - int'(reference);
       hit = distance >= win.lo && distance <= win.hi;
       if (win.other_line >= 0)
         hit = hit && other >= 0 && store_cycles[other] < store_cycles[write];
@@ -1207,8 +1230,8 @@ package gj_lsu_tests_pkg;
       end
       "lsu_fault_kill": begin
         stats.need("older store waits while the thread is killed");
-        stats.need("older store written in the kill cycle");
-        for (int unsigned round = 0; round < 8; round++)
+        stats.need("older store granted in the kill cycle");
+        for (int unsigned round = 0; round < 16; round++)
           run_lsu_case(env, probe, fault_case(cfg, round, seed), stats);
       end
       "lsu_split": begin

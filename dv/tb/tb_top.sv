@@ -524,7 +524,7 @@ module tb_top;
     errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
-  // Load-store window cases, with commit and bank write cycles from the window monitor
+  // Load-store window cases, with commit, kill and bank write cycles from the window monitor
   class tb_lsu_probe extends gj_lsu_tests_pkg::gj_lsu_probe;
     virtual function void clear();
       u_lsu_mon.clear();
@@ -541,6 +541,10 @@ module tb_top;
       cycles = u_lsu_mon.store_cycles[thread];
       lines  = u_lsu_mon.store_lines[thread];
       masks  = u_lsu_mon.store_masks[thread];
+    endfunction
+
+    virtual function void kills(input int unsigned thread, output longint unsigned cycles[$]);
+      cycles = u_lsu_mon.kill_cycles[thread];
     endfunction
 
     virtual function void memory_pace(int unsigned latency_min, int unsigned latency_max);
