@@ -352,11 +352,14 @@ Known limits
 * Synthesized alone at 2.5 ns, the pipelined unit missed timing by
   1,235.2 ps (``make -f syn/units/units.mk UNIT=lsu``), on a path through
   the replay counters' longest-wait tree. That tree now spans two cycles,
-  and the counters are updated two cycles after the event. The change has
-  not been synthesized, and only the worst path of the run is known, so the
-  unit's timing is not closed. ``syn/units/README.rst`` gives the figures.
+  and the counters are updated two cycles after the event. The unit then
+  missed by 1,244.2 ps on the bank conflict flags of the performance
+  counters, so its timing is not closed. ``syn/units/README.rst`` gives the
+  figures.
 * An assertion bounds every replay at 64 cycles. This bound has not been
-  derived.
+  derived, and the top-level case ``lsu_overload`` (three threads and both
+  DMA streams on one bank) drives a replay past it, to 66 cycles, with
+  correct data.
 * At most one entry that waits only for a lane claims a lane per cycle.
 * The order check of a new entry that waits for an older entry is covered by
   the random tests only. A fault that drops that wait for new entries passed

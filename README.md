@@ -148,7 +148,7 @@ the worst path of each run and the attempts made.
 | DMA | -131.4 ps | 11,754 | `UNIT=dma` |
 | Control unit | -141.7 ps | 4,635 | `UNIT=ctrl` |
 | Scalar unit | -262.9 ps | 11,213 | `UNIT=scalar` |
-| Load-store unit | @LSU@ | @LSUAREA@ | `UNIT=lsu` |
+| Load-store unit | -1,244.2 ps | 217,127 | `UNIT=lsu` |
 
 Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
 slow (WC) and fast (BC) corners. Area is standard cells without fill.
@@ -183,7 +183,7 @@ test runner reads.
   wait bound fires. Data and traces still match the model. The bound was
   never derived from the arbitration order, so the assertion and the
   specification both need a derived worst case.
-@FAULTKILL@- The LSU's own random traffic (every thread on both slots every cycle)
+- The LSU's own random traffic (every thread on both slots every cycle)
   gives a 99th percentile replay wait of 4 to 5 cycles against 3, after two
   arbiter attempts on the pipelined unit, because a DMA stream at its
   starvation bound takes a bank from a waiting replay.
