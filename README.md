@@ -119,18 +119,18 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | @TESTS@ | `make test` |
+| Tests | all pass | 158 of 160 pass; the known issues `kern_smt` and `top_lsu_overload` fail | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | @FORMAL@ | `make formal` |
-| Mutants | 30 rows, at most two waived | @MUTANTS@ | `make mutants` |
+| Formal proofs | proved | 17 tasks proved in 425 s: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, DMA write bursts in flight, with their cover tasks | `make formal` |
+| Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 | `kern_replay` |
 | Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic) | `kern_replay`, `lsu_*` |
 | Replays within 3 cycles | 99th percentile | 99.4% (top level), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.7% out (longest bursts); 98.2% in, 99.3% out with 64-beat bursts; 92.6% in, 59.1% out with 16-beat bursts | `kern_dma`, `dma_perf` |
 | Protocol models | no error within 5 minutes | no error (pipeline model 210,753 states in 599 s alone), over the 5 minutes on a loaded machine, see known issues | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | @SYNTH@ | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -1,437.8 ps, 401,333 µm² with the RAM macros; per unit below | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
 corner, with the port budgets in `syn/units/README.rst`, which also gives
@@ -149,6 +149,24 @@ the worst path of each run and the attempts made.
 | Control unit | -141.7 ps | 4,635 | `UNIT=ctrl` |
 | Scalar unit | -262.9 ps | 11,213 | `UNIT=scalar` |
 | Load-store unit | -1,244.2 ps | 217,127 | `UNIT=lsu` |
+
+`make synth` also gives the worst setup slack of every unit's path group
+in the whole block, to the group's registers and from them. Many groups
+miss by far more than in their own unit runs. The paths that end in them
+start at the memory requests of the AGU and pass through the load-store
+unit's late outputs, and some paths inside units (the scalar ALU result,
+the AGU write-back data, the DMA row counters) are slower in the whole-block
+netlist than in the unit runs, which has not been explained.
+
+| Group | Slack to | Slack from | Group | Slack to | Slack from |
+|---|---|---|---|---|---|
+| `u_fetch` | -283.8 ps | -283.8 ps | `u_vmac` | -1,316.4 ps | -771.2 ps |
+| `u_dec` | -916.6 ps | -555.5 ps | `u_valu` | -1,304.0 ps | -871.6 ps |
+| `u_sched` | -1,138.2 ps | -415.4 ps | `u_lsu` | -1,437.8 ps | -1,071.5 ps |
+| `u_scalar` | -1,078.5 ps | -1,078.5 ps | `u_dma` | -887.5 ps | -887.5 ps |
+| `u_agu` | -893.1 ps | -1,437.8 ps | `u_host` | +145.5 ps | -147.1 ps |
+| `u_vrf` | -689.0 ps | -64.1 ps | `u_ctrl` | -875.0 ps | -520.2 ps |
+| `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +358.4 ps | |
 
 Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
 slow (WC) and fast (BC) corners. Area is standard cells without fill.
@@ -193,7 +211,9 @@ test runner reads.
   a cycle ahead, registered bank inputs, a thread-local order search) but
   still misses, as the table above gives. The vector MAC, the DMA, the
   control unit and the scalar unit miss by 14 to 263 ps after the attempts
-  that `syn/units/README.rst` records. @SYNTHNOTE@
+  that `syn/units/README.rst` records.
+  In the whole block (`make synth`) every unit group but the host port and
+  the reset synchronizer misses, by up to 1.4 ns, as the table above gives.
 - `make coverage` gives no complete figure. Every unit testbench builds and
   passes in Verilator except the issue testbench, whose build did not finish
   within 30 minutes, and most top-level cases stop in Verilator on the
