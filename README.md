@@ -129,7 +129,7 @@ requirements' figures.
 | Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic) | `kern_replay`, `lsu_*` |
 | Replays within 3 cycles | 99th percentile | 99.4% (top level), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.7% out (longest bursts); 98.2% in, 99.3% out with 64-beat bursts; 92.6% in, 59.1% out with 16-beat bursts | `kern_dma`, `dma_perf` |
-| Protocol models | no error within 5 minutes | no error (pipeline model 210,753 states in 599 s alone), over the 5 minutes on a loaded machine, see known issues | `make model` |
+| Protocol models | no error within 5 minutes | pipeline model: no error, 210,753 states in 599 s run alone; message model: not finished within the limit on a loaded machine, see known issues | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -1,437.8 ps, 401,333 µm² with the RAM macros; per unit below | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
