@@ -499,16 +499,21 @@ module tb_top;
     endfunction
   endclass
 
+  // Stop on an unknown case name, else count the case's and the bus models' errors
+  task automatic count_case(string kind, string name, bit known, int unsigned case_errors);
+    if (!known) begin
+      $error("no %s named %s", kind, name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += case_errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+  endtask
+
   // Run a system case and count its errors and the bus models' protocol errors
   task automatic run_sys(string name, int seed);
     tb_sys_env env = new();
     bit        known;
     gj_sys_tests_pkg::run_sys_case(name, env, seed, known);
-    if (!known) begin
-      $error("no system case named %s", name);
-      $fatal(1, "TEST FAILED");
-    end
-    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+    count_case("system case", name, known, env.errors);
   endtask
 
 
@@ -517,11 +522,7 @@ module tb_top;
     tb_sys_env env = new();
     bit        known;
     gj_debug_tests_pkg::run_debug_case(name, env, seed, known);
-    if (!known) begin
-      $error("no debug case named %s", name);
-      $fatal(1, "TEST FAILED");
-    end
-    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+    count_case("debug case", name, known, env.errors);
   endtask
 
   // Load-store window cases, with commit, kill and bank write cycles from the window monitor
@@ -563,11 +564,7 @@ module tb_top;
     tb_lsu_probe probe = new();
     bit          known;
     gj_lsu_tests_pkg::run_lsu_test(name, env, probe, seed, known);
-    if (!known) begin
-      $error("no load-store case named %s", name);
-      $fatal(1, "TEST FAILED");
-    end
-    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+    count_case("load-store case", name, known, env.errors);
   endtask
 
   // Register access cases of halted threads
@@ -575,11 +572,7 @@ module tb_top;
     tb_sys_env env = new();
     bit        known;
     gj_regs_tests_pkg::run_regs_test(name, env, seed, known);
-    if (!known) begin
-      $error("no register access case named %s", name);
-      $fatal(1, "TEST FAILED");
-    end
-    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+    count_case("register access case", name, known, env.errors);
   endtask
 
   class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
@@ -594,11 +587,7 @@ module tb_top;
     tb_cover_hooks hooks = new();
     bit            known;
     gj_cover_tests_pkg::run_cover_case(name, env, hooks, seed, known);
-    if (!known) begin
-      $error("no cover case named %s", name);
-      $fatal(1, "TEST FAILED");
-    end
-    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
+    count_case("cover case", name, known, env.errors);
   endtask
 
   // Kernel cases and the performance targets
@@ -863,9 +852,7 @@ module tb_top;
     end
   endtask
 
-  // Leave the block after each $finish, because Verilator runs on to the next statement until
-  // the process waits
-  initial begin : main
+  initial begin
     string       name;
     int          seed;
     gj_test_case tc;
@@ -881,75 +868,29 @@ module tb_top;
     apply_reset();
     if (name.len() > 4 && name.substr(0, 3) == "sys_") begin
       run_sys(name, seed);
-      if (errors != 0) begin
-        $error("%0d errors", errors);
-        $fatal(1, "TEST FAILED");
-      end
-      $display("TEST PASSED");
-      $finish;
-      disable main;
-    end
-    if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
+    end else if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
       run_debug(name, seed);
-      if (errors != 0) begin
-        $error("%0d errors", errors);
-        $fatal(1, "TEST FAILED");
-      end
-      $display("TEST PASSED");
-      $finish;
-      disable main;
-    end
-    if (name.len() > 5 && name.substr(0, 4) == "regs_") begin
+    end else if (name.len() > 5 && name.substr(0, 4) == "regs_") begin
       run_regs(name, seed);
-      if (errors != 0) begin
-        $error("%0d errors", errors);
-        $fatal(1, "TEST FAILED");
-      end
-      $display("TEST PASSED");
-      $finish;
-      disable main;
-    end
-    if (name.len() > 4 && name.substr(0, 3) == "lsu_") begin
+    end else if (name.len() > 4 && name.substr(0, 3) == "lsu_") begin
       run_lsu(name, seed);
-      if (errors != 0) begin
-        $error("%0d errors", errors);
-        $fatal(1, "TEST FAILED");
-      end
-      $display("TEST PASSED");
-      $finish;
-      disable main;
-    end
-    if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
+    end else if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
       run_cover(name, seed);
-      if (errors != 0) begin
-        $error("%0d errors", errors);
-        $fatal(1, "TEST FAILED");
-      end
-      $display("TEST PASSED");
-      $finish;
-      disable main;
-    end
-    if (name.substr(0, 4) == "kern_") begin
+    end else if (name.substr(0, 4) == "kern_") begin
       kernel_test(name, seed);
-      if (errors != 0) begin
-        $error("%0d errors", errors);
+    end else begin
+      tc = build_case(name, Cfg, seed);
+      if (tc == null) begin
+        $error("no test named %s", name);
         $fatal(1, "TEST FAILED");
       end
-      $display("TEST PASSED");
-      $finish;
-      disable main;
+      if (tc.dma_errors) begin
+        u_mem.error_en = 1'b1;
+        u_mem.error_lo = 40'h0000_8000;
+        u_mem.error_hi = 40'h0000_8fff;
+      end
+      run_case(tc);
     end
-    tc = build_case(name, Cfg, seed);
-    if (tc == null) begin
-      $error("no test named %s", name);
-      $fatal(1, "TEST FAILED");
-    end
-    if (tc.dma_errors) begin
-      u_mem.error_en = 1'b1;
-      u_mem.error_lo = 40'h0000_8000;
-      u_mem.error_hi = 40'h0000_8fff;
-    end
-    run_case(tc);
     if (errors != 0) begin
       $error("%0d errors", errors);
       $fatal(1, "TEST FAILED");
