@@ -296,6 +296,7 @@ module gj_dec
 
 `ifndef SYNTHESIS
     logic [NumSlots-1:0] shown_valid;
+    gj_fe_bundle_t       de_last_q;
 
     for (genvar s = 0; s < NumSlots; s++) begin : g_shown
       assign shown_valid[s] = is_ops_o[t][s].valid;
@@ -306,10 +307,14 @@ module gj_dec
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         is_valid_q && is_info_o[t].fault != FaultNone |->
         shown_valid == '0 && is_info_o[t].num_mem == '0 && !is_info_o[t].ctl);
+
+    // Keep last cycle's DE register by hand and compare with it. Verilator 5.052 takes the
+    // history of $stable and $past inside a generate loop from another iteration, so a
+    // $stable here fails on every thread but the first.
+    always_ff @(posedge clk_i) de_last_q <= de_q;
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        de_valid_q && !is_free && !redirect_i[t].valid |=> de_valid_q && $stable(
-        de_q
-    ));
+        de_valid_q && !is_free && !redirect_i[t].valid |=> de_valid_q && de_q === de_last_q);
 `endif
   end
 
