@@ -794,17 +794,28 @@ module tb_issue_core
   endtask
 
   // One clock cycle of the environment
+  bit   environment_on;
+  event cycle_done;
+
+  // Run the environment from one process, so that Verilator copies drive and check once
+  always @(posedge clk) begin
+    if (environment_on) begin
+      #1;
+      cycle++;
+      drive();
+      #3;
+      check_and_update();
+      if ((cycle % Window) == Window - 2) window_end();
+      ->cycle_done;
+    end
+  end
+
   task automatic step();
-    @(posedge clk);
-    #1;
-    cycle++;
-    drive();
-    #3;
-    check_and_update();
-    if ((cycle % Window) == Window - 2) window_end();
+    @(cycle_done);
   endtask
 
   task automatic reset_all();
+    environment_on = 1'b0;
     rst_n = 1'b0;
     bundle = '0;
     redirect = '0;
@@ -854,6 +865,7 @@ module tb_issue_core
     force_store_delay = 0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+    environment_on = 1'b1;
   endtask
 
   // Stop a hung run
@@ -891,6 +903,13 @@ module tb_issue_core
         vreg_top = 15;
         small_top = 7;
       end
+
+      // Hold every store of thread 0 in replay for 60 cycles in the last quarter
+      if (c == cycles_to_run * 3 / 4) begin
+        $display("[random] cycle %0d: thread 0 stores replay after 60 cycles", c);
+        force_store_delay = 60;
+      end
+
       if (c % 1000 == 0) begin
         $display("[random] cycle %0d, bundles %p, credits %p, replays %0d, errors %0d", c,
                  bundles_issued, credits, lsu_events.size(), errors);

@@ -3,6 +3,9 @@
 package tb_issue_gen_pkg;
   import gj_pkg::*;
 
+  // The larger functions are marked no_inline_task, because Verilator otherwise copies each
+  // one into every place it is called and the generated C++ grows past a gigabyte
+
   // Register files of the reference scoreboard
   localparam int FileS = 0;
   localparam int FileP = 1;
@@ -101,6 +104,7 @@ package tb_issue_gen_pkg;
 
   // Fill the expected decode from the word's raw fields
   function automatic void start_op(ref tb_op_t op, input logic [31:0] word);
+    /*verilator no_inline_task*/
     op                    = '{default: 0};
     op.word               = word;
     op.expect_op          = '0;
@@ -179,6 +183,7 @@ package tb_issue_gen_pkg;
 
   // Make one legal operation for a slot
   function automatic tb_op_t make_op(int slot, bit allow_ctl, bit allow_gold);
+    /*verilator no_inline_task*/
     tb_op_t op;
     int     kind;
     int     d;
@@ -572,6 +577,7 @@ package tb_issue_gen_pkg;
 
   // Check that a new operation writes nothing an earlier one writes
   function automatic bit clashes(const ref tb_bundle_t bundle, input tb_op_t op);
+    /*verilator no_inline_task*/
     for (int i = 0; i < bundle.num_ops; i++) begin
       for (int j = 0; j < bundle.ops[i].num_conflict; j++) begin
         for (int k = 0; k < op.num_conflict; k++) begin
@@ -584,6 +590,7 @@ package tb_issue_gen_pkg;
 
   // Pack the words into the front-end record
   function automatic void finish(ref tb_bundle_t bundle, input bit set_stop);
+    /*verilator no_inline_task*/
     bundle.fe         = '0;
     bundle.fe.valid   = 1'b1;
     bundle.fe.pc      = bundle.pc;
@@ -598,6 +605,7 @@ package tb_issue_gen_pkg;
 
   // Shuffle the encoded order of the operations
   function automatic void shuffle_ops(ref tb_bundle_t bundle);
+    /*verilator no_inline_task*/
     for (int i = bundle.num_ops - 1; i > 0; i--) begin
       int     j;
       tb_op_t keep;
@@ -611,6 +619,7 @@ package tb_issue_gen_pkg;
   // Make a legal bundle on a random set of slots
   function automatic tb_bundle_t make_bundle(int thread, logic [15:0] pc, int slots_wanted,
                                              bit allow_ctl, bit allow_gold);
+    /*verilator no_inline_task*/
     tb_bundle_t bundle;
     int         order  [8];
     bundle = '{default: 0};
@@ -655,6 +664,7 @@ package tb_issue_gen_pkg;
 
   // Make an illegal bundle of one kind
   function automatic tb_bundle_t make_bad(int thread, logic [15:0] pc, bad_e kind);
+    /*verilator no_inline_task*/
     tb_bundle_t bundle;
     tb_op_t     op;
     bit         set_stop;
@@ -785,6 +795,7 @@ package tb_issue_gen_pkg;
 
   // Make a bundle with a front-end fault and no words
   function automatic tb_bundle_t make_fe_fault(int thread, logic [15:0] pc);
+    /*verilator no_inline_task*/
     tb_bundle_t bundle;
     bundle = '{default: 0};
     bundle.thread = thread;
@@ -796,6 +807,7 @@ package tb_issue_gen_pkg;
 
   // Full eight-slot bundle that honors every latency when repeated
   function automatic tb_bundle_t make_full(int thread, logic [15:0] pc);
+    /*verilator no_inline_task*/
     tb_bundle_t bundle;
     tb_op_t     op;
     bundle = '{default: 0};
