@@ -17,7 +17,9 @@ module gj_apb_bfm
   int unsigned protocol_errors = 0;
   int unsigned transfers = 0;
 
-  semaphore    lock = new(1);
+  // Name the package, because Verilator 5.052 finds no semaphore once some cover modules
+  // with covergroups are compiled ahead of this file
+  std::semaphore lock = new(1);
 
   initial req_o = '0;
 

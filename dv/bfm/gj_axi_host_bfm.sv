@@ -25,8 +25,10 @@ module gj_axi_host_bfm
 
   int unsigned protocol_errors = 0;
 
-  semaphore    write_lock = new(1);
-  semaphore    read_lock = new(1);
+  // Name the package, because Verilator 5.052 finds no semaphore once some cover modules
+  // with covergroups are compiled ahead of this file
+  std::semaphore write_lock = new(1);
+  std::semaphore read_lock = new(1);
 
   initial req_o = '0;
 
