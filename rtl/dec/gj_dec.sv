@@ -306,10 +306,15 @@ module gj_dec
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         is_valid_q && is_info_o[t].fault != FaultNone |->
         shown_valid == '0 && is_info_o[t].num_mem == '0 && !is_info_o[t].ctl);
+
+    // Compare with a copy from the last clock rather than $stable, because Verilator 5.052
+    // keeps one $past register for every pass of this loop and compares with thread 0
+    gj_fe_bundle_t de_last;
+
+    always_ff @(posedge clk_i) de_last <= de_q;
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        de_valid_q && !is_free && !redirect_i[t].valid |=> de_valid_q && $stable(
-        de_q
-    ));
+        de_valid_q && !is_free && !redirect_i[t].valid |=> de_valid_q && de_q == de_last);
 `endif
   end
 
