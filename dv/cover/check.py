@@ -40,6 +40,16 @@ def page_name(fields):
     return re.sub(r"__.*$", "", fields.get("page", "").split("/", 1)[-1])
 
 
+def cover_scope(path):
+    # Name a property by its path from the bound cover instance, so that the copies of one
+    # point in every thread and testbench add up, while each generated point keeps its own
+    names = path.split(".")[:-1]
+    for index, name in enumerate(names):
+        if name.startswith("u_cover_"):
+            return ".".join(names[index:])
+    return ""
+
+
 def read_data(paths):
     # Sum the counts of every point over instances and files
     counts = {}
@@ -59,7 +69,8 @@ def read_data(paths):
             fields = dict(re.findall(r"\x01([^\x02]+)\x02([^\x01]*)", match.group(1)))
             kind = fields.get("t")
             if kind == "user":
-                key = ("property", page_name(fields), fields.get("o", ""))
+                key = ("property", page_name(fields), fields.get("o", ""),
+                       cover_scope(fields.get("h", "")))
             elif kind == "covergroup":
                 key = ("bin", page_name(fields), fields.get("h", ""))
             else:
@@ -77,12 +88,19 @@ def main():
     unhit = []
     total = 0
     for (module, label), where in sorted(properties.items(), key=lambda item: item[1]):
-        total += 1
-        count = counts.get(("property", module, label))
-        if count is None:
+        scopes = {key[3]: count for key, count in counts.items()
+                  if key[:3] == ("property", module, label)}
+        if not scopes:
+            total += 1
             unhit.append(f"{module}.{label} ({where}): not in the coverage data")
-        elif count == 0:
-            unhit.append(f"{module}.{label} ({where}): not hit")
+            continue
+        if len(scopes) > 1:
+            print(f"cover points: {module}.{label} ({where}) is generated {len(scopes)} times")
+        for scope, count in sorted(scopes.items()):
+            total += 1
+            name = f"{scope}.{label}" if len(scopes) > 1 else f"{module}.{label}"
+            if count == 0:
+                unhit.append(f"{name} ({where}): not hit")
     for group, where in sorted(groups.items(), key=lambda item: item[1]):
         bins = {key[2]: count for key, count in counts.items() if key[:2] == ("bin", group)}
         if not bins:

@@ -1,5 +1,108 @@
 // Cover points at issue
 
+// One operation of one encoded slot in RD, on either physical slot
+module gj_cover_op
+  import gj_pkg::*;
+#(
+    parameter gj_slot_e   Slot   = SlotS0,
+    parameter logic [5:0] Opcode = '0
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input gj_op_t [NumSlots-1:0] rd_op_i
+);
+
+  logic seen;
+
+  always_comb begin
+    seen = 1'b0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (rd_op_i[slot].valid && rd_op_i[slot].enc_slot == Slot && rd_op_i[slot].opc == Opcode)
+        seen = 1'b1;
+    end
+  end
+
+  issued: cover property (@(posedge clk_i) disable iff (!rst_ni) seen);
+
+endmodule
+
+// Every operation of one encoded slot, and its steering to the twin slot
+module gj_cover_slot
+  import gj_pkg::*;
+#(
+    parameter gj_slot_e Slot = SlotS0
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input gj_op_t [NumSlots-1:0] rd_op_i
+);
+
+  localparam logic [5:0] ScalarOps[30] = '{
+      SopAdd, SopSub, SopAnd, SopOr, SopXor, SopShl, SopShr, SopSra, SopMin, SopMax,
+      SopMul, SopMulh, SopAddi, SopAndi, SopOri, SopXori, SopShli, SopShri, SopSrai, SopMovi,
+      SopMovsh, SopCmpeq, SopCmpne, SopCmplt, SopCmpltu, SopCmple, SopCmpeqi, SopCmpnei,
+      SopCmplti, SopCmpgti
+  };
+  localparam logic [5:0] ControlOps[19] = '{
+      CopBr, CopBrl, CopJr, CopLoop, CopLoopi, CopRti, CopPand, CopPor, CopPxor, CopPandn,
+      CopPnot, CopMfcr, CopMtcr, CopSemtake, CopSemgive, CopBarrier, CopEvent, CopWait, CopHalt
+  };
+  localparam logic [5:0] MacOps[14] = '{
+      MacMul, MacMac, MacMsu, MacMuls, MacMacs, MacMsus, MacCmul, MacCmac, MacCmsu, MacCmacj,
+      MacCmulj, MacRd, MacClr, MacMov
+  };
+  localparam logic [5:0] ValuOps[26] = '{
+      ValAdd, ValSub, ValAdds, ValSubs, ValAnd, ValOr, ValXor, ValMin, ValMax, ValShli, ValSrai,
+      ValSrli, ValCmpgt, ValCmpeq, ValSplat, ValSwap, ValConj, ValSflip, ValShuf, ValRot,
+      ValRmax, ValRargmax, ValExt, ValGgen, ValGinit, ValGjmp
+  };
+  localparam logic [5:0] MemOps[24] = '{
+      MemLdv, MemStv, MemLdvp, MemStvp, MemLdw, MemLdh, MemLdhu, MemLdb, MemLdbu, MemStw,
+      MemSth, MemStb, MemLdwp, MemLdhp, MemLdhup, MemLdbp, MemLdbup, MemStwp, MemSthp, MemStbp,
+      MemAmov, MemMmov, MemAaddi, MemAadd
+  };
+
+  // Mark the operations of this slot, one bit per opcode
+  function automatic logic [63:0] listed_ops();
+    logic [63:0] listed;
+    listed = '0;
+    unique case (Slot)
+      SlotS0, SlotS1: foreach (ScalarOps[i]) listed[ScalarOps[i]] = 1'b1;
+      SlotC:          foreach (ControlOps[i]) listed[ControlOps[i]] = 1'b1;
+      SlotV0, SlotV1: foreach (MacOps[i]) listed[MacOps[i]] = 1'b1;
+      SlotV2:         foreach (ValuOps[i]) listed[ValuOps[i]] = 1'b1;
+      default:        foreach (MemOps[i]) listed[MemOps[i]] = 1'b1;
+    endcase
+    return listed;
+  endfunction
+
+  localparam logic [63:0] Listed = listed_ops();
+
+  for (genvar opcode = 0; opcode < 64; opcode++) begin : g_op
+    if (Listed[opcode]) begin : g_listed
+      gj_cover_op #(
+          .Slot  (Slot),
+          .Opcode(6'(opcode))
+      ) u_op (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .rd_op_i(rd_op_i)
+      );
+    end
+  end
+
+  // Twin steering of the paired slots
+  if (Slot inside {SlotV0, SlotV1, SlotM0, SlotM1, SlotS0, SlotS1}) begin : g_twin
+    localparam gj_slot_e Twin = Slot == SlotV0 ? SlotV1 : Slot == SlotV1 ? SlotV0 :
+                                Slot == SlotM0 ? SlotM1 : Slot == SlotM1 ? SlotM0 :
+                                Slot == SlotS0 ? SlotS1 : SlotS0;
+
+    steered: cover property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_op_i[Twin].valid && rd_op_i[Twin].enc_slot == Slot);
+  end
+
+endmodule
+
 module gj_cover_sched
   import gj_pkg::*;
 #(
@@ -13,185 +116,16 @@ module gj_cover_sched
 
   localparam int unsigned Threads = Cfg.threads;
 
-  // Operations by encoded slot
-  covergroup cg_scalar_ops with function sample (gj_slot_e slot, logic [5:0] opc);
-    slot_cp: coverpoint slot {bins s0 = {SlotS0}; bins s1 = {SlotS1};}
-    op_cp: coverpoint opc {
-      bins add = {SopAdd};
-      bins sub = {SopSub};
-      bins and_op = {SopAnd};
-      bins or_op = {SopOr};
-      bins xor_op = {SopXor};
-      bins shl = {SopShl};
-      bins shr = {SopShr};
-      bins sra = {SopSra};
-      bins min = {SopMin};
-      bins max = {SopMax};
-      bins mul = {SopMul};
-      bins mulh = {SopMulh};
-      bins addi = {SopAddi};
-      bins andi = {SopAndi};
-      bins ori = {SopOri};
-      bins xori = {SopXori};
-      bins shli = {SopShli};
-      bins shri = {SopShri};
-      bins srai = {SopSrai};
-      bins movi = {SopMovi};
-      bins movsh = {SopMovsh};
-      bins cmpeq = {SopCmpeq};
-      bins cmpne = {SopCmpne};
-      bins cmplt = {SopCmplt};
-      bins cmpltu = {SopCmpltu};
-      bins cmple = {SopCmple};
-      bins cmpeqi = {SopCmpeqi};
-      bins cmpnei = {SopCmpnei};
-      bins cmplti = {SopCmplti};
-      bins cmpgti = {SopCmpgti};
-    }
-    slot_op: cross slot_cp, op_cp;
-  endgroup
-
-  covergroup cg_control_ops with function sample (logic [5:0] opc);
-    op_cp: coverpoint opc {
-      bins br = {CopBr};
-      bins brl = {CopBrl};
-      bins jr = {CopJr};
-      bins loop = {CopLoop};
-      bins loopi = {CopLoopi};
-      bins rti = {CopRti};
-      bins pand = {CopPand};
-      bins por = {CopPor};
-      bins pxor = {CopPxor};
-      bins pandn = {CopPandn};
-      bins pnot = {CopPnot};
-      bins mfcr = {CopMfcr};
-      bins mtcr = {CopMtcr};
-      bins semtake = {CopSemtake};
-      bins semgive = {CopSemgive};
-      bins barrier = {CopBarrier};
-      bins event_op = {CopEvent};
-      bins wait_op = {CopWait};
-      bins halt = {CopHalt};
-    }
-  endgroup
-
-  covergroup cg_mac_ops with function sample (gj_slot_e slot, logic [5:0] opc);
-    slot_cp: coverpoint slot {bins v0 = {SlotV0}; bins v1 = {SlotV1};}
-    op_cp: coverpoint opc {
-      bins mul = {MacMul};
-      bins mac = {MacMac};
-      bins msu = {MacMsu};
-      bins muls = {MacMuls};
-      bins macs = {MacMacs};
-      bins msus = {MacMsus};
-      bins cmul = {MacCmul};
-      bins cmac = {MacCmac};
-      bins cmsu = {MacCmsu};
-      bins cmacj = {MacCmacj};
-      bins cmulj = {MacCmulj};
-      bins rd = {MacRd};
-      bins clr = {MacClr};
-      bins mov = {MacMov};
-    }
-    slot_op: cross slot_cp, op_cp;
-  endgroup
-
-  covergroup cg_valu_ops with function sample (logic [5:0] opc);
-    op_cp: coverpoint opc {
-      bins add = {ValAdd};
-      bins sub = {ValSub};
-      bins adds = {ValAdds};
-      bins subs = {ValSubs};
-      bins and_op = {ValAnd};
-      bins or_op = {ValOr};
-      bins xor_op = {ValXor};
-      bins min = {ValMin};
-      bins max = {ValMax};
-      bins shli = {ValShli};
-      bins srai = {ValSrai};
-      bins srli = {ValSrli};
-      bins cmpgt = {ValCmpgt};
-      bins cmpeq = {ValCmpeq};
-      bins splat = {ValSplat};
-      bins swap = {ValSwap};
-      bins conj = {ValConj};
-      bins sflip = {ValSflip};
-      bins shuf = {ValShuf};
-      bins rot = {ValRot};
-      bins rmax = {ValRmax};
-      bins rargmax = {ValRargmax};
-      bins ext = {ValExt};
-      bins ggen = {ValGgen};
-      bins ginit = {ValGinit};
-      bins gjmp = {ValGjmp};
-    }
-  endgroup
-
-  covergroup cg_mem_ops with function sample (gj_slot_e slot, logic [5:0] opc);
-    slot_cp: coverpoint slot {bins m0 = {SlotM0}; bins m1 = {SlotM1};}
-    op_cp: coverpoint opc {
-      bins ldv = {MemLdv};
-      bins stv = {MemStv};
-      bins ldvp = {MemLdvp};
-      bins stvp = {MemStvp};
-      bins ldw = {MemLdw};
-      bins ldh = {MemLdh};
-      bins ldhu = {MemLdhu};
-      bins ldb = {MemLdb};
-      bins ldbu = {MemLdbu};
-      bins stw = {MemStw};
-      bins sth = {MemSth};
-      bins stb = {MemStb};
-      bins ldwp = {MemLdwp};
-      bins ldhp = {MemLdhp};
-      bins ldhup = {MemLdhup};
-      bins ldbp = {MemLdbp};
-      bins ldbup = {MemLdbup};
-      bins stwp = {MemStwp};
-      bins sthp = {MemSthp};
-      bins stbp = {MemStbp};
-      bins amov = {MemAmov};
-      bins mmov = {MemMmov};
-      bins aaddi = {MemAaddi};
-      bins aadd = {MemAadd};
-    }
-    slot_op: cross slot_cp, op_cp;
-  endgroup
-
-  cg_scalar_ops scalar_ops = new();
-  cg_control_ops control_ops = new();
-  cg_mac_ops mac_ops = new();
-  cg_valu_ops valu_ops = new();
-  cg_mem_ops mem_ops = new();
-
-  // Sample every operation in RD
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      for (int slot = 0; slot < NumSlots; slot++) begin
-        if (rd_op_i[slot].valid) begin
-          unique case (rd_op_i[slot].enc_slot)
-            SlotS0, SlotS1: scalar_ops.sample(rd_op_i[slot].enc_slot, rd_op_i[slot].opc);
-            SlotC:          control_ops.sample(rd_op_i[slot].opc);
-            SlotV0, SlotV1: mac_ops.sample(rd_op_i[slot].enc_slot, rd_op_i[slot].opc);
-            SlotV2:         valu_ops.sample(rd_op_i[slot].opc);
-            default:        mem_ops.sample(rd_op_i[slot].enc_slot, rd_op_i[slot].opc);
-          endcase
-        end
-      end
-    end
+  // Every operation of every slot, and twin steering
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    gj_cover_slot #(
+        .Slot(gj_slot_e'(slot))
+    ) u_slot (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rd_op_i(rd_op_i)
+    );
   end
-
-  // Twin steering
-  function automatic logic steered(input gj_slot_e from, input gj_slot_e to);
-    return rd_op_i[to].valid && rd_op_i[to].enc_slot == from;
-  endfunction
-
-  steer_v0_to_v1: cover property (@(posedge clk_i) disable iff (!rst_ni) steered(SlotV0, SlotV1));
-  steer_v1_to_v0: cover property (@(posedge clk_i) disable iff (!rst_ni) steered(SlotV1, SlotV0));
-  steer_m0_to_m1: cover property (@(posedge clk_i) disable iff (!rst_ni) steered(SlotM0, SlotM1));
-  steer_m1_to_m0: cover property (@(posedge clk_i) disable iff (!rst_ni) steered(SlotM1, SlotM0));
-  steer_s0_to_s1: cover property (@(posedge clk_i) disable iff (!rst_ni) steered(SlotS0, SlotS1));
-  steer_s1_to_s0: cover property (@(posedge clk_i) disable iff (!rst_ni) steered(SlotS1, SlotS0));
 
   // Credit and scoreboard stalls
   credit_stall: cover property (@(posedge clk_i) disable iff (!rst_ni) |perf_i.credit_stall);
