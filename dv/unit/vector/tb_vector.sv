@@ -659,7 +659,10 @@ module tb_vector;
     op.va = 4'(r);
     queue_op(slot, op, 1'b1, 32'h0, 32'h0);
     note_read(thread, r);
-    exp_operand[key(now+2, slot)] = m_vreg[thread][r];
+
+    // Expect no operand of a killed read, which may take a killed V2 write from the bypass
+    if (killed(thread)) n_killed++;
+    else exp_operand[key(now+2, slot)] = m_vreg[thread][r];
     return 1;
   endfunction
 
