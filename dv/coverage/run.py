@@ -6,6 +6,7 @@ import itertools
 import os
 import queue
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -148,7 +149,35 @@ def run_logged(command, log_file, timeout):
             return "timeout"
 
 
-def build_bench(bench, cover_options):
+def build_runtime(build):
+    # Compile Verilator's runtime library once. Every build uses the same options, so its
+    # objects are the same in each, and a build that finds them newer than their sources
+    # skips about half a minute of compiling.
+    folder = build / "runtime"
+    source = folder / "gj_runtime.sv"
+    folder.mkdir(parents=True, exist_ok=True)
+    source.write_text("module gj_runtime;\n  initial $finish;\nendmodule\n")
+    command = ["verilator", *COMPILE_OPTIONS, "--build-jobs", "2", "-MAKEFLAGS", MAKE_FLAGS,
+               str(source), "--top-module", "gj_runtime", "-Mdir", str(folder), "-o", "sim"]
+    record = folder / "command.txt"
+    objects = sorted(folder.glob("verilated*.o"))
+    if objects and record.exists() and record.read_text() == " ".join(command):
+        say(f"reuse the runtime library from {folder}")
+        return objects
+    say("build the runtime library")
+    start = time.time()
+    record.unlink(missing_ok=True)
+    status = run_logged(command, build / "build_runtime.log", BUILD_TIMEOUT)
+    objects = sorted(folder.glob("verilated*.o"))
+    if status != 0 or not objects:
+        say(f"note: no shared runtime library ({status}), every build compiles its own")
+        return []
+    record.write_text(" ".join(command))
+    say(f"built the runtime library in {time.time() - start:.0f} s")
+    return objects
+
+
+def build_bench(bench, cover_options, runtime):
     command = ["verilator", *COMPILE_OPTIONS, "--build-jobs", "2", "-MAKEFLAGS", MAKE_FLAGS,
                *bench["defines"], *cover_options, "-f", bench["list"],
                "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
@@ -166,6 +195,11 @@ def build_bench(bench, cover_options):
     say(f"build {bench['top']} from {bench['list']} {' '.join(bench['defines'])}".rstrip())
     start = time.time()
     record.unlink(missing_ok=True)
+    bench["dir"].mkdir(parents=True, exist_ok=True)
+    for item in runtime:
+        for shared in (item, item.with_suffix(".d")):
+            if shared.exists():
+                shutil.copy2(shared, bench["dir"] / shared.name)
     status = run_logged(command, bench["log"], BUILD_TIMEOUT)
     bench["built"] = status == 0
     seconds = time.time() - start
@@ -259,7 +293,7 @@ def main():
             + ("" if test["passed"] else f" status {test['status']}, log {test['log_file']}"))
 
     def build_and_queue(bench):
-        build_bench(bench, cover_options)
+        build_bench(bench, cover_options, runtime)
         if bench["built"]:
             for test in bench["tests"]:
                 work.put((0, next(count), run_and_say, (test, bench)))
@@ -277,6 +311,7 @@ def main():
             if action is None:
                 return
 
+    runtime = build_runtime(build)
     for bench in order:
         work.put((1, next(count), build_and_queue, (bench,)))
     workers = [threading.Thread(target=worker) for _ in range(jobs)]
