@@ -183,6 +183,38 @@ module tb_top;
     task run_case(gj_test_case tc);
       tb_top.run_one_case(tc);
     endtask
+
+    // Keep each case package in a method of its own rather than in the main block, so that
+    // its C++ lands in files of its own that compile in parallel
+    task sys_case(input string name, input gj_sys_tests_pkg::gj_sys_env env, input int seed,
+                  output bit known);
+      gj_sys_tests_pkg::run_sys_case(name, env, seed, known);
+    endtask
+
+    task debug_case(input string name, input gj_sys_tests_pkg::gj_sys_env env, input int seed,
+                    output bit known);
+      gj_debug_tests_pkg::run_debug_case(name, env, seed, known);
+    endtask
+
+    task lsu_case(input string name, input gj_sys_tests_pkg::gj_sys_env env,
+                  input gj_lsu_tests_pkg::gj_lsu_probe probe, input int seed, output bit known);
+      gj_lsu_tests_pkg::run_lsu_test(name, env, probe, seed, known);
+    endtask
+
+    task regs_case(input string name, input gj_sys_tests_pkg::gj_sys_env env, input int seed,
+                   output bit known);
+      gj_regs_tests_pkg::run_regs_test(name, env, seed, known);
+    endtask
+
+    task cover_case(input string name, input gj_sys_tests_pkg::gj_sys_env env,
+                    input gj_cover_tests_pkg::gj_cover_hooks hooks, input int seed,
+                    output bit known);
+      gj_cover_tests_pkg::run_cover_case(name, env, hooks, seed, known);
+    endtask
+
+    task kernel_case(string name, int seed);
+      tb_top.kernel_test(name, seed);
+    endtask
   endclass
 
   tb_calls calls = new();
@@ -512,7 +544,7 @@ module tb_top;
   task automatic run_sys(string name, int seed);
     tb_sys_env env = new();
     bit        known;
-    gj_sys_tests_pkg::run_sys_case(name, env, seed, known);
+    calls.sys_case(name, env, seed, known);
     count_case("system case", name, known, env.errors);
   endtask
 
@@ -521,7 +553,7 @@ module tb_top;
   task automatic run_debug(string name, int seed);
     tb_sys_env env = new();
     bit        known;
-    gj_debug_tests_pkg::run_debug_case(name, env, seed, known);
+    calls.debug_case(name, env, seed, known);
     count_case("debug case", name, known, env.errors);
   endtask
 
@@ -563,7 +595,7 @@ module tb_top;
     tb_sys_env   env = new();
     tb_lsu_probe probe = new();
     bit          known;
-    gj_lsu_tests_pkg::run_lsu_test(name, env, probe, seed, known);
+    calls.lsu_case(name, env, probe, seed, known);
     count_case("load-store case", name, known, env.errors);
   endtask
 
@@ -571,7 +603,7 @@ module tb_top;
   task automatic run_regs(string name, int seed);
     tb_sys_env env = new();
     bit        known;
-    gj_regs_tests_pkg::run_regs_test(name, env, seed, known);
+    calls.regs_case(name, env, seed, known);
     count_case("register access case", name, known, env.errors);
   endtask
 
@@ -586,7 +618,7 @@ module tb_top;
     tb_sys_env     env = new();
     tb_cover_hooks hooks = new();
     bit            known;
-    gj_cover_tests_pkg::run_cover_case(name, env, hooks, seed, known);
+    calls.cover_case(name, env, hooks, seed, known);
     count_case("cover case", name, known, env.errors);
   endtask
 
@@ -877,7 +909,7 @@ module tb_top;
     end else if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
       run_cover(name, seed);
     end else if (name.substr(0, 4) == "kern_") begin
-      kernel_test(name, seed);
+      calls.kernel_case(name, seed);
     end else begin
       tc = build_case(name, Cfg, seed);
       if (tc == null) begin
