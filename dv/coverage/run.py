@@ -403,6 +403,11 @@ def main():
     for unit in units + ["top"]:
         lines = point_lines(everything, unit)
         if not lines:
+            # A unit of instances and assignments alone gives Verilator nothing to count
+            sources = Path("rtl").glob("*.sv") if unit == "top" else Path("rtl", unit).rglob("*.sv")
+            if not any(re.search(r"\balways", source.read_text()) for source in sources):
+                rows.append((unit, "none", "none"))
+                continue
             rows.append((unit, None, None))
             continue
         figures = report_points(lines, build, f"unit_{unit}")
@@ -425,6 +430,9 @@ def main():
         if line is None:
             say(f"{scope:12} {'no figure':>20} {'no figure':>20}")
             below.append(scope)
+            continue
+        if line == "none":
+            say(f"{scope:12} {'no procedural code':>41}")
             continue
         line_text = f"{percent(*line):5.1f}% ({line[0]}/{line[1]})"
         branch_text = f"{percent(*branch):5.1f}% ({branch[0]}/{branch[1]})"
