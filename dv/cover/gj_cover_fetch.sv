@@ -20,14 +20,20 @@ module gj_cover_fetch
   assign depth = 2'(loops_i[0].active) + 2'(loops_i[1].active) + 2'(loops_i[2].active);
 
   // Loop-backs by nesting depth, from the buffer or from program memory
-  covergroup cg_loop_backs @(posedge clk_i iff (rst_ni && take_i && loop_again_i
-                                                && (playing_i || loop_back_i)));
-    depth_cp: coverpoint depth {bins one = {1}; bins two = {2}; bins three = {3};}
-    body_cp: coverpoint playing_i {bins unbuffered = {1'b0}; bins buffered = {1'b1};}
+  covergroup cg_loop_backs with function sample (logic [1:0] nesting, logic buffered);
+    depth_cp: coverpoint nesting {bins one = {1}; bins two = {2}; bins three = {3};}
+    body_cp: coverpoint buffered {bins unbuffered = {1'b0}; bins buffered = {1'b1};}
     depth_body: cross depth_cp, body_cp;
   endgroup
 
   cg_loop_backs loop_backs = new();
+
+  // Sample from a clocked block, because Verilator recorded no sample of the clocking event
+  // form in the top-level testbench
+  always @(posedge clk_i) begin
+    if (rst_ni && take_i && loop_again_i && (playing_i || loop_back_i))
+      loop_backs.sample(depth, playing_i);
+  end
 
   // Full buffer and redirects while it plays
   dr9_full_body_buffered: cover property (@(posedge clk_i) disable iff (!rst_ni)

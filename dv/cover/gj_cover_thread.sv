@@ -34,14 +34,14 @@ module gj_cover_thread
   localparam logic [2:0] HaltSoftReset = 3'd6;
 
   // Halts the thread takes by itself, and every fault cause
-  covergroup cg_thread_halts @(posedge clk_i iff (rst_ni && halt_event_i));
-    reason_cp: coverpoint halt_reason_i {
+  covergroup cg_thread_halts with function sample (logic [2:0] reason, gj_fault_e cause);
+    reason_cp: coverpoint reason {
       bins fault = {HaltFault};
       bins breakpoint = {HaltBreak};
       bins step = {HaltStep};
       bins halt_op = {3'd5};
     }
-    fault_cp: coverpoint fault_cause_i iff (halt_reason_i == HaltFault) {
+    fault_cp: coverpoint cause iff (reason == HaltFault) {
       bins illegal = {FaultIllegal};
       bins fetch = {FaultFetch};
       bins exec = {FaultExec};
@@ -51,6 +51,12 @@ module gj_cover_thread
   endgroup
 
   cg_thread_halts thread_halts = new();
+
+  // Sample the covergroups from clocked blocks, because Verilator recorded no sample of the
+  // clocking event form in the top-level testbench
+  always @(posedge clk_i) begin
+    if (rst_ni && halt_event_i) thread_halts.sample(halt_reason_i, fault_cause_i);
+  end
 
   // Each breakpoint
   function automatic logic stopped_at(input int unsigned index);
@@ -143,12 +149,12 @@ module gj_cover_thread
     else sleep_exit = ExitWake;
   end
 
-  covergroup cg_sleep_exits @(posedge clk_i iff (rst_ni && sleep_ended));
-    kind_cp: coverpoint sleep_kind_q {
+  covergroup cg_sleep_exits with function sample (sleep_kind_e kind, sleep_exit_e how);
+    kind_cp: coverpoint kind {
       bins semaphore = {SleepSem};
       bins barrier = {SleepBarrier};
     }
-    exit_cp: coverpoint sleep_exit {
+    exit_cp: coverpoint how {
       bins wake = {ExitWake};
       bins irq = {ExitIrq};
       bins halt = {ExitHalt};
@@ -158,6 +164,10 @@ module gj_cover_thread
   endgroup
 
   cg_sleep_exits sleep_exits = new();
+
+  always @(posedge clk_i) begin
+    if (rst_ni && sleep_ended) sleep_exits.sample(sleep_kind_q, sleep_exit);
+  end
 
   wait_woken: cover property (@(posedge clk_i) disable iff (!rst_ni)
     sleep_ended && sleep_kind_q == SleepWait && sleep_exit == ExitWake);
