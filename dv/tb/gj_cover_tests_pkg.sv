@@ -178,6 +178,51 @@ package gj_cover_tests_pkg;
     compare_memory(env, run.models[0], data_base(0), data_base(0) + 64);
   endtask
 
+  // Loops set up by MTCR of LSl, LEl and LCl, as a handler restores them, then read back
+  task automatic case_loop_regs(gj_sys_env env);
+    gj_run     run = new();
+    gj_program prog = new(code_base(0));
+    bit        reached;
+
+    for (int unsigned r = 1; r < 19; r++) void'(prog.bundle('{s_movi(r, 0)}));
+    for (int unsigned level = 0; level < LoopLevels; level++) begin
+      int unsigned setup = prog.pc();
+      int unsigned body_start = setup + 4 * 12;
+      int unsigned body_end = body_start + 4 * 2;
+
+      // Write start and end first, because writing a count above zero starts the level
+      prog.load_const(20, body_start);
+      prog.load_const(21, body_end);
+      prog.load_const(22, 3 + level);
+      void'(prog.bundle('{c_mtcr(20, CrLoopBase + 3 * level)}));
+      void'(prog.bundle('{c_mtcr(21, CrLoopBase + 3 * level + 1)}));
+      void'(prog.bundle('{c_mtcr(22, CrLoopBase + 3 * level + 2)}));
+      if (prog.pc() != body_start) env.fail("loop register case: body placed at the wrong PC");
+
+      // Count in two bundles of the body
+      void'(prog.bundle('{s_alui(SopAddi, 1 + level, 1 + level, 1)}));
+      void'(prog.bundle('{s_alui(SopAddi, 4 + level, 4 + level, 2)}));
+    end
+
+    // Read every loop register back and store it
+    for (int unsigned level = 0; level < LoopLevels; level++)
+      for (int unsigned field = 0; field < 3; field++)
+        void'(prog.bundle('{c_mfcr(10 + 3 * level + field, CrLoopBase + 3 * level + field)}));
+    set_areg(prog, 0, data_base(0));
+    for (int unsigned r = 1; r < 19; r++) void'(prog.bundle('{m_mem(MemStw, r, 0, r - 1)}));
+    void'(prog.bundle('{c_halt()}));
+    run.add(0, prog);
+    run.model_all(env.cfg);
+    load_run(env, run);
+    $display("cover: loops started by MTCR on %0d levels, %0d bundles", LoopLevels,
+             run.models[0].bundles);
+    start_run(env, run);
+    wait_state(env, 0, StateHalted, 20000, reached);
+    expect_halt(env, 0, ReasonHaltOp, 0, "loop register run");
+    void'(compare_thread(env, 0, run.models[0]));
+    compare_memory(env, run.models[0], data_base(0), data_base(0) + 4 * 18);
+  endtask
+
   // Channel ends: poll BUSY low and compare STATUS
   task automatic dma_wait_status(gj_sys_env env, int unsigned channel, logic [4:0] expected,
                                  string what);
@@ -401,6 +446,7 @@ package gj_cover_tests_pkg;
       "cov_breakpoints": case_breakpoints(env);
       "cov_sem_sleep":   case_sem_sleep(env);
       "cov_loop_nest":   case_loop_nest(env);
+      "cov_loop_regs":   case_loop_regs(env);
       "cov_dma_ends":    case_dma_ends(env, hooks);
       "cov_stop_replays": case_stop_replays(env);
       "cov_load_pair":   case_load_pair(env);
