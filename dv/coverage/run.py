@@ -136,9 +136,9 @@ def percent(covered, total):
     return 100.0 * covered / total if total else 0.0
 
 
-def run_logged(command, log_file, timeout):
+def run_logged(command, log_file, timeout, mode="w"):
     # Run in a session of its own, so that a time-out ends the compilers below it as well
-    with open(log_file, "w") as log:
+    with open(log_file, mode) as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
@@ -178,9 +178,14 @@ def build_runtime(build):
 
 
 def build_bench(bench, cover_options, runtime):
-    command = ["verilator", *COMPILE_OPTIONS, "--build-jobs", "2", "-MAKEFLAGS", MAKE_FLAGS,
-               *bench["defines"], *cover_options, "-f", bench["list"],
-               "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
+    # Verilate and compile in two steps, so that the shared runtime objects can be put in
+    # between, newer than the makefile that Verilator writes
+    options = ["--main", "--exe"] + [option for option in COMPILE_OPTIONS if option != "--binary"]
+    verilate = ["verilator", *options, *bench["defines"], *cover_options, "-f", bench["list"],
+                "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
+    compile_command = ["make", "-C", str(bench["dir"]), "-f", f"V{bench['top']}.mk", "-j", "2",
+                       *MAKE_FLAGS.split()]
+    command = verilate + ["&&"] + compile_command
     # Reuse a build whose command and sources have not changed since
     binary = bench["dir"] / "sim"
     record = bench["dir"] / "command.txt"
@@ -195,12 +200,13 @@ def build_bench(bench, cover_options, runtime):
     say(f"build {bench['top']} from {bench['list']} {' '.join(bench['defines'])}".rstrip())
     start = time.time()
     record.unlink(missing_ok=True)
-    bench["dir"].mkdir(parents=True, exist_ok=True)
-    for item in runtime:
-        for shared in (item, item.with_suffix(".d")):
-            if shared.exists():
-                shutil.copy2(shared, bench["dir"] / shared.name)
-    status = run_logged(command, bench["log"], BUILD_TIMEOUT)
+    status = run_logged(verilate, bench["log"], BUILD_TIMEOUT)
+    if status == 0:
+        for item in runtime:
+            for shared in (item, item.with_suffix(".d")):
+                if shared.exists():
+                    shutil.copy(shared, bench["dir"] / shared.name)
+        status = run_logged(compile_command, bench["log"], BUILD_TIMEOUT, "a")
     bench["built"] = status == 0
     seconds = time.time() - start
     if bench["built"]:
