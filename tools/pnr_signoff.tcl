@@ -15,6 +15,16 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Keep the worst paths of each corner for the reader
+set paths_file $::env(REPORTS_DIR)/6_signoff_paths.rpt
+close [open $paths_file w]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 3 \
+      -format full_clock_expanded -fields {slew cap fanout} -digits 1 >> $paths_file
+  }
+}
+
 # Count signal nets without wires
 set block [ord::get_db_block]
 set nets 0
