@@ -38,6 +38,25 @@ if {[llength $late_ports] > 0} {
 }
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i $data_inputs
 
+# Refer the reset to the clock tree
+# The reset leaves the block's synchronizer, a register on this same clock tree, so both of its
+# delays start at the clock pin of one of the unit's own registers rather than at the ideal edge.
+# Without that, the tree's insertion delay counts against the reset's removal check alone.
+set reset_ports [get_ports -quiet rst_ni]
+set reset_reference {}
+foreach register [all_registers -edge_triggered -cells] {
+  if {[string match "DFF*" [get_property $register ref_name]]} {
+    set reset_reference [get_pins -of_objects $register -filter "is_clock"]
+    break
+  }
+}
+if {[llength $reset_ports] > 0 && [llength $reset_reference] > 0} {
+  set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i \
+    -reference_pin $reset_reference $reset_ports
+  set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i \
+    -reference_pin $reset_reference $reset_ports
+}
+
 # Set maximum and minimum delays on every output
 set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
 if {[llength $block_outputs] > 0} {
