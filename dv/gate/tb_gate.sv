@@ -8,6 +8,8 @@ module tb_gate;
 
   localparam gj_cfg_t Cfg = GjSmallCfg;
   localparam int unsigned Threads = Cfg.threads;
+  typedef gj_dma_req_small_t dma_req_t;
+  typedef gj_dma_rsp_small_t dma_rsp_t;
 
   localparam logic [31:0] PmemWindow = 32'h0000_0000;
   localparam logic [31:0] DmemWindow = 32'h0010_0000;
@@ -23,8 +25,8 @@ module tb_gate;
 
   logic                          clk;
   logic                          rst_n;
-  gj_dma_req_small_t             dma_req;
-  gj_dma_rsp_small_t             dma_rsp;
+  dma_req_t                      dma_req;
+  dma_rsp_t                      dma_rsp;
   gj_host_req_t                  host_req;
   gj_host_rsp_t                  host_rsp;
   gj_apb_req_t                   apb_req;
@@ -50,49 +52,8 @@ module tb_gate;
   end
 
   // The netlist's ports are flat vectors of the same widths
-  gj_dsp_small u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .dma_req_o (dma_req),
-      .dma_rsp_i (dma_rsp),
-      .host_req_i(host_req),
-      .host_rsp_o(host_rsp),
-      .apb_req_i (apb_req),
-      .apb_rsp_o (apb_rsp),
-      .irq_i     (irq),
-      .event_o   (events)
-  );
-
-  gj_axi_mem_bfm #(
-      .DataBits(Cfg.axi_data_bits),
-      .req_t   (gj_dma_req_small_t),
-      .rsp_t   (gj_dma_rsp_small_t)
-  ) u_mem (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_i (dma_req),
-      .rsp_o (dma_rsp)
-  );
-
-  gj_axi_host_bfm u_host (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_o (host_req),
-      .rsp_i (host_rsp)
-  );
-
-  gj_apb_bfm u_apb (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_o (apb_req),
-      .rsp_i (apb_rsp)
-  );
-
-  gj_irq_bfm u_irq (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .irq_o (irq)
-  );
+`define GJ_TB_DUT gj_dsp_small
+`include "dv/tb/gj_tb_wiring.svh"
 
   function automatic void fail(string what);
     errors++;
