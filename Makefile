@@ -103,6 +103,22 @@ pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_fetch_small := gj_fetch
 pnr_files_fetch_small := rtl/fetch/fetch.f
 pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_scalar_small := gj_scalar
+pnr_files_scalar_small := rtl/scalar/scalar.f
+pnr_params_scalar_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_dma_small := gj_dma
+pnr_files_dma_small := rtl/dma/dma.f
+pnr_params_dma_small := Cfg=gj_pkg::GjSmallCfg axi_req_t=gj_pkg::gj_dma_req_small_t axi_rsp_t=gj_pkg::gj_dma_rsp_small_t
+pnr_top_valu := gj_valu
+pnr_files_valu := rtl/valu/valu.f
+# Size the vector ALU's die for its 10,805 pins
+pnr_utilization_valu := 25
+pnr_top_dec_small := gj_dec
+pnr_files_dec_small := rtl/dec/dec.f
+pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_lsu_small := gj_lsu
+pnr_files_lsu_small := rtl/lsu/lsu.f
+pnr_params_lsu_small := Cfg=gj_pkg::GjSmallCfg
 
 .PHONY: pnr-units pnr-unit pnr-gate
 
@@ -116,16 +132,19 @@ pnr-units:
 	$(call need,$(PNR_TOOLS) python3 timeout)
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts))
 	@mkdir -p $(PNR_DIR)
-	@rm -f $(PNR_DIR)/summary.jsonl
+	@rm -f $(PNR_DIR)/summary.jsonl $(PNR_DIR)/verdicts.txt
 	@failed=""; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
+	echo "pnr: verdicts"; \
+	cat $(PNR_DIR)/verdicts.txt 2>/dev/null || true; \
+	python3 syn/pnr/check_layout.py --table $(PNR_DIR)/summary.jsonl || true; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed" >&2; exit 1; fi; \
 	echo "pnr: every unit passed"
 
 pnr-unit:
-	$(if $(pnr_top_$(PNR_UNIT)),,$(error PNR_UNIT must be one of $(PNR_UNITS)))
+	$(if $(pnr_top_$(PNR_UNIT)),,$(error PNR_UNIT must name a unit with a pnr_top_ entry, such as one of $(PNR_UNITS)))
 	@echo "pnr: $(PNR_UNIT) ($(pnr_top_$(PNR_UNIT)) $(pnr_params_$(PNR_UNIT)))"
 	@rm -rf $(PNR_DIR)/$(PNR_UNIT) $(PNR_DIR)/flow/*/asap7/$(PNR_UNIT)
 	@mkdir -p $(PNR_DIR)/$(PNR_UNIT)/equiv/in
@@ -139,9 +158,14 @@ pnr-unit:
 	  GJ_TOP=$(pnr_top_$(PNR_UNIT)) GJ_UNIT=$(PNR_UNIT) GJ_SDC=$(abspath syn/pnr/gj_pnr.sdc) \
 	  GJ_NETLIST=$(abspath $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).v) \
 	  $(if $(pnr_utilization_$(PNR_UNIT)),CORE_UTILIZATION=$(pnr_utilization_$(PNR_UNIT))) \
-	  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) finish > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1
-	python3 syn/pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) $(PNR_DIR)/summary.jsonl
-	$(call pnr_equiv_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,$(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v,$(PNR_DIR)/$(PNR_UNIT)/equiv,$(pnr_params_$(PNR_UNIT)))
+	  NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) finish > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1 || { \
+	  echo "$(PNR_UNIT): layout stopped before the end, see $(PNR_DIR)/$(PNR_UNIT)/flow.log" \
+	    | tee -a $(PNR_DIR)/verdicts.txt; exit 1; }
+	@layout=passed; equivalence=proved; \
+	python3 syn/pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) $(PNR_DIR)/summary.jsonl || layout=failed; \
+	$(call pnr_equiv_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,$(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v,$(PNR_DIR)/$(PNR_UNIT)/equiv,$(pnr_params_$(PNR_UNIT))) || equivalence="not proved"; \
+	echo "$(PNR_UNIT): layout $$layout, equivalence $$equivalence" | tee -a $(PNR_DIR)/verdicts.txt; \
+	[ $$layout = passed ] && [ "$$equivalence" = proved ]
 
 # One top-level test on the synthesized small build, started from unknown values
 pnr-gate:

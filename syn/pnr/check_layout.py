@@ -47,9 +47,27 @@ def read_signoff(path):
     return sections
 
 
+def print_table(summary_path):
+    path = Path(summary_path)
+    if not path.is_file():
+        print(f"check_layout: no summary {path}", file=sys.stderr)
+        return 1
+    columns = ("cells", "area_um2", "utilization", "setup_WC_ps", "setup_BC_ps",
+               "hold_WC_ps", "hold_BC_ps", "drc", "unrouted")
+    print(f"{'unit':<14}" + "".join(f"{column:>13}" for column in columns) + "  verdict")
+    for line in path.read_text().splitlines():
+        row = json.loads(line)
+        cells = "".join(f"{str(row.get(column, '-')):>13}" for column in columns)
+        verdict = "; ".join(row["failures"]) if row["failures"] else "passed"
+        print(f"{row['unit']:<14}{cells}  {verdict}")
+    return 0
+
+
 def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "--table":
+        return print_table(sys.argv[2])
     if len(sys.argv) < 3:
-        print("usage: check_layout.py FLOW_DIR UNIT [SUMMARY]", file=sys.stderr)
+        print("usage: check_layout.py FLOW_DIR UNIT [SUMMARY] | --table SUMMARY", file=sys.stderr)
         return 2
     flow_dir = Path(sys.argv[1])
     unit = sys.argv[2]
