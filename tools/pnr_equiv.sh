@@ -54,6 +54,13 @@ if ! gatesyn ref --top "$top" -D GJ_ASAP7_MACROS "${parameters[@]}" "${library_a
   exit 1
 fi
 
+# Let an x of the reference take any value where the findings name one, as gatesyn ref asks
+golden_x=free
+if grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' "$work_dir/in/findings.txt"; then
+  golden_x=dont_care
+  echo "pnr_equiv.sh: the reference holds x values, see $work_dir/in/findings.txt, so golden_x is dont_care"
+fi
+
 # Write the job
 {
   echo "input_paths:"
@@ -70,7 +77,7 @@ fi
   done
   echo "]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
   echo "hints: ['in/st']"
