@@ -4,8 +4,6 @@ module tb_ctrl_props;
 
   import gj_pkg::*;
 
-  localparam int unsigned Cycles = 40000;
-  localparam int unsigned WatchdogCycles = 50000;
   localparam int unsigned Threads = GjLargeCfg.threads;
   localparam logic [1:0] StateHalted = 2'd0;
   localparam logic [1:0] StateSleeping = 2'd3;
@@ -20,6 +18,8 @@ module tb_ctrl_props;
   logic           [    Threads-1:0]                  replay_empty;
 
   int unsigned                                       cycles;
+  logic                                              quiet;
+  logic                                              done;
   int unsigned                                       rounds;
   int unsigned                                       waits;
   int unsigned                                       foreign_gives;
@@ -53,19 +53,18 @@ module tb_ctrl_props;
       .dbg_agu_rdata_i   ('0)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+  tb_props_bench #(
+      .Cycles        (40000),
+      .WatchdogCycles(50000),
+      .ResetCycles   (2),
+      .QuietCycles   (40)
+  ) u_bench (
+      .clk_o   (clk_i),
+      .rst_no  (rst_ni),
+      .cycles_o(cycles),
+      .quiet_o (quiet),
+      .done_o  (done)
+  );
 
   // Write one APB register
   task automatic apb_write(logic [15:0] address, logic [31:0] data);
@@ -208,38 +207,24 @@ module tb_ctrl_props;
     end
   endtask
 
+  // Run host traffic, pausing around the mid-run reset
   initial begin
-    rst_ni  = 1'b0;
-    apb_req = '0;
+    apb_req  = '0;
     blocked  = '0;
     released = '0;
-    repeat (3) @(posedge clk_i);
-    #2 rst_ni = 1'b1;
-
-    // Run with one reset in mid-traffic
-    while (cycles < Cycles) begin
-      host_step();
-      if (cycles >= Cycles / 2 && cycles < Cycles / 2 + 40) begin
-        $display("reset at cycle %0d", cycles);
-        #2 rst_ni = 1'b0;
-        repeat (2) @(posedge clk_i);
-        #2 rst_ni = 1'b1;
-        while (cycles < Cycles / 2 + 40) @(posedge clk_i);
-      end
-      if (cycles % 5000 < 20) $display("cycle %0d: %0d rounds", cycles, rounds);
+    wait (rst_ni);
+    while (!done) begin
+      if (quiet) @(negedge clk_i);
+      else host_step();
     end
 
     // Require the corners behind the properties
     $display("%0d rounds, %0d barrier waits, %0d withdrawn arrivals", rounds, waits, withdrawn);
     $display("%0d thread takes, %0d host takes, %0d gives by a non-owner", thread_takes,
              host_takes, foreign_gives);
-    if (rounds < 50 || waits < 200 || withdrawn < 20 || thread_takes < 100 || host_takes < 50 ||
-        foreign_gives < 20) begin
-      $error("traffic too thin to exercise the properties");
-      $fatal(1, "TEST FAILED");
-    end
-    $display("TEST PASSED");
-    $finish;
+    u_bench.finish(rounds >= 50 && waits >= 200 && withdrawn >= 20 && thread_takes >= 100 &&
+                   host_takes >= 50 && foreign_gives >= 20,
+                   "traffic too thin to exercise the properties");
   end
 
 endmodule

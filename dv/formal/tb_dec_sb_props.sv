@@ -2,8 +2,6 @@
 
 module tb_dec_sb_props;
 
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned WatchdogCycles = 30000;
   localparam int unsigned SbRegs = 6;
   localparam int unsigned LoadRegs = 3;
   localparam int unsigned Trackers = 6;
@@ -21,6 +19,7 @@ module tb_dec_sb_props;
   logic                   pending;
 
   int unsigned            cycles;
+  logic                   done;
   int unsigned            issued;
   int unsigned            stalls;
   int unsigned            dst_stalls;
@@ -45,19 +44,15 @@ module tb_dec_sb_props;
       .land_i    (land)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+  tb_props_bench #(
+      .Cycles(20000)
+  ) u_bench (
+      .clk_o   (clk_i),
+      .rst_no  (rst_ni),
+      .cycles_o(cycles),
+      .quiet_o (),
+      .done_o  (done)
+  );
 
   // Build a random bundle of up to three reads and two writes
   function automatic void new_bundle();
@@ -139,34 +134,14 @@ module tb_dec_sb_props;
     end
   end
 
+  // Require stalls of every kind, replays and several writes in flight
   initial begin
-    rst_ni = 1'b0;
-    repeat (3) @(posedge clk_i);
-    #2 rst_ni = 1'b1;
-
-    // Run with one reset in mid-traffic
-    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-      @(posedge clk_i);
-      if (cycle == Cycles / 2) begin
-        $display("reset at cycle %0d", cycle);
-        #2 rst_ni = 1'b0;
-        @(posedge clk_i);
-        #2 rst_ni = 1'b1;
-      end
-      if (cycle % 5000 == 0) $display("cycle %0d: %0d bundles issued", cycle, issued);
-    end
-
-    // Require stalls of every kind, replays and several writes in flight
+    wait (done);
     $display("%0d issued, %0d stall cycles, %0d on a destination alone", issued, stalls, dst_stalls);
     $display("%0d losses, %0d replay landings, deepest %0d writes to one register", losses,
              landings, deepest);
-    if (issued < 5000 || stalls < 1000 || dst_stalls < 100 || losses < 200 || landings < 200 ||
-        deepest < 3) begin
-      $error("traffic too thin to exercise the properties");
-      $fatal(1, "TEST FAILED");
-    end
-    $display("TEST PASSED");
-    $finish;
+    u_bench.finish(issued >= 5000 && stalls >= 1000 && dst_stalls >= 100 && losses >= 200 &&
+                   landings >= 200 && deepest >= 3, "traffic too thin to exercise the properties");
   end
 
 endmodule

@@ -4,8 +4,6 @@ module tb_dma_props;
 
   import gj_pkg::*;
 
-  localparam int unsigned Cycles = 40000;
-  localparam int unsigned WatchdogCycles = 60000;
   localparam int unsigned Channels = 4;
   localparam int unsigned VecBits = GjSmallCfg.vec_bits;
   localparam int unsigned Ids = DmaChannels;
@@ -22,6 +20,8 @@ module tb_dma_props;
   logic              [1:0]        grants_q;
 
   int unsigned                    cycles;
+  logic                           quiet;
+  logic                           done;
   int unsigned                    transfers;
   int unsigned                    errors;
   int unsigned                    aborts;
@@ -54,19 +54,18 @@ module tb_dma_props;
       .rd_data_i (rd_data)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+  tb_props_bench #(
+      .Cycles        (40000),
+      .WatchdogCycles(60000),
+      .ResetCycles   (2),
+      .QuietCycles   (20)
+  ) u_bench (
+      .clk_o   (clk_i),
+      .rst_no  (rst_ni),
+      .cycles_o(cycles),
+      .quiet_o (quiet),
+      .done_o  (done)
+  );
 
   // Subordinate state: read bursts per ID with their due cycle, write bursts in order
   int unsigned read_due[Ids][$];
@@ -219,18 +218,17 @@ module tb_dma_props;
     end
   end
 
+  // Keep the channels busy and abort now and then, pausing around the mid-run reset
   initial begin
-    rst_ni  = 1'b0;
     reg_req = '0;
     crw     = '0;
-    repeat (3) @(posedge clk_i);
-    #2 rst_ni = 1'b1;
-
-    // Keep the channels busy, abort now and then, with one reset in mid-traffic
-    while (cycles < Cycles) begin
+    wait (rst_ni);
+    while (!done) begin
       int c;
       c = $urandom_range(0, Channels - 1);
-      if (!u_props.busy[c]) begin
+      if (quiet) begin
+        @(negedge clk_i);
+      end else if (!u_props.busy[c]) begin
         start_transfer(c);
       end else if ($urandom_range(0, 199) == 0) begin
         reg_write(c, 0, 32'h2);
@@ -238,27 +236,15 @@ module tb_dma_props;
       end else begin
         @(negedge clk_i);
       end
-      if (cycles >= Cycles / 2 && cycles < Cycles / 2 + 20) begin
-        $display("reset at cycle %0d", cycles);
-        #2 rst_ni = 1'b0;
-        repeat (2) @(posedge clk_i);
-        #2 rst_ni = 1'b1;
-        while (cycles < Cycles / 2 + 20) @(posedge clk_i);
-      end
-      if (cycles % 10000 == 0) $display("cycle %0d: %0d transfers", cycles, transfers);
     end
 
     // Require full read and write depth and stops with bursts in flight
     $display("%0d transfers, %0d error responses, %0d aborts, %0d stops with bursts in flight",
              transfers, errors, aborts, stops_in_flight);
     $display("most reads in flight %0d, most writes in flight %0d", most_reads, most_writes);
-    if (transfers < 200 || errors < 20 || aborts < 5 || stops_in_flight < 20 ||
-        most_reads != DmaMaxReads || most_writes != DmaMaxWrites) begin
-      $error("traffic too thin to exercise the properties");
-      $fatal(1, "TEST FAILED");
-    end
-    $display("TEST PASSED");
-    $finish;
+    u_bench.finish(transfers >= 200 && errors >= 20 && aborts >= 5 && stops_in_flight >= 20 &&
+                   most_reads == DmaMaxReads && most_writes == DmaMaxWrites,
+                   "traffic too thin to exercise the properties");
   end
 
 endmodule

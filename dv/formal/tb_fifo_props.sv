@@ -2,8 +2,6 @@
 
 module tb_fifo_props;
 
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned WatchdogCycles = 30000;
   localparam int unsigned Width = 8;
   localparam int unsigned NumDepths = 2;
   localparam int unsigned Depths[NumDepths] = '{3, 4};
@@ -11,23 +9,20 @@ module tb_fifo_props;
   logic        clk_i;
   logic        rst_ni;
   int unsigned cycles;
+  logic        done;
   int unsigned fills  [NumDepths];
   int unsigned drains [NumDepths];
   int unsigned flushes[NumDepths];
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+  tb_props_bench #(
+      .Cycles(20000)
+  ) u_bench (
+      .clk_o   (clk_i),
+      .rst_no  (rst_ni),
+      .cycles_o(cycles),
+      .quiet_o (),
+      .done_o  (done)
+  );
 
   for (genvar d = 0; d < NumDepths; d++) begin : g_depth
     logic             flush;
@@ -67,34 +62,17 @@ module tb_fifo_props;
     end
   end
 
+  // Require each corner a few times
   initial begin
-    rst_ni = 1'b0;
-    repeat (3) @(posedge clk_i);
-    rst_ni = 1'b1;
-
-    // Run with one reset in mid-traffic
-    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-      @(posedge clk_i);
-      if (cycle == Cycles / 2) begin
-        $display("reset at cycle %0d", cycle);
-        #2 rst_ni = 1'b0;
-        @(posedge clk_i);
-        #2 rst_ni = 1'b1;
-      end
-      if (cycle % 5000 == 0) $display("cycle %0d", cycle);
-    end
-
-    // Require each corner a few times
+    logic enough;
+    wait (done);
+    enough = 1'b1;
     for (int d = 0; d < NumDepths; d++) begin
       $display("depth %0d: %0d pops when full, %0d pushes when empty, %0d flushes", Depths[d],
                fills[d], drains[d], flushes[d]);
-      if (fills[d] < 10 || drains[d] < 10 || flushes[d] < 10) begin
-        $error("depth %0d: corners not reached", Depths[d]);
-        $fatal(1, "TEST FAILED");
-      end
+      if (fills[d] < 10 || drains[d] < 10 || flushes[d] < 10) enough = 1'b0;
     end
-    $display("TEST PASSED");
-    $finish;
+    u_bench.finish(enough, "corners not reached at every depth");
   end
 
 endmodule

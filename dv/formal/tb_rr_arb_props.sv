@@ -2,29 +2,24 @@
 
 module tb_rr_arb_props;
 
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned WatchdogCycles = 30000;
   localparam int unsigned NumSizes = 2;
   localparam int unsigned Sizes[NumSizes] = '{3, 5};
 
   logic        clk_i;
   logic        rst_ni;
   int unsigned cycles;
+  logic        done;
   int unsigned longest[NumSizes];
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+  tb_props_bench #(
+      .Cycles(20000)
+  ) u_bench (
+      .clk_o   (clk_i),
+      .rst_no  (rst_ni),
+      .cycles_o(cycles),
+      .quiet_o (),
+      .done_o  (done)
+  );
 
   for (genvar n = 0; n < NumSizes; n++) begin : g_size
     localparam int unsigned N = Sizes[n];
@@ -65,33 +60,16 @@ module tb_rr_arb_props;
     end
   end
 
+  // The longest wait must reach its bound
   initial begin
-    rst_ni = 1'b0;
-    repeat (3) @(posedge clk_i);
-    rst_ni = 1'b1;
-
-    // Run with one reset in mid-traffic
-    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-      @(posedge clk_i);
-      if (cycle == Cycles / 2) begin
-        $display("reset at cycle %0d", cycle);
-        #2 rst_ni = 1'b0;
-        @(posedge clk_i);
-        #2 rst_ni = 1'b1;
-      end
-      if (cycle % 5000 == 0) $display("cycle %0d", cycle);
-    end
-
-    // The longest wait must reach its bound
+    logic enough;
+    wait (done);
+    enough = 1'b1;
     for (int n = 0; n < NumSizes; n++) begin
       $display("N %0d: longest wait %0d grants to others", Sizes[n], longest[n]);
-      if (longest[n] != Sizes[n] - 1) begin
-        $error("N %0d: bound of %0d never reached", Sizes[n], Sizes[n] - 1);
-        $fatal(1, "TEST FAILED");
-      end
+      if (longest[n] != Sizes[n] - 1) enough = 1'b0;
     end
-    $display("TEST PASSED");
-    $finish;
+    u_bench.finish(enough, "the longest wait missed its bound at some size");
   end
 
 endmodule

@@ -4,8 +4,6 @@ module tb_sched_props;
 
   import gj_pkg::*;
 
-  localparam int unsigned Cycles = 20000;
-  localparam int unsigned WatchdogCycles = 30000;
   localparam int unsigned MaxWaitBound = 16;
   localparam int unsigned Threads = GjLargeCfg.threads;
   localparam int unsigned ReturnDelay = 6;
@@ -24,6 +22,7 @@ module tb_sched_props;
   logic         [Threads-1:0][         7:0] wait_bound;
 
   int unsigned                              cycles;
+  logic                                     done;
   int unsigned                              issued        [Threads];
   int unsigned                              merged;
   int unsigned                              steered;
@@ -49,19 +48,15 @@ module tb_sched_props;
       .wait_bound_i (wait_bound)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+  tb_props_bench #(
+      .Cycles(20000)
+  ) u_bench (
+      .clk_o   (clk_i),
+      .rst_no  (rst_ni),
+      .cycles_o(cycles),
+      .quiet_o (),
+      .done_o  (done)
+  );
 
   // Build a random legal bundle for one thread
   function automatic void new_bundle(int t);
@@ -137,8 +132,8 @@ module tb_sched_props;
     end
   end
 
+  // Start every thread idle
   initial begin
-    rst_ni = 1'b0;
     for (int t = 0; t < Threads; t++) begin
       share[t]      = t == 0 ? 8'd40 : 8'd0;
       wait_bound[t] = t == Threads - 1 ? 8'(MaxWaitBound) : 8'(t);
@@ -150,37 +145,20 @@ module tb_sched_props;
       ctl_release[t] = 1'b0;
       credit_ret[t]  = '0;
     end
-    repeat (3) @(posedge clk_i);
-    rst_ni = 1'b1;
+  end
 
-    // Run with one reset in mid-traffic
-    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-      @(posedge clk_i);
-      if (cycle == Cycles / 2) begin
-        $display("reset at cycle %0d", cycle);
-        #2 rst_ni = 1'b0;
-        @(posedge clk_i);
-        #2 rst_ni = 1'b1;
-      end
-      if (cycle % 5000 == 0) $display("cycle %0d", cycle);
-    end
-
-    // Require merging, steering and credit stalls
+  // Require merging, steering, credit stalls and issue from every thread
+  initial begin
+    logic enough;
+    wait (done);
     for (int t = 0; t < Threads; t++) $display("thread %0d: %0d bundles", t, issued[t]);
     $display("%0d merged cycles, %0d steered operations, %0d credit stalls, longest wait %0d",
              merged, steered, credit_stalls, longest);
-    if (merged < 100 || steered < 100 || credit_stalls < 100) begin
-      $error("traffic too thin to exercise the properties");
-      $fatal(1, "TEST FAILED");
-    end
+    enough = merged >= 100 && steered >= 100 && credit_stalls >= 100;
     for (int t = 0; t < Threads; t++) begin
-      if (issued[t] < 500) begin
-        $error("thread %0d issued only %0d bundles", t, issued[t]);
-        $fatal(1, "TEST FAILED");
-      end
+      if (issued[t] < 500) enough = 1'b0;
     end
-    $display("TEST PASSED");
-    $finish;
+    u_bench.finish(enough, "traffic too thin to exercise the properties");
   end
 
 endmodule
