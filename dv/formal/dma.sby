@@ -1,20 +1,29 @@
 [tasks]
-write_book prove
-cover cover
+walker prove
+writes prove
+slots prove
+cover
 
 [options]
 prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-write_book: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=2 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
-cover: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Group=0 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
+walker: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Proof=1 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
+writes: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Proof=2 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
+slots: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 -G Proof=3 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
+cover: read_slang -DSYNTHESIS -DFORMAL -G ActiveChannels=2 gj_pkg.sv gj_dma_chan.sv gj_dma_rx.sv gj_dma_tx.sv gj_dma.sv gj_dma_props.sv --top gj_dma_props
 prep -top gj_dma_props
+prove: cutpoint gj_dma_chan/w:local_end gj_dma_chan/w:cur_sys_q gj_dma_chan/w:row_sys_q gj_dma_chan/w:cur_local_q gj_dma_chan/w:row_local_q
+prove: cutpoint gj_dma_rx/w:merge_mask gj_dma_rx/w:spill_mask
+prove: cutpoint gj_dma_tx/w:full_o
+prove: opt_clean
 
 [files]
 rtl/gj_pkg.sv

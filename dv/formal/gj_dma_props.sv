@@ -5,12 +5,37 @@
 // Data paths and events are not checked, and the model views serve the testbench.
 /* verilator lint_off UNUSEDSIGNAL */
 
+// Assert a fact in its own layer and assume it in the later ones
+// The proof checks facts on the current cycle's values, so that induction needs one step less.
+// A layer can be split into parts. A task that proves one part assumes the layer's other
+// facts only on the previous cycle, which keeps the step sound: together the parts show
+// that all facts of one cycle imply all facts of the next.
+`ifdef FORMAL
+`define GJ_DMA_PART(layer, part, fact) \
+  if (Proof == 0 || (Proof == (layer) && (Part == 0 || Part == (part)))) begin \
+    always_comb if (rst_ni) assert (fact); \
+  end else if (Proof == (layer)) begin \
+    logic held_q; \
+    always_ff @(posedge clk_i) held_q <= !rst_ni || (fact); \
+    always_comb assume (held_q); \
+  end else if (Proof > (layer)) begin \
+    always_comb if (rst_ni) assume (fact); \
+  end
+`else
+`define GJ_DMA_PART(layer, part, fact) \
+  if (Proof == 0 || Proof == (layer)) begin \
+    assert property (@(posedge clk_i) !rst_ni || (fact)); \
+  end
+`endif
+`define GJ_DMA_FACT(layer, fact) `GJ_DMA_PART(layer, 1, fact)
+
 module gj_dma_props
   import gj_pkg::*;
 #(
     parameter int unsigned ActiveChannels = 2,
     parameter int unsigned DataBits = 256,
-    parameter int unsigned Group = 0,
+    parameter int unsigned Proof = 0,
+    parameter int unsigned Part = 0,
     localparam gj_cfg_t Cfg = '{
         threads: 2,
         vec_bits: DataBits,
@@ -44,13 +69,21 @@ module gj_dma_props
   localparam int unsigned ChanBits = $clog2(DmaChannels);
   localparam int unsigned TotalBits = 8;
   localparam int unsigned MaxAfterStop = 2;
+  localparam int unsigned Slots = DmaMaxReads;
+  localparam int unsigned SlotBits = $clog2(Slots);
 
-  // Property groups, proved in separate tasks because one prover run on all of them is slow
-  localparam int unsigned GroupLimits = 1;
-  localparam int unsigned GroupWriteBook = 2;
-  localparam int unsigned GroupReadBook = 3;
-  localparam int unsigned GroupIdle = 4;
-  localparam int unsigned GroupStop = 5;
+  // Fact layers, proved in order with the earlier layers assumed (Proof 0 checks all)
+  localparam int unsigned LayerWalker = 1;
+  localparam int unsigned LayerWrites = 2;
+  localparam int unsigned LayerSlots = 3;
+  localparam int unsigned LayerReads = 4;
+  localparam int unsigned LayerLimits = 5;
+  localparam int unsigned LayerChannels = 6;
+
+  // Channel states in the channel's own encoding
+  localparam logic [2:0] StateLimit = 3'd2;
+  localparam logic [2:0] StateRun = 3'd3;
+  localparam logic [2:0] StateDrain = 3'd4;
 
   // AXI channels at the width of this proof
   typedef struct packed {
@@ -189,34 +222,77 @@ module gj_dma_props
   assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.b_valid ||
       writes_q[axi_rsp_i.b.id] != '0);
 
-  logic [DmaChannels-1:0] busy;
-  logic [DmaChannels-1:0] stop_events;
-  logic [DmaChannels-1:0] stopped_q;
+  // Number every read slot in its channel's issue order, and count the pops per channel, so
+  // that a slot's place in its list is its number less the channel's pops
+  logic                               pop;
+  logic [ChanBits-1:0]                pop_chan;
+  logic [Slots-1:0]                   slot_busy;
+  logic [Slots-1:0][SlotBits-1:0]     slot_next;
+  logic [DmaChannels-1:0][SlotBits:0] list_count;
+  logic [TotalBits-1:0]               listed_total;
+  logic [TotalBits-1:0]               slots_held;
+  logic [Slots-1:0][ChanBits-1:0]     slot_channel_q;
+  logic [Slots-1:0][SlotBits-1:0]     slot_order_q;
+  logic [DmaChannels-1:0][SlotBits-1:0] head_order_q;
+
+  assign pop         = u_dut.u_rx.beat_advance && u_dut.u_rx.beat_end;
+  assign pop_chan    = u_dut.u_rx.beat_id_q;
+  assign slot_busy   = u_dut.u_rx.slot_busy_q;
+  assign slot_next   = u_dut.u_rx.slot_next_q;
+  assign list_count  = u_dut.u_rx.list_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_order_q <= '0;
+    else if (pop) head_order_q[pop_chan] <= head_order_q[pop_chan] + 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.ar_take) begin
+      slot_channel_q[u_dut.u_rx.free_slot] <= u_dut.ar_pick;
+      slot_order_q[u_dut.u_rx.free_slot]   <= head_order_q[u_dut.ar_pick] +
+                                               SlotBits'(list_count[u_dut.ar_pick]);
+    end
+  end
+
+  always_comb begin
+    listed_total = '0;
+    slots_held   = '0;
+    for (int c = 0; c < DmaChannels; c++) listed_total += TotalBits'(list_count[c]);
+    for (int s = 0; s < Slots; s++) slots_held += TotalBits'(slot_busy[s]);
+  end
+
+  logic [DmaChannels-1:0]      busy;
+  logic [DmaChannels-1:0]      stop_events;
+  logic [DmaChannels-1:0]      stopped_q;
   logic [DmaChannels-1:0][1:0] after_stop_q;
 
   for (genvar c = 0; c < DmaChannels; c++) begin : g_chan
-    logic ar_here;
-    logic aw_here;
-    logic ar_wait;
-    logic aw_wait;
-    logic r_here;
-    logic b_here;
-    logic beat_held;
-    logic stop_event;
-    logic [ReadBits-1:0] read_book;
-    logic [WriteBits-1:0] write_book;
+    logic                 ar_here;
+    logic                 aw_here;
+    logic                 ar_wait;
+    logic                 aw_wait;
+    logic                 r_here;
+    logic                 b_here;
+    logic                 beat_held;
+    logic                 stop_event;
+    logic [ReadBits:0]    read_book;
+    logic [WriteBits:0]   write_book;
+    logic                 write_retired;
+    logic                 read_retired;
+    logic                 nothing_left;
+    logic                 stop_kept;
 
-    assign ar_here    = ar_fire && axi_req.ar.id == ChanBits'(c);
-    assign aw_here    = aw_fire && axi_req.aw.id == ChanBits'(c);
-    assign ar_wait    = axi_req.ar_valid && axi_req.ar.id == ChanBits'(c);
-    assign aw_wait    = axi_req.aw_valid && axi_req.aw.id == ChanBits'(c);
-    assign r_here     = r_end && axi_rsp_i.r.id == ChanBits'(c);
-    assign b_here     = b_fire && axi_rsp_i.b.id == ChanBits'(c);
-    assign busy[c]    = u_dut.chan_busy[c];
+    assign ar_here = ar_fire && axi_req.ar.id == ChanBits'(c);
+    assign aw_here = aw_fire && axi_req.aw.id == ChanBits'(c);
+    assign ar_wait = axi_req.ar_valid && axi_req.ar.id == ChanBits'(c);
+    assign aw_wait = axi_req.aw_valid && axi_req.aw.id == ChanBits'(c);
+    assign r_here  = r_end && axi_rsp_i.r.id == ChanBits'(c);
+    assign b_here  = b_fire && axi_rsp_i.b.id == ChanBits'(c);
+    assign busy[c] = u_dut.chan_busy[c];
 
     // A last beat taken but not yet retired by the DMA
-    assign beat_held  = u_dut.u_rx.beat_valid_q && u_dut.u_rx.beat_last_q &&
-                        u_dut.u_rx.beat_id_q == ChanBits'(c);
+    assign beat_held = u_dut.u_rx.beat_valid_q && u_dut.u_rx.beat_last_q &&
+                       u_dut.u_rx.beat_id_q == ChanBits'(c);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -226,24 +302,6 @@ module gj_dma_props
         reads_q[c]  <= reads_q[c] + ReadBits'(ar_here) - ReadBits'(r_here);
         writes_q[c] <= writes_q[c] + WriteBits'(aw_here) - WriteBits'(b_here);
       end
-    end
-
-    // The channel's own books against the ports
-    assign read_book  = reads_q[c] + ReadBits'(ar_wait) + ReadBits'(beat_held);
-    assign write_book = writes_q[c] + WriteBits'(aw_wait);
-
-    // Check the channels that carry traffic
-    if (c < ActiveChannels && (Group == 0 || Group == GroupWriteBook)) begin : g_write_book
-      assert property (@(posedge clk_i) !rst_ni || u_dut.chan_writes_q[c] == write_book);
-    end
-    if (c < ActiveChannels && (Group == 0 || Group == GroupReadBook)) begin : g_read_book
-      assert property (@(posedge clk_i) !rst_ni || u_dut.u_rx.list_count_q[c] == read_book);
-    end
-
-    // An idle channel has nothing in flight
-    if (c < ActiveChannels && (Group == 0 || Group == GroupIdle)) begin : g_idle
-      assert property (@(posedge clk_i) !rst_ni || busy[c] ||
-          (reads_q[c] == '0 && writes_q[c] == '0 && !ar_wait && !aw_wait && !beat_held));
     end
 
     // Count bursts handed over after an error response or an abort
@@ -266,14 +324,29 @@ module gj_dma_props
       end
     end
 
-    if (c < ActiveChannels && (Group == 0 || Group == GroupStop)) begin : g_stop
-      assert property (@(posedge clk_i) !rst_ni || after_stop_q[c] <= 2'(MaxAfterStop));
-    end
+    // Every burst retires exactly once, as the channel's own books show against the ports
+    // The sums carry one bit more than the counts, so that a wrapped count cannot match.
+    assign read_book     = (ReadBits + 1)'(reads_q[c]) + (ReadBits + 1)'(ar_wait) +
+                           (ReadBits + 1)'(beat_held);
+    assign write_book    = (WriteBits + 1)'(writes_q[c]) + (WriteBits + 1)'(aw_wait);
+    assign write_retired = (WriteBits + 1)'(u_dut.chan_writes_q[c]) == write_book;
+    assign read_retired  = (ReadBits + 1)'(list_count[c]) == read_book;
+
+    // An idle channel has nothing in flight
+    assign nothing_left = busy[c] ||
+        (reads_q[c] == '0 && writes_q[c] == '0 && !ar_wait && !aw_wait && !beat_held);
+
+    // At most two bursts accepted after a stop
+    assign stop_kept = after_stop_q[c] <= 2'(MaxAfterStop);
+
+    `GJ_DMA_FACT(LayerWrites, write_retired)
+    `GJ_DMA_FACT(LayerReads, read_retired)
+    `GJ_DMA_FACT(LayerChannels, nothing_left)
+    `GJ_DMA_FACT(LayerChannels, stop_kept)
 
 `ifdef GJ_SVA
-    assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.chan_writes_q[c] == write_book);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_dut.u_rx.list_count_q[c] == read_book);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_retired);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) read_retired);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !busy[c] |-> reads_q[c] == '0 && writes_q[c] == '0 && !ar_wait && !aw_wait && !beat_held);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -282,9 +355,138 @@ module gj_dma_props
   end
 
   // Bursts in flight within the specification's limits
-  if (Group == 0 || Group == GroupLimits) begin : g_limits
-    assert property (@(posedge clk_i) !rst_ni || reads_total <= TotalBits'(DmaMaxReads));
-    assert property (@(posedge clk_i) !rst_ni || writes_total <= TotalBits'(DmaMaxWrites));
+  logic reads_limited;
+  logic writes_limited;
+  logic writes_summed;
+  logic [TotalBits-1:0] chan_writes_total;
+
+  always_comb begin
+    chan_writes_total = '0;
+    for (int c = 0; c < DmaChannels; c++) chan_writes_total += TotalBits'(u_dut.chan_writes_q[c]);
+  end
+
+  assign reads_limited  = reads_total <= TotalBits'(DmaMaxReads);
+  assign writes_limited = writes_total <= TotalBits'(DmaMaxWrites);
+  assign writes_summed  = chan_writes_total == TotalBits'(u_dut.writes_q) &&
+                          TotalBits'(u_dut.writes_q) <= TotalBits'(DmaMaxWrites);
+
+  `GJ_DMA_FACT(LayerLimits, reads_limited)
+  `GJ_DMA_FACT(LayerWrites, writes_limited)
+  `GJ_DMA_FACT(LayerWrites, writes_summed)
+
+`ifdef GJ_SVA
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reads_limited && writes_limited);
+`endif
+
+  // Invariants that let induction close
+  // Every busy slot holds a one-beat burst, sits at a place below its list's length and,
+  // unless it is the tail, links to the slot one place further.
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic [ChanBits-1:0] channel;
+    logic [SlotBits:0]   place;
+    logic [SlotBits-1:0] next;
+    logic                one_beat;
+    logic                place_held;
+    logic                linked;
+
+    assign channel    = slot_channel_q[s];
+    assign place      = (SlotBits + 1)'(SlotBits'(slot_order_q[s] - head_order_q[channel]));
+    assign next       = slot_next[s];
+    assign one_beat   = !slot_busy[s] || u_dut.u_rx.slot_len_q[s] == '0;
+    assign place_held = !slot_busy[s] || place < list_count[channel];
+    assign linked     = slot_busy[s] && place + 1'b1 < list_count[channel];
+
+    `GJ_DMA_FACT(LayerSlots, one_beat)
+    `GJ_DMA_FACT(LayerReads, place_held)
+
+    // Check each possible successor on its own, which the solver handles far faster than a
+    // lookup through the next pointer.
+    for (genvar t = 0; t < Slots; t++) begin : g_other
+      logic next_held;
+      logic apart;
+
+      assign next_held = !linked || next != SlotBits'(t) ||
+          (slot_busy[t] && slot_channel_q[t] == channel &&
+           slot_order_q[t] == slot_order_q[s] + 1'b1);
+      assign apart = t <= s || !slot_busy[s] || !slot_busy[t] || slot_channel_q[t] != channel ||
+                     slot_order_q[t] != slot_order_q[s];
+
+      `GJ_DMA_PART(LayerReads, s < Slots / 2 ? 2 : 3, next_held)
+      `GJ_DMA_FACT(LayerReads, apart)
+    end
+  end
+
+  // The beat stage holds only last beats, and nothing in the cycle after reset
+  logic beat_sane;
+
+  assign beat_sane = !u_dut.u_rx.beat_valid_q || (u_dut.u_rx.beat_last_q && u_dut.enable_q);
+
+  `GJ_DMA_FACT(LayerSlots, beat_sane)
+
+  // Every listed burst holds a slot
+  logic slots_listed;
+
+  assign slots_listed = listed_total == slots_held;
+
+  `GJ_DMA_FACT(LayerReads, slots_listed)
+
+  // Each list's head and tail, the channel's walker, its direction and its stop window
+  for (genvar c = 0; c < DmaChannels; c++) begin : g_chan_fact
+    logic [SlotBits-1:0] head;
+    logic [SlotBits-1:0] tail;
+    logic [2:0]          state;
+    logic [15:0]         row_len;
+    logic [15:0]         row_left;
+    logic [2:0]          stop_load;
+    logic                list_sane;
+    logic                walker_sane;
+    logic                active;
+    logic                quiet;
+    logic                direction_kept;
+    logic                stop_window;
+
+    assign head = u_dut.u_rx.list_head_q[c];
+    assign tail = u_dut.u_rx.list_tail_q[c];
+    assign list_sane = u_dut.u_rx.beat_index_q[c] == '0 && (list_count[c] == '0 ||
+        (c < ActiveChannels &&
+         slot_busy[head] && slot_channel_q[head] == ChanBits'(c) &&
+         slot_order_q[head] == head_order_q[c] &&
+         slot_busy[tail] && slot_channel_q[tail] == ChanBits'(c) &&
+         slot_order_q[tail] == head_order_q[c] + SlotBits'(list_count[c] - 1'b1)));
+
+    // The walker offers one-beat bursts of at least one byte
+    assign state    = u_dut.g_chan[c].u_chan.state_q;
+    assign row_len  = u_dut.g_chan[c].u_chan.row_len_q;
+    assign row_left = u_dut.g_chan[c].u_chan.row_left_q;
+    assign walker_sane = state <= StateDrain &&
+        (!busy[c] || u_dut.g_chan[c].u_chan.max_len_q == '0) &&
+        (!u_dut.offer_valid[c] ||
+         (u_dut.offer_len[c] == '0 && (state == StateRun || state == StateDrain))) &&
+        (state != StateLimit || row_left == row_len) &&
+        (state != StateRun || (row_len != '0 && row_left != '0));
+    assign active = c < ActiveChannels || !busy[c];
+
+    // A channel before its run holds no slot, no write count and no offer
+    assign quiet = state >= StateRun ||
+        (list_count[c] == '0 && u_dut.chan_writes_q[c] == '0 && !u_dut.offer_valid[c]);
+
+    // A burst waiting on AR or AW belongs to a channel of that direction
+    assign direction_kept = !(g_chan[c].ar_wait && u_dut.chan_out[c]) &&
+                            !(g_chan[c].aw_wait && !u_dut.chan_out[c]);
+
+    // After a stop the bursts accepted, waiting or offered stay within the limit
+    assign stop_load = 3'(after_stop_q[c]) + 3'(g_chan[c].ar_wait) + 3'(g_chan[c].aw_wait) +
+                       3'(u_dut.offer_valid[c]);
+    assign stop_window = (stopped_q[c] || after_stop_q[c] == '0) &&
+        (!stopped_q[c] || !busy[c] ||
+         (u_dut.g_chan[c].u_chan.stop && stop_load <= 3'(MaxAfterStop)));
+
+    `GJ_DMA_FACT(LayerWalker, walker_sane)
+    `GJ_DMA_FACT(LayerWalker, active)
+    `GJ_DMA_FACT(LayerReads, list_sane)
+    `GJ_DMA_FACT(LayerChannels, quiet)
+    `GJ_DMA_FACT(LayerChannels, direction_kept)
+    `GJ_DMA_FACT(LayerChannels, stop_window)
   end
 
   // Corners the proof must reach
@@ -293,9 +495,7 @@ module gj_dma_props
   cover property (@(posedge clk_i) rst_ni && stopped_q[0] && writes_q[0] != '0);
   cover property (@(posedge clk_i) rst_ni && stopped_q[1] && reads_q[1] != '0);
 
-`ifdef GJ_SVA
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reads_total <= TotalBits'(DmaMaxReads) && writes_total <= TotalBits'(DmaMaxWrites));
-`endif
-
 endmodule
+
+`undef GJ_DMA_FACT
+`undef GJ_DMA_PART
