@@ -397,7 +397,7 @@ module gj_dma_props
     assign linked     = slot_busy[s] && place + 1'b1 < list_count[channel];
 
     `GJ_DMA_FACT(LayerSlots, one_beat)
-    `GJ_DMA_FACT(LayerReads, place_held)
+    `GJ_DMA_PART(LayerReads, 4, place_held)
 
     // Check each possible successor on its own, which the solver handles far faster than a
     // lookup through the next pointer.
@@ -412,7 +412,7 @@ module gj_dma_props
                      slot_order_q[t] != slot_order_q[s];
 
       `GJ_DMA_PART(LayerReads, s < Slots / 2 ? 2 : 3, next_held)
-      `GJ_DMA_FACT(LayerReads, apart)
+      `GJ_DMA_PART(LayerReads, 4, apart)
     end
   end
 
