@@ -763,12 +763,17 @@ accepts only immediate assertions and clocked ``assert property`` statements
 of one expression. Every property is therefore written as one expression
 with reset folded in (``!rst_ni || ...``), and history that a concurrent
 property would express with ``$past`` is kept in registers of the wrapper.
+The DMA wrapper states its facts as immediate assertions in the proof, so
+that they are checked on the current cycle and induction over one cycle
+needs a depth of 1. In the simulator the same facts are clocked assertions.
 
 Each wrapper also states its properties as concurrent SVA under the
 ``GJ_SVA`` define. A testbench per wrapper drives random legal traffic with
 a reset in mid-traffic, runs both forms and the wrapper's assumptions as
 assertions in the simulator, and fails unless the corners that the
-properties speak about were reached. These tests are listed in
+properties speak about were reached. Clock, reset, the mid-run reset, the
+watchdog and the pass or fail ending come from one shared bench module
+(``dv/formal/tb_props_bench.sv``). These tests are listed in
 ``dv/tests/signoff.list`` (FIFO, arbiter, scheduler) and
 ``dv/tests/formal_sva.list`` (control unit, scoreboard, DMA) and run with
 ``make test``.
@@ -788,17 +793,69 @@ Jobs
              host on APB as a further requester
    dec_sb    ``gj_dec_sb``, 2 registers (one load target, one abc pdr    unbounded
              accumulator), up to 6 writes in flight to each
-   dma       ``gj_dma`` in the small build, 2 active channels abc pdr    unbounded
-             of the 8, single-beat bursts, properties on the
-             2 active channels
+   dma       ``gj_dma`` in the small build, 2 active channels smtbmc     unbounded
+             of the 8, single-beat bursts, all 16 read slots  bitwuzla
+             and 8 write bursts
    ========= ================================================ ========== =========
 
-The DMA properties are proved one group per task, because one prover run on
-all of them is slow. Only the write-book group has closed so far. The other
-four groups (``limits``, ``read_book``, ``idle``, ``stop``) are in the job
-``dma_open``, which ``make formal`` does not run, because they did not
-finish within 50 minutes (see Results). Their concurrent forms pass in the
-simulation test ``formal_dma_sva``.
+DMA proof
+~~~~~~~~~
+
+The DMA properties are not inductive on their own, so the wrapper adds
+facts that hold in every reachable state and proves them with the
+properties, by induction over one cycle (k-induction of depth 1). The facts
+fall into layers. Each layer is proved in a task of its own with the facts
+of the earlier layers assumed, so no task assumes what it helps to prove.
+
+.. table:: DMA fact layers
+
+   ========= ================================================================
+   Task      Facts
+   ========= ================================================================
+   walker    every channel is in a defined state, a busy channel has MAX_LEN
+             0, an offered burst is one beat long and comes from a channel in
+             RUN or DRAIN, a channel in LIMIT holds its row length as the row
+             remainder, a channel in RUN has a nonzero row length and
+             remainder, and channels 2 to 7 stay idle
+   writes    the write book and the 8-write limit, and the channels' write
+             counts sum to the engine's own count, which never exceeds 8
+   slots     a busy read slot holds a one-beat burst, and the inbound beat
+             stage holds only last beats and is empty in the cycle after
+             reset
+   read_*    the read slot lists (below) and the read book, in four parts
+   limits    the 16-read limit
+   channels  the idle rule and the stop rule, a channel before RUN holds no
+             slot, write count or offer, an address waiting on AR or AW
+             belongs to a channel of that direction, and after a stop the
+             bursts accepted, waiting and offered add up to at most two
+   ========= ================================================================
+
+The read slots form one linked list per channel inside ``gj_dma_rx``. The
+wrapper numbers every slot in its channel's issue order and counts each
+channel's retired bursts, so a busy slot's place in its list is its number
+less that count. The read layer states that every busy slot sits at a
+place below its list's length, that no two busy slots of one channel share a
+number, that each list's head and tail are busy slots of that channel at the
+first and last places, that every other busy slot links to a busy slot one
+place further, that the lists together hold exactly the busy slots, and
+that the per-channel beat index is 0.
+
+One induction step over the whole read layer did not finish in runs of 13
+minutes under the machine's load, so the layer is proved in four parts:
+``read_books`` (read book, heads, tails and the slot total),
+``read_links_low`` and ``read_links_high`` (the links of slots 0 to 7 and 8
+to 15) and ``read_places`` (places and distinct numbers). A part assumes the other
+facts of its layer only on the previous cycle, so together the parts still
+show that all facts of one cycle imply all facts of the next, and the base
+case is the reset state.
+
+The proof tasks replace parts of the design that the properties do not
+depend on with free values (cut points): the walker's address registers
+(``cur_sys_q``, ``row_sys_q``, ``cur_local_q``, ``row_local_q``), the
+descriptor extent check (``local_end``), the inbound merge masks
+(``merge_mask``, ``spill_mask``) and the outbound data path's full flag
+(``full_o``). A cut point only adds behaviour, so a property proven with it
+holds for the design. The cover task reads the design without cut points.
 
 Every job also has a cover task (smtbmc with yices; 12 cycles for ``fifo``
 and ``rr_arb``, 16 for ``sched``, ``dec_sb`` and ``dma``, 20 for ``ctrl``)
@@ -809,8 +866,7 @@ pass only because the assumptions exclude all traffic.
 Properties
 ~~~~~~~~~~
 
-Every property below is proven except those of ``dma_open``, which are
-stated and checked in simulation but not yet proven.
+Every property below is proven.
 
 .. table:: Properties of the formal jobs
 
@@ -861,20 +917,20 @@ stated and checked in simulation but not yet proven.
              a destination is unresolved or waiting on a replay
    dec_sb    writes to one register land in issue order and never two in one
              cycle, replayed loads included
-   dma_open  read bursts in flight never exceed 16 and write bursts never
+   dma       read bursts in flight never exceed 16 and write bursts never
              exceed 8, counted from the AXI handshakes
    dma       each channel's own count of outstanding write bursts
              (``chan_writes_q``) equals the bursts issued on AW less the B
              responses taken, counting a burst from the cycle its address is
              presented, so every write burst is retired by exactly one
              response
-   dma_open  the same for read bursts (``list_count_q`` of the inbound
+   dma       the same for read bursts (``list_count_q`` of the inbound
              slots against AR and the last R beats), counting a read until
              its beat leaves the inbound beat stage
-   dma_open  a channel that is not busy has no burst in flight, so an error or
+   dma       a channel that is not busy has no burst in flight, so an error or
              an abort ends the transfer only after its outstanding bursts
              return
-   dma_open  at most two bursts of a channel are accepted on AR or AW after an
+   dma       at most two bursts of a channel are accepted on AR or AW after an
              R or B error response or an abort write to it
    ========= ==================================================================
 
@@ -912,7 +968,8 @@ The assumptions are the interface rules of each module and nothing else.
   CTRL write sets MAX_LEN to 0, so every burst is one beat, R beats carry
   RLAST, and R and B responses come only for an ID with a burst
   outstanding. Ready signals, response timing and IDs, error responses and
-  the bank grants are free.
+  the bank grants are free. The proof tasks also leave the cut points of
+  the DMA proof section free.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -928,11 +985,16 @@ What the proofs leave out
   as landing, as the RTL counts them, so the no-needless-stall direction
   holds relative to that choice.
 * ``dma``: bursts are one beat, so the inbound beat counting of longer
-  bursts and the outbound data path are not covered, and six of the eight
-  channels stay idle. The 16-read and 8-write limits are reached in the
+  bursts is not covered, and six of the eight channels stay idle. Two
+  channels are the fewest at which two lists share the 16 read slots, which
+  is where a stale tail pointer of an empty list could link a slot of the
+  other channel. The slots and the 8 write bursts stay at full size, because
+  the limits are the specification's figures. The walker's addressing, the
+  descriptor extent check, the inbound merge and the outbound data path are
+  cut points, so the proofs say nothing about addresses, data or the
+  configuration error. The 16-read and 8-write limits are reached in the
   simulation test, not in the cover task, whose depth of 16 cycles reaches
-  4 reads and 2 writes in flight. The limits, the read book, the idle rule and the
-  stop rule are proven only once ``dma_open`` closes.
+  4 reads and 2 writes in flight.
 * The load-store unit has no proof. Its pipelined RTL was committed on its
   own branch during this work, and its proofs (same-thread order, entries
   and lines granted exactly once, credits summing to 16 per thread, the
@@ -955,9 +1017,17 @@ repository to show that the new properties can fail. None is kept.
    the pending landing cycle                     landing order), the proof was not run
    ``gj_ctrl``: an arrival stays when its thread ``ctrl`` small fails at step 17, and
    leaves the sleep                              ``formal_ctrl_sva`` fails
-   ``gj_dma``: a channel counts as idle with     ``formal_dma_sva`` fails (idle rule), the
-   write bursts outstanding                      proof was not run
+   ``gj_dma``: a channel counts as idle with     ``dma`` channels fails in its induction
+   write bursts outstanding                      step, and ``formal_dma_sva`` fails (idle
+                                                 rule)
+   ``gj_dma_rx``: a new slot is linked behind    ``dma`` read_links_high fails in its
+   the stale tail of an empty list               induction step, and ``formal_dma_sva``
+                                                 fails (slot link)
    ============================================= ============================================
+
+A failed induction step of depth 1 does not show that the fault is reached
+from reset, only that the facts no longer carry over one cycle. The
+simulation test shows for both DMA faults that a real trace breaks them.
 
 Planted faults in copies of the scheduler (a pair allowed three operations,
 urgency one cycle late) and of the FIFO (a read pointer that wraps early)
@@ -994,7 +1064,8 @@ whole run on 8 cores was not measured.
    ========= ============================= ====== ===========================
 
 The four ``dma_open`` tasks were run with a limit of 3,000 seconds under
-the same load and all four ran out of time, so they are undecided.
+the same load and all four ran out of time, so they were undecided. The
+layered DMA proof below replaced them.
 
 These runs were made before later changes to the control unit and the DMA
 (debug register access, address requests taken only into an empty
@@ -1006,6 +1077,40 @@ small_cover and ``dma`` cover passed in 42 and 84 seconds. The scheduler
 also changed. Its ``large`` and ``small`` tasks passed again in 703 and 105
 seconds, and its simulation test ``formal_sched_sva`` passes.
 
+The DMA job was then rebuilt as the layered proof described above. Its ten
+tasks were run through ``dv/formal/run.sh --one``, five at a time, while the
+machine's 8 cores carried a load average of 50 to 65 from other work, with
+the limit of 1,800 seconds per task. All ten passed. The process time is
+the CPU time that SymbiYosys reports for the task and its solvers, and says
+more than the wall-clock time under that load.
+
+.. table:: Results of the DMA tasks
+
+   ================== ====== ============== ================
+   Task               Result Wall clock (s) Process time (s)
+   ================== ====== ============== ================
+   walker             PASS   86             9
+   writes             PASS   123            13
+   slots              PASS   88             10
+   read_books         PASS   461            52
+   read_links_low     PASS   636            73
+   read_links_high    PASS   615            71
+   read_places        PASS   672            82
+   limits             PASS   98             13
+   channels           PASS   147            19
+   cover              PASS   222            44
+   ================== ====== ============== ================
+
+The nine proof tasks and the cover task take 386 seconds of process time
+together. The former ``write_book`` task took 35 seconds of CPU time when it
+was run once more before the rebuild, and the former cover task was not
+measured again. Spread over 8 jobs beside the scheduler's large task, the
+longest of ``make formal``, the difference is an estimated 45 seconds or
+less for the whole run, inside the 2 minutes that the DMA may add. This is
+an estimate from process times. ``make formal`` as a whole was not run
+again, because no other job changed and the loaded machine would not have
+given a figure for an idle one.
+
 Read error stop
 ~~~~~~~~~~~~~~~
 
@@ -1014,4 +1119,4 @@ bursts after a read error response, and more while the bank grant was held
 back, because the error was reported only when the beat left the inbound
 beat stage. The DMA now reports a read error when the beat is accepted. The
 stop property counts read errors, and ``formal_dma_sva`` passes with them.
-Its proof is part of ``dma_open`` and is still undecided.
+The stop property is now proven by the ``channels`` task.
