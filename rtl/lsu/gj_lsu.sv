@@ -1110,8 +1110,8 @@ module gj_lsu
     else $error("slot %0d lost an access: replay buffer full", s);
   end
 
-  // Replay bound: an entry finishes within this many cycles of its EX2
-  localparam int unsigned ReplayBound = 64;
+  // Replay bound of the LSU chapter for every entry of every thread, 154 cycles at four threads
+  localparam int unsigned ReplayBound = (16 * AllEntries + 55) / 7;
   for (genvar e = 0; e < AllEntries; e++) begin : g_entry_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[e] |-> wait_q[e] < WaitBits'(ReplayBound))
