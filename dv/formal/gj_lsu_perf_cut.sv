@@ -1,0 +1,24 @@
+// Empty replay counters for the load-store proofs
+
+// The counters need eight entries or more, and no property reads them.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module gj_lsu_perf
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t     Cfg      = GjLargeCfg,
+    parameter int unsigned WaitBits = 16
+) (
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                                                    perf_clear_i,
+    input  logic         [              NumBanks-1:0]               conflict_i,
+    input  logic         [                       1:0]               alloc_i,
+    input  logic         [Cfg.threads*MemCredits-1:0]               replay_done_i,
+    input  logic         [Cfg.threads*MemCredits-1:0][WaitBits-1:0] wait_i,
+    output gj_lsu_perf_t                                            perf_o
+);
+
+  assign perf_o = '0;
+
+endmodule

@@ -1,0 +1,654 @@
+// Load-store unit properties
+
+// The prover takes one expression per property, so reset is sampled as data here.
+/* verilator lint_off SYNCASYNCNET */
+// Data paths, faults and counters are not checked.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module gj_lsu_check
+  import gj_pkg::*;
+#(
+    parameter gj_cfg_t Cfg = GjLargeCfg,
+    parameter int unsigned Group = 0,
+    localparam int unsigned Threads = Cfg.threads,
+    localparam int unsigned Entries = MemCredits,
+    localparam int unsigned AllEntries = Threads * Entries,
+    localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned VecBytes = Cfg.vec_bits / 8,
+    localparam int unsigned OffBits = $clog2(VecBytes)
+) (
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input gj_mreq_t [           1:0]                             mreq_i,
+    input logic     [   Threads-1:0]                             kill_i,
+    input logic     [   Threads-1:0][                       3:0] credit_ret_i,
+    input logic     [AllEntries-1:0]                             valid_i,
+    input logic     [AllEntries-1:0]                             store_i,
+    input logic     [AllEntries-1:0]                             vector_i,
+    input logic     [AllEntries-1:0][                       1:0] size_i,
+    input logic     [AllEntries-1:0][              LineBits-1:0] line_i,
+    input logic     [AllEntries-1:0][               OffBits-1:0] off_i,
+    input logic     [AllEntries-1:0]                             pend0_i,
+    input logic     [AllEntries-1:0]                             pend1_i,
+    input logic     [AllEntries-1:0][            AllEntries-1:0] older_i,
+    input logic     [AllEntries-1:0][               Entries-1:0] deps_i,
+    input logic     [  NumBanks-1:0]                             forced_i,
+    input logic     [           1:0]                             alloc_i,
+    input logic     [           1:0][             EntryBits-1:0] alloc_entry_i,
+    input logic     [AllEntries-1:0]                             free_now_i,
+    input logic     [AllEntries-1:0]                             replay_done_i,
+    input logic     [AllEntries-1:0]                             use0_i,
+    input logic     [AllEntries-1:0]                             use1_i,
+    input logic     [  NumBanks-1:0]                             use_bank_i,
+    input logic     [  NumBanks-1:0][             EntryBits-1:0] pick_entry_i,
+    input logic     [  NumBanks-1:0]                             pick_line1_i,
+    input logic     [           1:0]                             new_use0_i,
+    input logic     [           1:0]                             new_use1_i,
+    input logic     [           1:0]                             new_done_i,
+    input logic     [           1:0]                             fwd_i,
+    input logic     [           1:0]                             lane_only_i
+);
+
+  // The bound that the LSU chapter derives for T threads of C credits
+  localparam int unsigned ReplayBound = (16 * AllEntries + 55) / 7;
+  localparam int unsigned CreditBits = $clog2(Entries + 1) + 1;
+  localparam int unsigned WaitBits = $clog2(ReplayBound + 1) + 1;
+
+  typedef logic [VecBytes-1:0] mask_t;
+  typedef logic [LineBits-1:0] line_t;
+
+  // Lines and byte masks of an access, as the bank sees them
+  typedef struct packed {
+    line_t line0;
+    line_t line1;
+    logic  two;
+    mask_t mask0;
+    mask_t mask1;
+  } bytes_t;
+
+  function automatic bytes_t bytes_of(input line_t line, input logic [OffBits-1:0] off,
+                                      input logic vector, input logic [1:0] size);
+    bytes_t result;
+    logic [2*VecBytes-1:0] window;
+    if (vector) begin
+      window = {{VecBytes{1'b0}}, {VecBytes{1'b1}}} << off;
+    end else begin
+      window = (2*VecBytes)'(size == 2'd0 ? 4'b0001 : size == 2'd1 ? 4'b0011 : 4'b1111) << off;
+      window[2*VecBytes-1:VecBytes] = '0;
+    end
+    result.line0 = line;
+    result.line1 = line + 1'b1;
+    result.two   = window[2*VecBytes-1:VecBytes] != '0;
+    result.mask0 = window[VecBytes-1:0];
+    result.mask1 = window[2*VecBytes-1:VecBytes];
+    return result;
+  endfunction
+
+  function automatic int unsigned thread_of(input int unsigned entry);
+    return entry / Entries;
+  endfunction
+
+  // Decode the entries and the new accesses
+  bytes_t [AllEntries-1:0] entry_bytes;
+  bytes_t [           1:0] new_bytes;
+  logic   [           1:0] new_live;
+  logic                    pair;
+  logic                    elder;
+
+  always_comb begin
+    for (int e = 0; e < AllEntries; e++) begin
+      entry_bytes[e] = bytes_of(line_i[e], off_i[e], vector_i[e], size_i[e]);
+    end
+    for (int s = 0; s < 2; s++) begin
+      new_bytes[s] = bytes_of(mreq_i[s].addr[OffBits+:LineBits], mreq_i[s].addr[OffBits-1:0],
+                              mreq_i[s].vector, mreq_i[s].size);
+      new_live[s] = mreq_i[s].valid && mreq_i[s].exec && !kill_i[mreq_i[s].thread];
+    end
+    pair  = mreq_i[0].valid && mreq_i[0].exec && mreq_i[1].valid && mreq_i[1].exec
+            && mreq_i[0].thread == mreq_i[1].thread;
+    elder = mreq_i[0].enc_m1;
+  end
+
+  // Ghost books: credits, live entries, lines left, program order and waits
+  logic [   Threads-1:0][CreditBits-1:0] free_q;
+  logic [AllEntries-1:0]                 live_q;
+  logic [AllEntries-1:0]                 open_q;
+  logic [AllEntries-1:0]                 todo0_q;
+  logic [AllEntries-1:0]                 todo1_q;
+  logic [AllEntries-1:0][AllEntries-1:0] before_q;
+  logic [AllEntries-1:0][  WaitBits-1:0] wait_q;
+
+  logic [   Threads-1:0][CreditBits-1:0] arrivals;
+  logic [   Threads-1:0][CreditBits-1:0] held;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      arrivals[t] = '0;
+      held[t] = '0;
+      for (int s = 0; s < 2; s++) begin
+        if (mreq_i[s].valid && 32'(mreq_i[s].thread) == t) arrivals[t] += 1'b1;
+      end
+      for (int i = 0; i < Entries; i++) held[t] += CreditBits'(valid_i[t*Entries+i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < Threads; t++) free_q[t] <= CreditBits'(Entries);
+      live_q   <= '0;
+      open_q   <= '0;
+      todo0_q  <= '0;
+      todo1_q  <= '0;
+      before_q <= '0;
+      wait_q   <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        free_q[t] <= free_q[t] - arrivals[t] + CreditBits'(credit_ret_i[t]);
+      end
+
+      // Retire lines, finished accesses and freed entries
+      for (int e = 0; e < AllEntries; e++) begin
+        if (use0_i[e]) todo0_q[e] <= 1'b0;
+        if (use1_i[e]) todo1_q[e] <= 1'b0;
+        if (replay_done_i[e]) open_q[e] <= 1'b0;
+        if (free_now_i[e]) live_q[e] <= 1'b0;
+        if (open_q[e] && !replay_done_i[e] && wait_q[e] != '1) wait_q[e] <= wait_q[e] + 1'b1;
+      end
+
+      // Record each new entry behind every live one
+      for (int s = 0; s < 2; s++) begin
+        if (alloc_i[s]) begin
+          live_q[alloc_entry_i[s]]  <= 1'b1;
+          open_q[alloc_entry_i[s]]  <= 1'b1;
+          todo0_q[alloc_entry_i[s]] <= !lane_only_i[s] && !new_use0_i[s];
+          todo1_q[alloc_entry_i[s]] <= !lane_only_i[s] && new_bytes[s].two && !new_use1_i[s];
+          wait_q[alloc_entry_i[s]]  <= '0;
+          for (int o = 0; o < AllEntries; o++) begin
+            before_q[alloc_entry_i[s]][o] <= live_q[o] && !free_now_i[o];
+            before_q[o][alloc_entry_i[s]] <= 1'b0;
+          end
+        end
+      end
+
+      // Same cycle: the bundle's encoded M0 is older, else physical M0
+      if (alloc_i[0] && alloc_i[1]) begin
+        if (pair && elder) before_q[alloc_entry_i[0]][alloc_entry_i[1]] <= 1'b1;
+        else before_q[alloc_entry_i[1]][alloc_entry_i[0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Credits: free credits and held entries make up each thread's credits
+  logic [Threads-1:0] credit_ok;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) credit_ok[t] = free_q[t] + held[t] == CreditBits'(Entries);
+  end
+
+  // Ownership: an entry is taken only when free and freed only once, after its lines
+  logic alloc_ok;
+  logic free_ok;
+  logic done_ok;
+  logic books_ok;
+
+  always_comb begin
+    alloc_ok = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      if (alloc_i[s] && (live_q[alloc_entry_i[s]]
+          || thread_of(32'(alloc_entry_i[s])) != 32'(mreq_i[s].thread))) begin
+        alloc_ok = 1'b0;
+      end
+    end
+    if (alloc_i[0] && alloc_i[1] && alloc_entry_i[0] == alloc_entry_i[1]) alloc_ok = 1'b0;
+
+    free_ok = 1'b1;
+    done_ok = 1'b1;
+    books_ok = valid_i == live_q;
+    for (int e = 0; e < AllEntries; e++) begin
+      logic lines_left;
+      lines_left = (todo0_q[e] && !use0_i[e]) || (todo1_q[e] && !use1_i[e]);
+      if (free_now_i[e] && (!live_q[e] || lines_left || (open_q[e] && !replay_done_i[e]))) begin
+        free_ok = 1'b0;
+      end
+      if (replay_done_i[e] && (!live_q[e] || !open_q[e] || lines_left)) done_ok = 1'b0;
+      if (live_q[e] && (pend0_i[e] != todo0_q[e] || pend1_i[e] != todo1_q[e])) books_ok = 1'b0;
+      for (int o = 0; o < AllEntries; o++) begin
+        if (live_q[e] && live_q[o] && older_i[e][o] != before_q[e][o]) books_ok = 1'b0;
+      end
+    end
+  end
+
+  // Lines: each line of an access reaches its bank exactly once
+  logic line_ok;
+
+  always_comb begin
+    line_ok = 1'b1;
+    for (int e = 0; e < AllEntries; e++) begin
+      if ((use0_i[e] && !(live_q[e] && todo0_q[e])) || (use1_i[e] && !(live_q[e] && todo1_q[e]))) begin
+        line_ok = 1'b0;
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int c = b + 1; c < NumBanks; c++) begin
+        if (use_bank_i[b] && use_bank_i[c] && pick_entry_i[b] == pick_entry_i[c]
+            && pick_line1_i[b] == pick_line1_i[c]) begin
+          line_ok = 1'b0;
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (new_done_i[s] && !fwd_i[s]
+          && !(new_use0_i[s] && (!new_bytes[s].two || new_use1_i[s]))) begin
+        line_ok = 1'b0;
+      end
+      if (!new_bytes[s].two && new_use1_i[s]) line_ok = 1'b0;
+    end
+  end
+
+  // Order: no line of an access is performed while an older access of its thread
+  // still has a conflicting line to do
+  function automatic logic blocks(input bytes_t older, input logic older_store, input logic left0,
+                                  input logic left1, input line_t line, input mask_t mask,
+                                  input logic store);
+    return (store || older_store)
+        && ((left0 && older.line0 == line && |(older.mask0 & mask))
+         || (left1 && older.two && older.line1 == line && |(older.mask1 & mask)));
+  endfunction
+
+  logic order_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+
+    // Replayed lines against older entries
+    for (int b = 0; b < NumBanks; b++) begin
+      int unsigned e;
+      line_t       line;
+      mask_t       mask;
+      e = 32'(pick_entry_i[b]);
+      line = pick_line1_i[b] ? entry_bytes[e].line1 : entry_bytes[e].line0;
+      mask = pick_line1_i[b] ? entry_bytes[e].mask1 : entry_bytes[e].mask0;
+      if (use_bank_i[b]) begin
+        for (int o = 0; o < AllEntries; o++) begin
+          if (before_q[e][o] && live_q[o] && thread_of(o) == thread_of(e)
+              && blocks(entry_bytes[o], store_i[o], todo0_q[o], todo1_q[o], line, mask,
+                        store_i[e])) begin
+            order_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // New lines against the thread's entries and the older slot of the bundle
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        logic  used;
+        line_t line;
+        mask_t mask;
+        used = (k == 0 ? new_use0_i[s] : new_use1_i[s]) && new_live[s];
+        line = k == 0 ? new_bytes[s].line0 : new_bytes[s].line1;
+        mask = k == 0 ? new_bytes[s].mask0 : new_bytes[s].mask1;
+        if (used) begin
+          for (int o = 0; o < AllEntries; o++) begin
+            if (live_q[o] && thread_of(o) == 32'(mreq_i[s].thread)
+                && blocks(entry_bytes[o], store_i[o], todo0_q[o], todo1_q[o], line, mask,
+                          mreq_i[s].store)) begin
+              order_ok = 1'b0;
+            end
+          end
+          if (pair && s != int'(elder)
+              && blocks(new_bytes[elder], mreq_i[elder].store,
+                        !fwd_i[elder] && !new_use0_i[elder],
+                        !fwd_i[elder] && !new_use1_i[elder], line, mask, mreq_i[s].store)) begin
+            order_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Progress: every entry finishes within the bound after its EX2
+  logic bound_ok;
+
+  always_comb begin
+    bound_ok = 1'b1;
+    for (int e = 0; e < AllEntries; e++) begin
+      if (open_q[e] && wait_q[e] >= WaitBits'(ReplayBound)) bound_ok = 1'b0;
+    end
+  end
+
+  // An entry with lines left waits for every older conflicting entry of its thread that has lines left
+  function automatic logic spans_meet(input bytes_t a, input bytes_t b);
+    return (a.line0 == b.line0 && |(a.mask0 & b.mask0))
+        || (b.two && a.line0 == b.line1 && |(a.mask0 & b.mask1))
+        || (a.two && a.line1 == b.line0 && |(a.mask1 & b.mask0))
+        || (a.two && b.two && a.line1 == b.line1 && |(a.mask1 & b.mask1));
+  endfunction
+
+  logic deps_ok;
+
+  always_comb begin
+    deps_ok = 1'b1;
+    for (int e = 0; e < AllEntries; e++) begin
+      for (int i = 0; i < Entries; i++) begin
+        int unsigned o;
+        o = thread_of(e) * Entries + i;
+        if (live_q[e] && live_q[o] && before_q[e][o] && (todo0_q[e] || todo1_q[e])
+            && (todo0_q[o] || todo1_q[o]) && (store_i[e] || store_i[o])
+            && spans_meet(entry_bytes[e], entry_bytes[o]) && !deps_i[e][i]) begin
+          deps_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The oldest open entry finishes in every cycle in which no agent takes a bank it needs.
+  // The one exception is the cycle after its EX2 when a killed access came beside it, because
+  // the killed access's pick can hold the bank for that cycle.
+  localparam int unsigned BankBits = $clog2(NumBanks);
+
+  logic [AllEntries-1:0] fresh_q;
+  logic                  kill_seen_q;
+  logic                  progress_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q     <= '0;
+      kill_seen_q <= 1'b0;
+    end else begin
+      for (int e = 0; e < AllEntries; e++) begin
+        fresh_q[e] <= (alloc_i[0] && 32'(alloc_entry_i[0]) == e)
+                      || (alloc_i[1] && 32'(alloc_entry_i[1]) == e);
+      end
+      kill_seen_q <= 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (mreq_i[s].valid && mreq_i[s].exec && kill_i[mreq_i[s].thread]) kill_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    progress_ok = 1'b1;
+    for (int e = 0; e < AllEntries; e++) begin
+      logic oldest;
+      logic taken;
+      oldest = open_q[e] && !(|(before_q[e] & open_q));
+      taken = (todo0_q[e] && forced_i[entry_bytes[e].line0[BankBits-1:0]])
+           || (todo1_q[e] && forced_i[entry_bytes[e].line1[BankBits-1:0]])
+           || (fresh_q[e] && kill_seen_q);
+      if (oldest && !taken && !replay_done_i[e]) progress_ok = 1'b0;
+    end
+  end
+
+`ifdef FORMAL
+  // Property groups, proved in separate tasks because one prover run on all of them is slow
+  localparam int unsigned GroupBooks = 1;
+  localparam int unsigned GroupOrder = 2;
+  localparam int unsigned GroupBound = 3;
+  localparam int unsigned GroupDeps = 4;
+
+  logic books_all;
+
+  always_comb begin
+    books_all = &credit_ok && alloc_ok && free_ok && done_ok && books_ok && line_ok;
+  end
+
+  // Later groups assume what earlier ones prove: books first, then the waits, then the rest
+  if (Group == 0 || Group == GroupBooks) begin : g_books
+    for (genvar t = 0; t < Threads; t++) begin : g_credit
+      credits: assert property (@(posedge clk_i) !rst_ni || credit_ok[t]);
+    end
+    alloc_once: assert property (@(posedge clk_i) !rst_ni || alloc_ok);
+    free_once: assert property (@(posedge clk_i) !rst_ni || free_ok);
+    done_once: assert property (@(posedge clk_i) !rst_ni || done_ok);
+    books: assert property (@(posedge clk_i) !rst_ni || books_ok);
+    line_once: assert property (@(posedge clk_i) !rst_ni || line_ok);
+  end else begin : g_books_held
+    assume property (@(posedge clk_i) !rst_ni || books_all);
+  end
+  if (Group == 0 || Group == GroupDeps) begin : g_deps
+    waits_recorded: assert property (@(posedge clk_i) !rst_ni || deps_ok);
+  end else if (Group == GroupOrder) begin : g_deps_held
+    assume property (@(posedge clk_i) !rst_ni || deps_ok);
+  end
+  if (Group == 0 || Group == GroupOrder) begin : g_order
+    program_order: assert property (@(posedge clk_i) !rst_ni || order_ok);
+  end
+  if (Group == 0 || Group == GroupBound) begin : g_bound
+    oldest_progress: assert property (@(posedge clk_i) !rst_ni || progress_ok);
+    replay_bound: assert property (@(posedge clk_i) !rst_ni || bound_ok);
+  end
+`else
+  for (genvar t = 0; t < Threads; t++) begin : g_credit
+    credits: assert property (@(posedge clk_i) disable iff (!rst_ni) credit_ok[t])
+    else $error("thread %0d: %0d free credits and %0d entries", t, free_q[t], held[t]);
+  end
+  alloc_once: assert property (@(posedge clk_i) disable iff (!rst_ni) |alloc_i |-> alloc_ok)
+  else $error("an entry was taken while live");
+  free_once: assert property (@(posedge clk_i) disable iff (!rst_ni) |free_now_i |-> free_ok)
+  else $error("an entry was freed twice or before its lines");
+  done_once: assert property (@(posedge clk_i) disable iff (!rst_ni) |replay_done_i |-> done_ok)
+  else $error("an entry finished twice or with lines left");
+  books: assert property (@(posedge clk_i) disable iff (!rst_ni) books_ok)
+  else $error("entry state differs from the allocation and grant history");
+  line_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |{use0_i, use1_i, new_done_i} |-> line_ok)
+  else $error("a line was performed twice or left out");
+  waits_recorded: assert property (@(posedge clk_i) disable iff (!rst_ni) deps_ok)
+  else $error("an entry does not wait for an older conflicting entry");
+  program_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |{use_bank_i, new_use0_i, new_use1_i} |-> order_ok)
+  else $error("a line was performed ahead of an older conflicting access");
+  oldest_progress: assert property (@(posedge clk_i) disable iff (!rst_ni) |open_q |-> progress_ok)
+  else $error("the oldest open entry did not finish in a cycle free of agents");
+  replay_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) |open_q |-> bound_ok)
+  else $error("an entry waited %0d cycles or more", ReplayBound);
+
+  // Count what the properties saw, so that a run without replays shows
+  int unsigned entries_taken;
+  int unsigned replay_lines;
+  int unsigned order_waits;
+  int unsigned longest_wait;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      entries_taken <= entries_taken + 32'($countones(alloc_i));
+      replay_lines  <= replay_lines + 32'($countones(use_bank_i));
+      for (int e = 0; e < AllEntries; e++) begin
+        if (open_q[e] && 32'(wait_q[e]) + 1 > longest_wait) longest_wait <= 32'(wait_q[e]) + 1;
+        if (live_q[e] && deps_i[e] != '0) order_waits <= order_waits + 1;
+      end
+    end
+  end
+
+  final begin
+    $display("lsu properties: %0d entries, %0d replayed lines, %0d entry cycles behind an older entry",
+             entries_taken, replay_lines, order_waits);
+    $display("lsu properties: longest wait %0d cycles against the bound of %0d", longest_wait,
+             ReplayBound);
+  end
+`endif
+
+endmodule
+
+// Formal harness: the LSU at the proof's sizes with free inputs
+module gj_lsu_props
+  import gj_pkg::*;
+#(
+    parameter int unsigned DataBits = 32,
+    parameter int unsigned Group = 0,
+    localparam gj_cfg_t Cfg = '{
+        threads: 2,
+        vec_bits: DataBits,
+        dmem_bytes: NumBanks * BankLines * DataBits / 8,
+        axi_data_bits: DataBits
+    }
+) (
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input gj_mreq_t     [        1:0]                          mreq_i,
+    input logic         [        1:0][          DataBits-1:0]  mreq_data_i,
+    input logic         [Cfg.threads-1:0]                      kill_i,
+    input gj_region_t   [Cfg.threads-1:0][        NumRegions-1:0] regions_i,
+    input gj_bank_req_t                                        dma_wr_req_i,
+    input logic         [DataBits/8-1:0]                       dma_wr_mask_i,
+    input logic         [  DataBits-1:0]                       dma_wr_data_i,
+    input gj_bank_req_t                                        dma_rd_req_i,
+    input gj_bank_req_t                                        host_req_i,
+    input logic         [DataBits/8-1:0]                       host_mask_i,
+    input logic         [  DataBits-1:0]                       host_wdata_i
+);
+
+  localparam int unsigned Threads = Cfg.threads;
+
+  gj_mfault_t   [          1:0]                mfault;
+  gj_mdest_t    [          1:0]                mloss;
+  gj_mdest_t    [ReturnLanes-1:0]              mland;
+  gj_lane_t     [ReturnLanes-1:0]              lane;
+  logic         [ReturnLanes-1:0][DataBits-1:0] lane_data;
+  logic         [    Threads-1:0][        3:0] credit_ret;
+  logic         [    Threads-1:0]              replay_empty;
+  logic                                        dma_wr_gnt;
+  logic                                        dma_rd_gnt;
+  logic                                        dma_rd_valid;
+  logic         [   DataBits-1:0]              dma_rd_data;
+  logic                                        host_gnt;
+  logic                                        host_rvalid;
+  logic         [   DataBits-1:0]              host_rdata;
+  gj_lsu_perf_t                                perf;
+
+  gj_lsu #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mreq_i        (mreq_i),
+      .mreq_data_i   (mreq_data_i),
+      .kill_i        (kill_i),
+      .regions_i     (regions_i),
+      .mfault_o      (mfault),
+      .mloss_o       (mloss),
+      .mland_o       (mland),
+      .lane_o        (lane),
+      .lane_data_o   (lane_data),
+      .credit_ret_o  (credit_ret),
+      .replay_empty_o(replay_empty),
+      .dma_wr_req_i  (dma_wr_req_i),
+      .dma_wr_mask_i (dma_wr_mask_i),
+      .dma_wr_data_i (dma_wr_data_i),
+      .dma_wr_gnt_o  (dma_wr_gnt),
+      .dma_rd_req_i  (dma_rd_req_i),
+      .dma_rd_gnt_o  (dma_rd_gnt),
+      .dma_rd_valid_o(dma_rd_valid),
+      .dma_rd_data_o (dma_rd_data),
+      .host_req_i    (host_req_i),
+      .host_mask_i   (host_mask_i),
+      .host_wdata_i  (host_wdata_i),
+      .host_gnt_o    (host_gnt),
+      .host_rvalid_o (host_rvalid),
+      .host_rdata_o  (host_rdata),
+      .perf_clear_i  (1'b0),
+      .perf_o        (perf)
+  );
+
+  gj_lsu_check #(
+      .Cfg  (Cfg),
+      .Group(Group)
+  ) u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mreq_i       (mreq_i),
+      .kill_i       (kill_i),
+      .credit_ret_i (credit_ret),
+      .valid_i      (u_dut.valid_q),
+      .store_i      (u_dut.store_q),
+      .vector_i     (u_dut.vector_q),
+      .size_i       (u_dut.size_q),
+      .line_i       (u_dut.line_q),
+      .off_i        (u_dut.off_q),
+      .pend0_i      (u_dut.pend0_q),
+      .pend1_i      (u_dut.pend1_q),
+      .older_i      (u_dut.older_q),
+      .deps_i       (u_dut.deps_q),
+      .forced_i     (u_dut.forced_bank),
+      .alloc_i      (u_dut.alloc),
+      .alloc_entry_i(u_dut.alloc_entry),
+      .free_now_i   (u_dut.free_now),
+      .replay_done_i(u_dut.replay_done),
+      .use0_i       (u_dut.use0),
+      .use1_i       (u_dut.use1),
+      .use_bank_i   (u_dut.use_bank),
+      .pick_entry_i (u_dut.pick_entry_q),
+      .pick_line1_i (u_dut.pick_line1_q),
+      .new_use0_i   (u_dut.new_use0),
+      .new_use1_i   (u_dut.new_use1),
+      .new_done_i   (u_dut.new_done),
+      .fwd_i        (u_dut.fwd),
+      .lane_only_i  (u_dut.lane_only)
+  );
+
+`ifdef FORMAL
+  logic init_q = 1'b1;
+
+  // Start in reset
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  always_comb if (init_q) assume (!rst_ni);
+`endif
+
+  // Requests come from the build's threads, and only with a free credit each
+  logic [Threads-1:0] credits_held;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      credits_held[t] = u_check.arrivals[t] <= u_check.free_q[t];
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    assume property (@(posedge clk_i) !mreq_i[s].valid || 32'(mreq_i[s].thread) < Threads);
+  end
+  assume property (@(posedge clk_i) !rst_ni || &credits_held);
+
+  // A losing DMA stream or host holds its request
+  logic                wr_wait_q;
+  logic                rd_wait_q;
+  logic                host_wait_q;
+  logic [LineBits-1:0] wr_line_q;
+  logic [LineBits-1:0] rd_line_q;
+  logic [LineBits-1:0] host_line_q;
+  logic                host_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_wait_q   <= 1'b0;
+      rd_wait_q   <= 1'b0;
+      host_wait_q <= 1'b0;
+    end else begin
+      wr_wait_q   <= dma_wr_req_i.valid && !dma_wr_gnt;
+      rd_wait_q   <= dma_rd_req_i.valid && !dma_rd_gnt;
+      host_wait_q <= host_req_i.valid && !host_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wr_line_q    <= dma_wr_req_i.line;
+    rd_line_q    <= dma_rd_req_i.line;
+    host_line_q  <= host_req_i.line;
+    host_write_q <= host_req_i.write;
+  end
+
+  assume property (@(posedge clk_i) !wr_wait_q ||
+      (dma_wr_req_i.valid && dma_wr_req_i.line == wr_line_q));
+  assume property (@(posedge clk_i) !rd_wait_q ||
+      (dma_rd_req_i.valid && dma_rd_req_i.line == rd_line_q));
+  assume property (@(posedge clk_i) !host_wait_q ||
+      (host_req_i.valid && host_req_i.line == host_line_q && host_req_i.write == host_write_q));
+
+  // Corners the proof must reach
+  cover property (@(posedge clk_i) rst_ni && &u_dut.valid_q);
+  cover property (@(posedge clk_i) rst_ni && |(u_dut.pick_live & u_dut.forced_bank));
+  cover property (@(posedge clk_i) rst_ni && |u_dut.replay_done && |u_dut.alloc);
+  cover property (@(posedge clk_i) rst_ni && u_dut.hold_live && |u_dut.use_bank);
+  cover property (@(posedge clk_i) rst_ni && u_check.open_q[0] && u_check.wait_q[0] >= 8);
+
+endmodule

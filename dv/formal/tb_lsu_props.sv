@@ -1,0 +1,36 @@
+// Load-store unit properties in simulation
+
+bind gj_lsu gj_lsu_check #(
+    .Cfg(Cfg)
+) u_lsu_check (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .mreq_i       (mreq_i),
+    .kill_i       (kill_i),
+    .credit_ret_i (credit_ret_o),
+    .valid_i      (valid_q),
+    .store_i      (store_q),
+    .vector_i     (vector_q),
+    .size_i       (size_q),
+    .line_i       (line_q),
+    .off_i        (off_q),
+    .pend0_i      (pend0_q),
+    .pend1_i      (pend1_q),
+    .older_i      (older_q),
+    .deps_i       (deps_q),
+    .forced_i     (forced_bank),
+    .alloc_i      (alloc),
+    .alloc_entry_i(alloc_entry),
+    .free_now_i   (free_now),
+    .replay_done_i(replay_done),
+    .use0_i       (use0),
+    .use1_i       (use1),
+    .use_bank_i   (use_bank),
+    .pick_entry_i (pick_entry_q),
+    .pick_line1_i (pick_line1_q),
+    .new_use0_i   (new_use0),
+    .new_use1_i   (new_use1),
+    .new_done_i   (new_done),
+    .fwd_i        (fwd),
+    .lane_only_i  (lane_only)
+);
