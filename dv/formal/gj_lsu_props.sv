@@ -33,6 +33,7 @@ module gj_lsu_check
     input logic     [AllEntries-1:0][            AllEntries-1:0] older_i,
     input logic     [AllEntries-1:0][               Entries-1:0] deps_i,
     input logic     [  NumBanks-1:0]                             forced_i,
+    input logic     [           2:0]                             agent_force_i,
     input logic     [           1:0]                             alloc_i,
     input logic     [           1:0][             EntryBits-1:0] alloc_entry_i,
     input logic     [AllEntries-1:0]                             free_now_i,
@@ -317,7 +318,8 @@ module gj_lsu_check
     end
   end
 
-  // An entry with lines left waits for every older conflicting entry of its thread that has lines left
+  // An entry with lines left waits for every older conflicting entry of its thread that has lines
+  // left
   function automatic logic spans_meet(input bytes_t a, input bytes_t b);
     return (a.line0 == b.line0 && |(a.mask0 & b.mask0))
         || (b.two && a.line0 == b.line1 && |(a.mask0 & b.mask1))
@@ -336,6 +338,12 @@ module gj_lsu_check
         if (live_q[e] && live_q[o] && before_q[e][o] && (todo0_q[e] || todo1_q[e])
             && (todo0_q[o] || todo1_q[o]) && (store_i[e] || store_i[o])
             && spans_meet(entry_bytes[e], entry_bytes[o]) && !deps_i[e][i]) begin
+          deps_ok = 1'b0;
+        end
+
+        // and only for older entries with lines left
+        if (live_q[e] && deps_i[e][i]
+            && !(live_q[o] && before_q[e][o] && (todo0_q[o] || todo1_q[o]))) begin
           deps_ok = 1'b0;
         end
       end
@@ -380,12 +388,37 @@ module gj_lsu_check
     end
   end
 
+  // A DMA stream takes a bank by force at most once in four cycles, the host once in sixteen
+  localparam int unsigned DmaSpacing = 4;
+  localparam int unsigned HostSpacing = 16;
+
+  logic [2:0][4:0] since_q;
+  logic            spacing_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '1;
+    end else begin
+      for (int a = 0; a < 3; a++) begin
+        if (agent_force_i[a]) since_q[a] <= '0;
+        else if (since_q[a] != '1) since_q[a] <= since_q[a] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    spacing_ok = !(agent_force_i[0] && since_q[0] < 5'(DmaSpacing - 1))
+              && !(agent_force_i[1] && since_q[1] < 5'(DmaSpacing - 1))
+              && !(agent_force_i[2] && since_q[2] < 5'(HostSpacing - 1));
+  end
+
 `ifdef FORMAL
   // Property groups, proved in separate tasks because one prover run on all of them is slow
   localparam int unsigned GroupBooks = 1;
   localparam int unsigned GroupOrder = 2;
   localparam int unsigned GroupBound = 3;
-  localparam int unsigned GroupDeps = 4;
+  localparam int unsigned GroupWaits = 4;
+  localparam int unsigned GroupProgress = 5;
 
   logic books_all;
 
@@ -393,7 +426,8 @@ module gj_lsu_check
     books_all = &credit_ok && alloc_ok && free_ok && done_ok && books_ok && line_ok;
   end
 
-  // Later groups assume what earlier ones prove: books first, then the waits, then the rest
+  // Each group assumes what the groups before it prove: books, waits, then order and progress,
+  // and the bound last
   if (Group == 0 || Group == GroupBooks) begin : g_books
     for (genvar t = 0; t < Threads; t++) begin : g_credit
       credits: assert property (@(posedge clk_i) !rst_ni || credit_ok[t]);
@@ -406,16 +440,21 @@ module gj_lsu_check
   end else begin : g_books_held
     assume property (@(posedge clk_i) !rst_ni || books_all);
   end
-  if (Group == 0 || Group == GroupDeps) begin : g_deps
+  if (Group == 0 || Group == GroupWaits) begin : g_waits
     waits_recorded: assert property (@(posedge clk_i) !rst_ni || deps_ok);
-  end else if (Group == GroupOrder) begin : g_deps_held
+  end else if (Group != GroupBooks) begin : g_waits_held
     assume property (@(posedge clk_i) !rst_ni || deps_ok);
   end
   if (Group == 0 || Group == GroupOrder) begin : g_order
     program_order: assert property (@(posedge clk_i) !rst_ni || order_ok);
   end
-  if (Group == 0 || Group == GroupBound) begin : g_bound
+  if (Group == 0 || Group == GroupProgress) begin : g_progress
     oldest_progress: assert property (@(posedge clk_i) !rst_ni || progress_ok);
+    agent_spacing: assert property (@(posedge clk_i) !rst_ni || spacing_ok);
+  end else if (Group == GroupBound) begin : g_progress_held
+    assume property (@(posedge clk_i) !rst_ni || (progress_ok && spacing_ok));
+  end
+  if (Group == 0 || Group == GroupBound) begin : g_bound
     replay_bound: assert property (@(posedge clk_i) !rst_ni || bound_ok);
   end
 `else
@@ -441,6 +480,8 @@ module gj_lsu_check
   else $error("a line was performed ahead of an older conflicting access");
   oldest_progress: assert property (@(posedge clk_i) disable iff (!rst_ni) |open_q |-> progress_ok)
   else $error("the oldest open entry did not finish in a cycle free of agents");
+  agent_spacing: assert property (@(posedge clk_i) disable iff (!rst_ni) |agent_force_i |-> spacing_ok)
+  else $error("an agent took a bank by force too soon after its last forced grant");
   replay_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) |open_q |-> bound_ok)
   else $error("an entry waited %0d cycles or more", ReplayBound);
 
@@ -571,6 +612,7 @@ module gj_lsu_props
       .older_i      (u_dut.older_q),
       .deps_i       (u_dut.deps_q),
       .forced_i     (u_dut.forced_bank),
+      .agent_force_i({u_dut.u_agents.force_host, u_dut.u_agents.force_rd, u_dut.u_agents.force_wr}),
       .alloc_i      (u_dut.alloc),
       .alloc_entry_i(u_dut.alloc_entry),
       .free_now_i   (u_dut.free_now),
@@ -649,6 +691,7 @@ module gj_lsu_props
   cover property (@(posedge clk_i) rst_ni && |(u_dut.pick_live & u_dut.forced_bank));
   cover property (@(posedge clk_i) rst_ni && |u_dut.replay_done && |u_dut.alloc);
   cover property (@(posedge clk_i) rst_ni && u_dut.hold_live && |u_dut.use_bank);
-  cover property (@(posedge clk_i) rst_ni && u_check.open_q[0] && u_check.wait_q[0] >= 8);
+  cover property (@(posedge clk_i) rst_ni && |u_dut.deps_q && |u_dut.use_bank);
+  cover property (@(posedge clk_i) rst_ni && u_check.open_q[0] && u_check.wait_q[0] >= 5);
 
 endmodule

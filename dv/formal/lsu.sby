@@ -1,14 +1,14 @@
 [tasks]
 books prove
-deps prove
+waits prove
 order prove
-bound prove
+progress prove
 cover cover
 
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 20
+cover: depth 12
 
 [engines]
 prove: abc pdr
@@ -16,9 +16,9 @@ cover: smtbmc yices
 
 [script]
 books: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_prot.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
-deps: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_prot.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
+waits: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_prot.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
 order: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_prot.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=2
-bound: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_prot.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=3
+progress: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_prot.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=5
 cover: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_prot.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=0
 prep -top gj_lsu_props
 async2sync

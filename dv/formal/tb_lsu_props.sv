@@ -19,6 +19,7 @@ bind gj_lsu gj_lsu_check #(
     .older_i      (older_q),
     .deps_i       (deps_q),
     .forced_i     (forced_bank),
+    .agent_force_i({u_agents.force_host, u_agents.force_rd, u_agents.force_wr}),
     .alloc_i      (alloc),
     .alloc_entry_i(alloc_entry),
     .free_now_i   (free_now),
