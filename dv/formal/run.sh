@@ -3,7 +3,7 @@
 set -uo pipefail
 
 build_dir=${1:-build/formal}
-jobs=(dma sched ctrl dec_sb fifo rr_arb)
+jobs=(dma sched ctrl dec_sb lsu fifo rr_arb)
 task_timeout=${GJ_FORMAL_TIMEOUT:-1800}
 parallel=${GJ_FORMAL_JOBS:-$(nproc)}
 
@@ -36,6 +36,13 @@ fi
 
 rm -rf "$build_dir"
 mkdir -p "$build_dir"
+
+# Check that the load-store proof's package still follows the shared one
+dv/formal/lsu_pkg.sh rtl/gj_pkg.sv "$build_dir/gj_pkg_lsu.sv" >/dev/null || exit 1
+if ! cmp -s "$build_dir/gj_pkg_lsu.sv" dv/formal/gj_pkg_lsu.sv; then
+  echo "FAIL  dv/formal/gj_pkg_lsu.sv is out of date, run dv/formal/lsu_pkg.sh"
+  exit 1
+fi
 
 # List every task of every job, the slowest jobs first
 pairs=()
