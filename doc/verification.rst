@@ -771,7 +771,9 @@ assertions in the simulator, and fails unless the corners that the
 properties speak about were reached. These tests are listed in
 ``dv/tests/signoff.list`` (FIFO, arbiter, scheduler) and
 ``dv/tests/formal_sva.list`` (control unit, scoreboard, DMA) and run with
-``make test``.
+``make test``. The load-store unit's properties are bound to the unit in its
+own testbench instead (``dv/tests/formal_lsu.list``, see Load-store unit
+proofs).
 
 Jobs
 ~~~~
@@ -791,6 +793,8 @@ Jobs
    dma       ``gj_dma`` in the small build, 2 active channels abc pdr    unbounded
              of the 8, single-beat bursts, properties on the
              2 active channels
+   lsu       ``gj_lsu``, 2 threads of 2 credits, 2 banks of   abc pdr    unbounded
+             2 lines, 2 return lanes, 32-bit data
    ========= ================================================ ========== =========
 
 The DMA properties are proved one group per task, because one prover run on
@@ -933,10 +937,97 @@ What the proofs leave out
   simulation test, not in the cover task, whose depth of 16 cycles reaches
   4 reads and 2 writes in flight. The limits, the read book, the idle rule and the
   stop rule are proven only once ``dma_open`` closes.
-* The load-store unit has no proof. Its pipelined RTL was committed on its
-  own branch during this work, and its proofs (same-thread order, entries
-  and lines granted exactly once, credits summing to 16 per thread, the
-  replay bound) were not written.
+* ``lsu``: see Load-store unit proofs.
+
+Load-store unit proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The job ``lsu`` proves the load-store unit at the smallest sizes at which
+its requests collide. The unit's sizes are package constants, so the job
+reads a copy of the shared package that ``dv/formal/lsu_pkg.sh`` writes to
+``dv/formal/gj_pkg_lsu.sv``, with two banks of two lines, one replay and one
+holding entry per thread (two credits) and two return lanes. The unit is
+built with two threads and 32-bit data, and ``run.sh`` fails when the
+committed copy no longer matches the generator's output. The replay
+counters are replaced by an empty module of the same ports
+(``dv/formal/gj_lsu_perf_cut.sv``), because they need eight entries or more
+and no property reads them.
+
+The properties are stated in ``gj_lsu_check``. It keeps books of its own
+from the unit's allocation, grant and free events: a free-credit count per
+thread, a live and an unfinished flag per entry, the lines each entry has
+left, the order in which entries were taken and each entry's wait. An entry
+finishes at the grant of its last line, or at its lane claim when it waits
+only for a lane. Each group below is proved in a task of its own, and each
+task assumes the groups above it, which are proved without that assumption.
+
+.. table:: Properties of the ``lsu`` job
+
+   ========= ==================================================================
+   Task      Property
+   ========= ==================================================================
+   books     for every thread, free credits and held entries add up to the
+             thread's credits (2 here, 16 at full size), with the free
+             credits counted from the requests and ``credit_ret_o``
+   books     an entry is taken only while free and only from its own
+             thread's entries, and two entries taken in one cycle differ
+   books     an entry is freed only while live, after its last line, and a
+             load entry only after it has finished
+   books     an entry finishes only once, with no line left
+   books     each line of an access reaches its bank exactly once: a replay
+             grant only for a line still to do, never two banks for one line,
+             and every line of a new access that completes in EX2
+   books     the entries' pending flags and age matrix equal the books
+   waits     an entry with lines left waits for every older entry of its
+             thread that has lines left, overlaps it and makes a store pair
+             with it, and waits for no other entry
+   order     no line of an access reaches its bank while an older access of
+             its thread, held in an entry or on the other slot of its bundle,
+             still has a line to do that overlaps it, when one of the two is
+             a store
+   progress  the oldest unfinished entry finishes in every cycle unless a
+             DMA stream or the host at its starvation bound takes a bank it
+             needs, or, in the cycle after its EX2, a killed access of
+             another thread from the same cycle holds the bank's pick
+   progress  each DMA stream takes a bank by force at most once in any four
+             cycles, and the host at most once in any 16
+   bound     every entry finishes within 17 cycles of its EX2, the LSU
+             chapter's formula for 4 entries
+   ========= ==================================================================
+
+The progress facts, the entry count that the credits give and the
+allocation order are the steps on which the LSU chapter's replay bound
+rests.
+
+The assumptions are that the proof starts in reset, that requests come from
+threads 0 and 1, that no thread sends more requests than it has free
+credits, and that a DMA stream or the host that loses a bank holds its
+request, line and direction until granted. Addresses, sizes, kinds, slots,
+guards, kills, protection regions, data and the agents' requests are
+otherwise free, and ``rst_ni`` is free after the first cycle.
+
+The proofs leave out the following.
+
+* Data. Loaded values, forwarded store data, merges and lane data are
+  checked by the LSU testbench's program-order memory model, not here. A
+  forwarded load is taken to have no line, so the choice of its source store
+  is not proven.
+* The sizes of the builds. Eight banks, 16 entries a thread, four lanes and
+  four threads are not proven. With two entries a thread, a bundle whose
+  older access waits behind a third entry of its thread cannot occur in the
+  proof.
+* Order is checked against the span that the entry records (line, offset,
+  size and kind), so a fault that records a wrong span in the entry is seen
+  only by the testbench's data checks.
+* Faults, the loss and landing reports, ``replay_empty_o``, the DMA and host
+  read returns and the counters.
+
+The same checker runs at full size in simulation, bound to ``gj_lsu`` in the
+LSU testbench by ``dv/formal/tb_lsu_props.sv``, where its properties are
+concurrent SVA. ``dv/tests/formal_lsu.list`` runs it on random traffic with
+kills and faults, on same-bundle pairs and on the directed cases. Each run
+prints the entries taken, the replayed lines, the entry cycles spent
+waiting for an older entry and the longest wait against the bound.
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -170,6 +170,49 @@ for both values of ``kill_i[t]``, which selects one of them at the end. Because 
 holds as many credits as it has entries, a losing access always finds a free
 entry. An assertion checks this.
 
+Replay bound
+------------
+
+Every replay finishes within a bound that follows from the arbitration
+rules. The wait W of an entry is counted from its EX2 cycle to the grant of
+its last line, or to its lane claim for an entry that waits only for a lane.
+Only entries that are held at the end of that EX2 cycle can be older than
+the entry, so with T threads of C credits at most N = T x C entries, the
+entry itself included, take part.
+
+In every later cycle, take the oldest entry that has not finished. It waits
+for no other entry, because an entry waits only for older entries of its own
+thread, so it is the pick of every bank it needs. Its lane rank is 0 or 1,
+because only the oldest entry that waits only for a lane can rank ahead of
+it. It therefore finishes in that cycle unless one of these takes a bank it
+needs:
+
+* the DMA write or read stream at its starvation bound, each at most once in
+  any four cycles,
+* the host at its starvation bound, at most once in any 16 cycles,
+* in the cycle after its EX2 only, the dropped pick of a killed access of
+  another thread that arrived in the same cycle. The pick of a new entry is
+  dropped one cycle late, and it can hold the bank that the live entry
+  wanted.
+
+Each of the N entries finishes once, so W <= N + 1 + 2 ceil(W/4) + ceil(W/16).
+Because ceil(W/4) <= (W + 3)/4 and ceil(W/16) <= (W + 15)/16, this gives
+W <= floor((16N + 55) / 7). This is 154 cycles in the large build (4 threads of 16 credits) and 81 in
+the small build. ``ReplayBound`` in ``gj_lsu`` is this formula over the
+build's entries, and its assertion checks every entry in every test. The
+bound is far from tight, because it lets every older entry and every forced
+agent grant fall on the entry's own banks. The top-level case
+``lsu_overload`` (three threads and both DMA streams on one bank) reaches a
+longest wait of 67 cycles (``make test``, test ``top_lsu_overload``).
+
+The formal job ``lsu`` proves the steps of this argument at two threads of
+two credits: the credit count that limits the entries, the allocation order
+that the age bits follow, the rule that an entry waits only for older
+entries, the progress of the oldest unfinished entry with its two
+exceptions, and the spacing of the agents' forced grants. The sum itself is
+not proven. A direct proof of the bound at that size (17 cycles) is the job
+``lsu_open``, which has not finished (see the verification chapter).
+
 Counters
 --------
 
@@ -356,10 +399,6 @@ Known limits
   missed by 1,244.2 ps on the bank conflict flags of the performance
   counters, so its timing is not closed. ``syn/units/README.rst`` gives the
   figures.
-* An assertion bounds every replay at 64 cycles. This bound has not been
-  derived, and the top-level case ``lsu_overload`` (three threads and both
-  DMA streams on one bank) drives a replay past it, to 66 cycles, with
-  correct data.
 * At most one entry that waits only for a lane claims a lane per cycle.
 * The order check of a new entry that waits for an older entry is covered by
   the random tests only. A fault that drops that wait for new entries passed
