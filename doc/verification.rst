@@ -976,7 +976,7 @@ task assumes the groups above it, which are proved without that assumption.
    books     an entry finishes only once, with no line left
    books     each line of an access reaches its bank exactly once: a replay
              grant only for a line still to do, never two banks for one line,
-             and every line of a new access that completes in EX2
+             and a new access that completes in EX2 uses every line it has
    books     the entries' pending flags and age matrix equal the books
    waits     an entry with lines left waits for every older entry of its
              thread that has lines left, overlaps it and makes a store pair
@@ -992,12 +992,16 @@ task assumes the groups above it, which are proved without that assumption.
    progress  each DMA stream takes a bank by force at most once in any four
              cycles, and the host at most once in any 16
    bound     every entry finishes within 17 cycles of its EX2, the LSU
-             chapter's formula for 4 entries
+             chapter's formula for 4 entries (job ``lsu_open``, not proven)
    ========= ==================================================================
 
 The progress facts, the entry count that the credits give and the
 allocation order are the steps on which the LSU chapter's replay bound
-rests.
+rests. The bound itself is the task ``bound`` of the job ``lsu_open``, which
+``make formal`` does not run. It assumes every group above and was stopped
+undecided after 17 minutes of the prover under a load average of about 65,
+so the sum of the steps is shown by the argument in the LSU chapter and by
+the simulation tests, not by a proof.
 
 The assumptions are that the proof starts in reset, that requests come from
 threads 0 and 1, that no thread sends more requests than it has free
@@ -1048,6 +1052,12 @@ repository to show that the new properties can fail. None is kept.
    leaves the sleep                              ``formal_ctrl_sva`` fails
    ``gj_dma``: a channel counts as idle with     ``formal_dma_sva`` fails (idle rule), the
    write bursts outstanding                      proof was not run
+   ``gj_lsu``: a new entry records no wait for   ``lsu`` waits fails at step 6, and
+   older entries of its thread                   ``formal_lsu_dir_sva`` fails, while
+                                                 ``formal_lsu_sva`` and
+                                                 ``formal_lsu_pairs_sva`` pass
+   ``gj_lsu``: a killed access does not count    ``lsu`` books fails at step 3 (credits),
+   in the credits returned                       and ``formal_lsu_sva`` fails
    ============================================= ============================================
 
 Planted faults in copies of the scheduler (a pair allowed three operations,

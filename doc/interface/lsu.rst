@@ -195,11 +195,12 @@ needs:
   dropped one cycle late, and it can hold the bank that the live entry
   wanted.
 
-Each of the N entries finishes once, so W <= N + 1 + 2 ceil(W/4) + ceil(W/16).
-Because ceil(W/4) <= (W + 3)/4 and ceil(W/16) <= (W + 15)/16, this gives
-W <= floor((16N + 55) / 7). This is 154 cycles in the large build (4 threads of 16 credits) and 81 in
-the small build. ``ReplayBound`` in ``gj_lsu`` is this formula over the
-build's entries, and its assertion checks every entry in every test. The
+Each of the N entries finishes once, so
+W <= N + 1 + 2 ceil(W/4) + ceil(W/16). Because ceil(W/4) <= (W + 3)/4 and
+ceil(W/16) <= (W + 15)/16, this gives W <= floor((16N + 55) / 7). This is
+154 cycles in the large build (4 threads of 16 credits) and 81 in the small
+build. ``ReplayBound`` in ``gj_lsu`` is this formula over the build's
+entries, and its assertion checks every entry in every test. The
 bound is far from tight, because it lets every older entry and every forced
 agent grant fall on the entry's own banks. The top-level case
 ``lsu_overload`` (three threads and both DMA streams on one bank) reaches a
