@@ -958,8 +958,11 @@ from the unit's allocation, grant and free events: a free-credit count per
 thread, a live and an unfinished flag per entry, the lines each entry has
 left, the order in which entries were taken and each entry's wait. An entry
 finishes at the grant of its last line, or at its lane claim when it waits
-only for a lane. Each group below is proved in a task of its own, and each
-task assumes the groups above it, which are proved without that assumption.
+only for a lane. Each group below is proved in a task of its own. The
+books task assumes nothing beyond the interface rules, and every other task
+assumes the books. The order, progress and bound tasks also assume the
+waits, and the bound task assumes the progress facts as well. No task
+assumes a group whose proof assumes that task's own group.
 
 .. table:: Properties of the ``lsu`` job
 
@@ -1032,6 +1035,47 @@ concurrent SVA. ``dv/tests/formal_lsu.list`` runs it on random traffic with
 kills and faults, on same-bundle pairs and on the directed cases. Each run
 prints the entries taken, the replayed lines, the entry cycles spent
 waiting for an older entry and the longest wait against the bound.
+
+``make formal`` was run once on this job's final form with 8 tasks at a
+time, while the machine carried a load average of 48 to 81 from other work.
+Every ``lsu`` task passed, in the wall-clock times below. The run as a whole
+took 1,800 seconds and failed, because ``sched`` large ran out of time at
+1,800 seconds under that load. Earlier runs of the same tasks, three or four
+at a time under a load of about 60, took 131 seconds (books), 244 to 411
+(waits), 122 (order), 616 (progress) and 152 (cover). The target of adding
+at most about two minutes to ``make formal`` on an idle machine was not
+measured, and the progress and waits tasks alone are likely to exceed it.
+
+.. table:: ``lsu`` tasks in ``make formal``
+
+   ========= ====== ========
+   Task      Result Time (s)
+   ========= ====== ========
+   books     PASS   376
+   waits     PASS   1,032
+   order     PASS   363
+   progress  PASS   1,250
+   cover     PASS   426
+   ========= ====== ========
+
+The cover task (depth 12) reaches a full replay buffer, a forced agent grant
+over a replay pick, an entry finishing in the cycle another is taken, a
+lane-only entry claiming a lane beside a bank grant, an entry waiting for an
+older one while a bank is granted, and a wait of 5 cycles.
+
+.. table:: Simulation tests of the ``lsu`` properties (``make test``)
+
+   ======================== ======= =============== ==================== ============
+   Test                     Entries Replayed lines  Entry cycles behind  Longest wait
+                                                    an older entry
+   ======================== ======= =============== ==================== ============
+   ``formal_lsu_sva``       2,105   2,538           0                    5
+   ``formal_lsu_pairs_sva`` 3,793   4,970           247                  10
+   ``formal_lsu_dir_sva``   551     756             275                  32
+   ======================== ======= =============== ==================== ============
+
+All three pass. The random test never places an entry behind an older one,
+so its order and wait properties are exercised only by the other two.
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -1,8 +1,8 @@
 [tasks]
-books prove
-waits prove
-order prove
 progress prove
+waits prove
+books prove
+order prove
 cover cover
 
 [options]
