@@ -50,7 +50,7 @@ module gj_lsu_check
     input logic     [           1:0]                             lane_only_i
 );
 
-  // The bound that the LSU chapter derives for T threads of C credits
+  // Replay bound for T threads of C credits
   localparam int unsigned ReplayBound = (16 * AllEntries + 55) / 7;
   localparam int unsigned CreditBits = $clog2(Entries + 1) + 1;
   localparam int unsigned WaitBits = $clog2(ReplayBound + 1) + 1;

@@ -1110,7 +1110,7 @@ module gj_lsu
     else $error("slot %0d lost an access: replay buffer full", s);
   end
 
-  // Replay bound of the LSU chapter for every entry of every thread, 154 cycles at four threads
+  // Every entry finishes within this many cycles of its EX2, 154 at four threads
   localparam int unsigned ReplayBound = (16 * AllEntries + 55) / 7;
   for (genvar e = 0; e < AllEntries; e++) begin : g_entry_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)
