@@ -1040,9 +1040,10 @@ waiting for an older entry and the longest wait against the bound.
 time, while the machine carried a load average of 48 to 81 from other work.
 Every ``lsu`` task passed, in the wall-clock times below. The run as a whole
 took 1,800 seconds and failed, because ``sched`` large ran out of time at
-1,800 seconds under that load. Earlier runs of the same tasks, three or four
-at a time under a load of about 60, took 131 seconds (books), 244 to 411
-(waits), 122 (order), 616 (progress) and 152 (cover). The target of adding
+1,800 seconds under that load. Earlier runs of these tasks on slightly
+earlier forms of the properties, three or four at a time while other work
+also loaded the machine, took 131 seconds (books), 244 to 411 (waits), 122
+(order), 616 (progress) and 152 (cover). The target of adding
 at most about two minutes to ``make formal`` on an idle machine was not
 measured, and the progress and waits tasks alone are likely to exceed it.
 
