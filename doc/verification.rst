@@ -776,7 +776,9 @@ watchdog and the pass or fail ending come from one shared bench module
 (``dv/formal/tb_props_bench.sv``). These tests are listed in
 ``dv/tests/signoff.list`` (FIFO, arbiter, scheduler) and
 ``dv/tests/formal_sva.list`` (control unit, scoreboard, DMA) and run with
-``make test``.
+``make test``. The load-store unit's properties are bound to the unit in its
+own testbench instead (``dv/tests/formal_lsu.list``, see Load-store unit
+proofs).
 
 Jobs
 ~~~~
@@ -796,6 +798,8 @@ Jobs
    dma       ``gj_dma`` in the small build, 2 active channels smtbmc     unbounded
              of the 8, single-beat bursts, all 16 read slots  bitwuzla
              and 8 write bursts
+   lsu       ``gj_lsu``, 2 threads of 2 credits, 2 banks of   abc pdr    unbounded
+             2 lines, 2 return lanes, 32-bit data
    ========= ================================================ ========== =========
 
 DMA proof
@@ -995,10 +999,146 @@ What the proofs leave out
   configuration error. The 16-read and 8-write limits are reached in the
   simulation test, not in the cover task, whose depth of 16 cycles reaches
   4 reads and 2 writes in flight.
-* The load-store unit has no proof. Its pipelined RTL was committed on its
-  own branch during this work, and its proofs (same-thread order, entries
-  and lines granted exactly once, credits summing to 16 per thread, the
-  replay bound) were not written.
+* ``lsu``: see Load-store unit proofs.
+
+Load-store unit proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The job ``lsu`` proves the load-store unit at the smallest sizes at which
+its requests collide. The unit's sizes are package constants, so the job
+reads a copy of the shared package that ``dv/formal/lsu_pkg.sh`` writes to
+``dv/formal/gj_pkg_lsu.sv``, with two banks of two lines, one replay and one
+holding entry per thread (two credits) and two return lanes. The unit is
+built with two threads and 32-bit data, and ``run.sh`` fails when the
+committed copy no longer matches the generator's output. The replay
+counters are replaced by an empty module of the same ports
+(``dv/formal/gj_lsu_perf_cut.sv``), because they need eight entries or more
+and no property reads them.
+
+The properties are stated in ``gj_lsu_check``. It keeps books of its own
+from the unit's allocation, grant and free events: a free-credit count per
+thread, a live and an unfinished flag per entry, the lines each entry has
+left, the order in which entries were taken and each entry's wait. An entry
+finishes at the grant of its last line, or at its lane claim when it waits
+only for a lane. Each group below is proved in a task of its own. The
+books task assumes nothing beyond the interface rules, and every other task
+assumes the books. The order, progress and bound tasks also assume the
+waits, and the bound task assumes the progress facts as well. No task
+assumes a group whose proof assumes that task's own group.
+
+.. table:: Properties of the ``lsu`` job
+
+   ========= ==================================================================
+   Task      Property
+   ========= ==================================================================
+   books     for every thread, free credits and held entries add up to the
+             thread's credits (2 here, 16 at full size), with the free
+             credits counted from the requests and ``credit_ret_o``
+   books     an entry is taken only while free and only from its own
+             thread's entries, and two entries taken in one cycle differ
+   books     an entry is freed only while live, after its last line, and a
+             load entry only after it has finished
+   books     an entry finishes only once, with no line left
+   books     each line of an access reaches its bank exactly once: a replay
+             grant only for a line still to do, never two banks for one line,
+             and a new access that completes in EX2 uses every line it has
+   books     the entries' pending flags and age matrix equal the books
+   waits     an entry with lines left waits for every older entry of its
+             thread that has lines left, overlaps it and makes a store pair
+             with it, and waits for no other entry
+   order     no line of an access reaches its bank while an older access of
+             its thread, held in an entry or on the other slot of its bundle,
+             still has a line to do that overlaps it, when one of the two is
+             a store
+   progress  the oldest unfinished entry finishes in every cycle unless a
+             DMA stream or the host at its starvation bound takes a bank it
+             needs, or, in the cycle after its EX2, a killed access of
+             another thread from the same cycle holds the bank's pick
+   progress  each DMA stream takes a bank by force at most once in any four
+             cycles, and the host at most once in any 16
+   bound     every entry finishes within 17 cycles of its EX2, the LSU
+             chapter's formula for 4 entries (job ``lsu_open``, not proven)
+   ========= ==================================================================
+
+The progress facts, the entry count that the credits give and the
+allocation order are the steps on which the LSU chapter's replay bound
+rests. The bound itself is the task ``bound`` of the job ``lsu_open``, which
+``make formal`` does not run. It assumes every group above and was stopped
+undecided after 17 minutes of the prover under a load average of about 65,
+so the sum of the steps is shown by the argument in the LSU chapter and by
+the simulation tests, not by a proof.
+
+The assumptions are that the proof starts in reset, that requests come from
+threads 0 and 1, that no thread sends more requests than it has free
+credits, and that a DMA stream or the host that loses a bank holds its
+request, line and direction until granted. Addresses, sizes, kinds, slots,
+guards, kills, protection regions, data and the agents' requests are
+otherwise free, and ``rst_ni`` is free after the first cycle.
+
+The proofs leave out the following.
+
+* Data. Loaded values, forwarded store data, merges and lane data are
+  checked by the LSU testbench's program-order memory model, not here. A
+  forwarded load is taken to have no line, so the choice of its source store
+  is not proven.
+* The sizes of the builds. Eight banks, 16 entries a thread, four lanes and
+  four threads are not proven. With two entries a thread, a bundle whose
+  older access waits behind a third entry of its thread cannot occur in the
+  proof.
+* Order is checked against the span that the entry records (line, offset,
+  size and kind), so a fault that records a wrong span in the entry is seen
+  only by the testbench's data checks.
+* Faults, the loss and landing reports, ``replay_empty_o``, the DMA and host
+  read returns and the counters.
+
+The same checker runs at full size in simulation, bound to ``gj_lsu`` in the
+LSU testbench by ``dv/formal/tb_lsu_props.sv``, where its properties are
+concurrent SVA. ``dv/tests/formal_lsu.list`` runs it on random traffic with
+kills and faults, on same-bundle pairs and on the directed cases. Each run
+prints the entries taken, the replayed lines, the entry cycles spent
+waiting for an older entry and the longest wait against the bound.
+
+``make formal`` was run once on this job's final form with 8 tasks at a
+time, while the machine carried a load average of 48 to 81 from other work.
+Every ``lsu`` task passed, in the wall-clock times below. The run as a whole
+took 1,800 seconds and failed, because ``sched`` large ran out of time at
+1,800 seconds under that load. Earlier runs of these tasks on slightly
+earlier forms of the properties, three or four at a time while other work
+also loaded the machine, took 131 seconds (books), 244 to 411 (waits), 122
+(order), 616 (progress) and 152 (cover). The target of adding
+at most about two minutes to ``make formal`` on an idle machine was not
+measured, and the progress and waits tasks alone are likely to exceed it.
+
+.. table:: ``lsu`` tasks in ``make formal``
+
+   ========= ====== ========
+   Task      Result Time (s)
+   ========= ====== ========
+   books     PASS   376
+   waits     PASS   1,032
+   order     PASS   363
+   progress  PASS   1,250
+   cover     PASS   426
+   ========= ====== ========
+
+The cover task (depth 12) reaches a full replay buffer, a forced agent grant
+over a replay pick, an entry finishing in the cycle another is taken, a
+lane-only entry claiming a lane beside a bank grant, an entry waiting for an
+older one while a bank is granted, and a wait of 5 cycles.
+
+.. table:: Simulation tests of the ``lsu`` properties (``make test``)
+
+   ======================== ======= =============== ==================== ============
+   Test                     Entries Replayed lines  Entry cycles behind  Longest wait
+                                                    an older entry
+   ======================== ======= =============== ==================== ============
+   ``formal_lsu_sva``       2,105   2,538           0                    5
+   ``formal_lsu_pairs_sva`` 3,793   4,970           247                  10
+   ``formal_lsu_dir_sva``   551     756             275                  32
+   ======================== ======= =============== ==================== ============
+
+All three pass. The random test never places an entry behind an older one,
+so its order and wait properties are exercised only by the other two.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1023,6 +1163,12 @@ repository to show that the new properties can fail. None is kept.
    ``gj_dma_rx``: a new slot is linked behind    ``dma`` read_links_high fails in its
    the stale tail of an empty list               induction step, and ``formal_dma_sva``
                                                  fails (slot link)
+   ``gj_lsu``: a new entry records no wait for   ``lsu`` waits fails at step 6, and
+   older entries of its thread                   ``formal_lsu_dir_sva`` fails, while
+                                                 ``formal_lsu_sva`` and
+                                                 ``formal_lsu_pairs_sva`` pass
+   ``gj_lsu``: a killed access does not count    ``lsu`` books fails at step 3 (credits),
+   in the credits returned                       and ``formal_lsu_sva`` fails
    ============================================= ============================================
 
 A failed induction step of depth 1 does not show that the fault is reached
