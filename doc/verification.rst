@@ -263,11 +263,10 @@ point can tell which access holds the entry.
    SR-6 long bursts                                 ``sr6_long_read_burst``,                       kern_dma
                                                     ``sr6_long_write_burst`` (dma)
    every fault cause                                ``cg_thread_halts.fault_cp`` (thread)          sys_faults, sys_fault_mac
-   every operation of every slot                    ``cg_scalar_ops``, ``cg_control_ops``,         top_scalar_ops, top_control_ops, top_memory_ops, top_gold_ops, top_random_*
-                                                    ``cg_mac_ops``, ``cg_valu_ops``,
-                                                    ``cg_mem_ops`` (sched), by encoded slot
-   twin steering of each pair, both ways            ``steer_v0_to_v1`` to ``steer_s1_to_s0``       top_random_t2, top_random_t4
-                                                    (sched)
+   every operation of every slot                    ``gj_cover_op.issued`` (sched), one per        top_scalar_ops, top_control_ops, top_memory_ops, top_gold_ops, top_random_*
+                                                    operation and encoded slot
+   twin steering of each pair, both ways            ``gj_cover_slot.steered`` (sched), one per     top_random_t2, top_random_t4
+                                                    paired slot
    replay sources and bank priority                 ``replay_load_lands``,                         lsu_random, lsu_loads, lsu_pairs [m]
                                                     ``replay_and_new_load_land``,
                                                     ``dma_write_loses_to_new_access``,
