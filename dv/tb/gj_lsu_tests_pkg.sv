@@ -338,7 +338,9 @@ package gj_lsu_tests_pkg;
               s_alui(SopAddi, sreg, sreg, int'(i % 50) + 1, SlotS1)
           }
       );
-      lc.window($sformatf("load %0d bundle%s after a waiting store", gap, gap == 1 ? "" : "s"),
+      // Name the window without an empty literal, which Verilator 5.052 prints as a space
+      lc.window(gap == 1 ? "load 1 bundle after a waiting store" :
+                    $sformatf("load %0d bundles after a waiting store", gap),
                 0, 16'(anchor), 16'(follow), line_of(cfg, store_at),
                 line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)), 0, 1000);
       if (forward)
