@@ -64,14 +64,22 @@ module gj_axi_host_bfm
       end
       begin
         for (int i = 0; i < data.size(); i++) begin
-          idle_random();
+          int unsigned gap = 0;
+
+          // Drop WVALID only for a real gap, because Verilator 5.052 commits the two writes of
+          // WVALID in one time step in source order and would leave it low between beats
+          while ($urandom_range(99) < valid_gap_pct) gap++;
+          if (gap != 0) begin
+            req_o.w_valid <= 1'b0;
+            repeat (gap) @(posedge clk_i);
+          end
           req_o.w.data  <= data[i];
           req_o.w.strb  <= strb[i];
           req_o.w.last  <= (i == data.size() - 1);
           req_o.w_valid <= 1'b1;
           do @(posedge clk_i); while (!rsp_i.w_ready);
-          req_o.w_valid <= 1'b0;
         end
+        req_o.w_valid <= 1'b0;
       end
     join
     waited = 0;
