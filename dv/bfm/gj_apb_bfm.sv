@@ -21,11 +21,18 @@ module gj_apb_bfm
   // with covergroups are compiled ahead of this file
   std::semaphore lock = new(1);
 
+  // Set the request in one place, because Verilator 5.052 commits the nonblocking writes of
+  // one task in source order, which dropped PSEL between back-to-back transfers
+  req_t req_next = '0;
+
   initial req_o = '0;
 
+  always @(req_next) req_o <= req_next;
+
   function automatic void abandon();
-    req_o = '0;
-    lock  = new(1);
+    req_o    = '0;
+    req_next = '0;
+    lock     = new(1);
   endfunction
 
   // Setup then access phase, held until PREADY
@@ -34,15 +41,15 @@ module gj_apb_bfm
                           output logic [31:0] rdata, output logic error);
     int unsigned waited;
     lock.get();
-    req_o.paddr   <= addr;
-    req_o.pwrite  <= write;
-    req_o.pwdata  <= write ? wdata : 32'h0;
-    req_o.pstrb   <= write ? strb : 4'h0;
-    req_o.pprot   <= 3'b000;
-    req_o.psel    <= 1'b1;
-    req_o.penable <= 1'b0;
+    req_next.paddr   = addr;
+    req_next.pwrite  = write;
+    req_next.pwdata  = write ? wdata : 32'h0;
+    req_next.pstrb   = write ? strb : 4'h0;
+    req_next.pprot   = 3'b000;
+    req_next.psel    = 1'b1;
+    req_next.penable = 1'b0;
     @(posedge clk_i);
-    req_o.penable <= 1'b1;
+    req_next.penable = 1'b1;
     waited = 0;
     do begin
       @(posedge clk_i);
@@ -54,8 +61,8 @@ module gj_apb_bfm
     end while (!rsp_i.pready);
     rdata = rsp_i.prdata;
     error = rsp_i.pslverr;
-    req_o.psel    <= 1'b0;
-    req_o.penable <= 1'b0;
+    req_next.psel    = 1'b0;
+    req_next.penable = 1'b0;
     transfers++;
     lock.put();
   endtask
