@@ -25,12 +25,11 @@ module gj_apb_bfm
   // one task in source order, which dropped PSEL between back-to-back transfers
   req_t req_next = '0;
 
-  initial req_o = '0;
+  initial req_o <= '0;
 
   always @(req_next) req_o <= req_next;
 
   function automatic void abandon();
-    req_o    = '0;
     req_next = '0;
     lock     = new(1);
   endfunction
