@@ -15,6 +15,7 @@ module gj_lsu
     output gj_mdest_t    [               1:0]                   mloss_o,
     output gj_mdest_t    [   ReturnLanes-1:0]                   mland_o,
     output gj_lane_t     [   ReturnLanes-1:0]                   lane_o,
+    output gj_lane_t     [   ReturnLanes-1:0]                   lane_next_o,
     output logic         [   ReturnLanes-1:0][Cfg.vec_bits-1:0] lane_data_o,
     output logic         [   Cfg.threads-1:0][             3:0] credit_ret_o,
     output logic         [   Cfg.threads-1:0]                   replay_empty_o,
@@ -1004,6 +1005,7 @@ module gj_lsu
       .entry_data_i(data_q),
       .ram_rdata_i (ram_rdata),
       .lane_o      (lane_o),
+      .lane_next_o (lane_next_o),
       .lane_data_o (lane_data_o)
   );
 

@@ -13,6 +13,7 @@ module gj_lsu_return
     input  logic      [Cfg.threads*MemCredits-1:0][Cfg.vec_bits-1:0] entry_data_i,
     input  logic      [              NumBanks-1:0][Cfg.vec_bits-1:0] ram_rdata_i,
     output gj_lane_t  [           ReturnLanes-1:0]                   lane_o,
+    output gj_lane_t  [           ReturnLanes-1:0]                   lane_next_o,
     output logic      [           ReturnLanes-1:0][Cfg.vec_bits-1:0] lane_data_o
 );
 
@@ -73,6 +74,18 @@ module gj_lsu_return
           default: aligned[l][31:0] = rotated[31:0];
         endcase
       end
+    end
+  end
+
+  // Lane tags of the next cycle, for bypass selects decoded a cycle ahead
+  always_comb begin
+    for (int l = 0; l < ReturnLanes; l++) begin
+      lane_next_o[l] = '{
+          valid: ex4_q[l].valid,
+          thread: ex4_q[l].thread,
+          vector: ex4_q[l].vector,
+          idx: ex4_q[l].dest
+      };
     end
   end
 
