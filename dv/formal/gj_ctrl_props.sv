@@ -129,6 +129,21 @@ module gj_ctrl_props
         ctl_i.thread != ThreadBits'(t) || (ex2.valid && ex2.ctl));
   end
 
+  // Keep APB to its protocol: every setup phase is followed by the access phase with the same
+  // request, which the control unit decodes from its own copy of the setup phase
+  logic        apb_setup_q;
+  gj_apb_req_t apb_setup_req_q;
+
+  always_ff @(posedge clk_i) begin
+    apb_setup_q     <= rst_ni && apb_req_i.psel && !apb_req_i.penable;
+    apb_setup_req_q <= apb_req_i;
+  end
+
+  assume property (@(posedge clk_i) !rst_ni || !apb_setup_q ||
+      (apb_req_i.psel && apb_req_i.penable && apb_req_i.paddr == apb_setup_req_q.paddr &&
+       apb_req_i.pwrite == apb_setup_req_q.pwrite && apb_req_i.pwdata == apb_setup_req_q.pwdata &&
+       apb_req_i.pstrb == apb_setup_req_q.pstrb));
+
   // Commit, withdraw and host events
   logic [Threads-1:0] commit;
   logic [Threads-1:0] withdraw;

@@ -131,6 +131,12 @@ module gj_ctrl
   localparam int unsigned RunReset = 4;
 
   // APB access, answered one cycle after the access phase starts
+  logic        setup;
+  logic        setup_q;
+  logic [15:0] setup_addr_q;
+  logic        setup_write_q;
+  logic [31:0] setup_wdata_q;
+  logic [ 3:0] setup_strb_q;
   logic        access;
   logic        respond_q;
   logic [31:0] prdata_q;
@@ -145,10 +151,33 @@ module gj_ctrl
   // Registers are written whole, so a partial write is refused
   logic        partial_write;
 
-  assign access        = apb_req_i.psel && apb_req_i.penable && !respond_q;
-  assign partial_write = apb_req_i.pwrite && apb_req_i.pstrb != 4'hf;
-  assign write         = access && apb_req_i.pwrite && !partial_write;
-  assign address       = {apb_req_i.paddr[15:2], 2'b00};
+  // Decode the access from the request taken in the setup phase. APB holds the
+  // request stable and always follows a setup phase with the access phase, so
+  // no late bus input reaches the register writes.
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q       <= 1'b0;
+      setup_addr_q  <= '0;
+      setup_write_q <= 1'b0;
+      setup_wdata_q <= '0;
+      setup_strb_q  <= '0;
+    end else begin
+      setup_q <= setup;
+      if (setup) begin
+        setup_addr_q  <= 16'(apb_req_i.paddr);
+        setup_write_q <= apb_req_i.pwrite;
+        setup_wdata_q <= apb_req_i.pwdata;
+        setup_strb_q  <= apb_req_i.pstrb;
+      end
+    end
+  end
+
+  assign access        = setup_q;
+  assign partial_write = setup_write_q && setup_strb_q != 4'hf;
+  assign write         = access && setup_write_q && !partial_write;
+  assign address       = {setup_addr_q[15:2], 2'b00};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,7 +187,7 @@ module gj_ctrl
     end else begin
       respond_q <= access;
       if (access) begin
-        prdata_q  <= apb_req_i.pwrite ? '0 : read_data;
+        prdata_q  <= setup_write_q ? '0 : read_data;
         pslverr_q <= decode_error || partial_write || dbg_refused || pc_refused;
       end
     end
@@ -188,9 +217,9 @@ module gj_ctrl
   // DMA window on the register bus
   assign dma_reg_req_o = '{
           valid: access && dma_hit && !partial_write,
-          write: apb_req_i.pwrite,
-          addr: apb_req_i.paddr[11:0],
-          wdata: apb_req_i.pwdata
+          write: setup_write_q,
+          addr: setup_addr_q[11:0],
+          wdata: setup_wdata_q
       };
 
   // Per-thread registers
@@ -340,7 +369,7 @@ module gj_ctrl
     end
 
     assign run_bits = (write && thread_hit && thread_sel == ThreadBits'(t) && offset == OffRunCtrl)
-                    ? apb_req_i.pwdata[4:0] : '0;
+                    ? setup_wdata_q[4:0] : '0;
 
     gj_ctrl_thread #(
         .Cfg   (Cfg),
@@ -364,13 +393,13 @@ module gj_ctrl
         .vector_base_i(vector_base_q[t]),
         .irq_edge_i(irq_edge),
         .imask_we_i(write && thread_hit && thread_sel == ThreadBits'(t) && offset == OffIrqEnable),
-        .imask_wdata_i(apb_req_i.pwdata),
+        .imask_wdata_i(setup_wdata_q),
         .pending_clear_i((write && thread_hit && thread_sel == ThreadBits'(t)
-                        && offset == OffIrqPending) ? apb_req_i.pwdata : '0),
+                        && offset == OffIrqPending) ? setup_wdata_q : '0),
         .bp_enable_i(bp_enable_q[t]),
         .bp_pc_i(bp_pc_q[t]),
         .pc_we_i(pc_write && thread_sel == ThreadBits'(t)),
-        .pc_wdata_i(apb_req_i.pwdata[PcBits-1:0]),
+        .pc_wdata_i(setup_wdata_q[PcBits-1:0]),
         .dbg_cr_we_i(dbg_cr_write && dbg_pend_thread_q == ThreadBits'(t)),
         .dbg_cr_num_i(8'(dbg_pend_index_q)),
         .dbg_cr_data_i(dbg_pend_wdata_q),
@@ -425,22 +454,22 @@ module gj_ctrl
         sys_cause_q[t] <= sys_cause_q[t] | {DmaChannels'(dma_evt_i[t]), 7'b0, halt_event[t]};
         if (thread_write) begin
           unique case (offset)
-            OffStartPc:     start_pc_q[t] <= apb_req_i.pwdata[PcBits-1:0];
-            OffVectorBase:  vector_base_q[t] <= apb_req_i.pwdata[PcBits-1:0];
-            OffEventCause:  event_cause_q[t] <= event_cause_q[t] & ~apb_req_i.pwdata;
-            OffEventEnable: event_enable_q[t] <= apb_req_i.pwdata;
-            OffSysCause:    sys_cause_q[t] <= sys_cause_q[t] & ~apb_req_i.pwdata[15:0];
-            OffSysEnable:   sys_enable_q[t] <= apb_req_i.pwdata[15:0];
-            OffShare:       share_q[t] <= apb_req_i.pwdata[7:0];
-            OffWaitBound:   wait_bound_q[t] <= apb_req_i.pwdata[7:0];
+            OffStartPc:     start_pc_q[t] <= setup_wdata_q[PcBits-1:0];
+            OffVectorBase:  vector_base_q[t] <= setup_wdata_q[PcBits-1:0];
+            OffEventCause:  event_cause_q[t] <= event_cause_q[t] & ~setup_wdata_q;
+            OffEventEnable: event_enable_q[t] <= setup_wdata_q;
+            OffSysCause:    sys_cause_q[t] <= sys_cause_q[t] & ~setup_wdata_q[15:0];
+            OffSysEnable:   sys_enable_q[t] <= setup_wdata_q[15:0];
+            OffShare:       share_q[t] <= setup_wdata_q[7:0];
+            OffWaitBound:   wait_bound_q[t] <= setup_wdata_q[7:0];
             default:        ;
           endcase
           for (int b = 0; b < NumBreakpoints; b++) begin
             if (offset == OffBreakBase + 10'(8 * b)) begin
-              bp_pc_q[t][b] <= apb_req_i.pwdata[PcBits-1:0];
+              bp_pc_q[t][b] <= setup_wdata_q[PcBits-1:0];
             end
             if (offset == OffBreakBase + 10'(8 * b + 4)) begin
-              bp_enable_q[t][b] <= apb_req_i.pwdata[0];
+              bp_enable_q[t][b] <= setup_wdata_q[0];
             end
           end
         end
@@ -469,16 +498,16 @@ module gj_ctrl
           : '0;
         end else if (thread_write) begin
           if (offset == OffRegionBase + 10'(16 * r)) begin
-            regions_q[t][r].base <= apb_req_i.pwdata;
+            regions_q[t][r].base <= setup_wdata_q;
           end
           if (offset == OffRegionBase + 10'(16 * r + 4)) begin
-            regions_q[t][r].limit <= apb_req_i.pwdata;
+            regions_q[t][r].limit <= setup_wdata_q;
           end
           if (offset == OffRegionBase + 10'(16 * r + 8)) begin
-            regions_q[t][r].enable <= apb_req_i.pwdata[0];
-            regions_q[t][r].read   <= apb_req_i.pwdata[1];
-            regions_q[t][r].write  <= apb_req_i.pwdata[2];
-            regions_q[t][r].exec   <= apb_req_i.pwdata[3];
+            regions_q[t][r].enable <= setup_wdata_q[0];
+            regions_q[t][r].read   <= setup_wdata_q[1];
+            regions_q[t][r].write  <= setup_wdata_q[2];
+            regions_q[t][r].exec   <= setup_wdata_q[3];
           end
         end
       end
@@ -540,8 +569,8 @@ module gj_ctrl
   logic [          31:0]       dbg_cr_rdata_q;
   logic [          31:0]       dbg_rdata;
 
-  assign dbg_start_read  = write && thread_hit && offset == OffDbgCtrl && apb_req_i.pwdata[0];
-  assign dbg_start_write = write && thread_hit && offset == OffDbgCtrl && apb_req_i.pwdata[1];
+  assign dbg_start_read  = write && thread_hit && offset == OffDbgCtrl && setup_wdata_q[0];
+  assign dbg_start_write = write && thread_hit && offset == OffDbgCtrl && setup_wdata_q[1];
 
   // Check the index and word against the class
   always_comb begin
@@ -598,7 +627,7 @@ module gj_ctrl
   // A run command in the same cycle would restart the thread with the old loop copy, so the
   // access waits, and is dropped when the thread leaves Halted
   assign dbg_pend_run_cmd = write && thread_hit && offset == OffRunCtrl
-                         && thread_sel == dbg_pend_thread_q && |apb_req_i.pwdata[4:0];
+                         && thread_sel == dbg_pend_thread_q && |setup_wdata_q[4:0];
   assign dbg_fire = dbg_pend_q && dbg_pend_halted && dbg_pend_settled && dbg_pend_cr_free
                  && !dbg_pend_run_cmd && replay_empty_i[IndexBits'(dbg_pend_thread_q)];
   assign dbg_cr_write = dbg_fire && dbg_pend_write_q && dbg_pend_class_q == DbgCtrl;
@@ -661,12 +690,12 @@ module gj_ctrl
         dbg_done_q[t]  <= 1'b0;
       end else begin
         if (dbg_write_here && offset == OffDbgAddr) begin
-          dbg_index_q[t] <= apb_req_i.pwdata[4:0];
-          dbg_class_q[t] <= apb_req_i.pwdata[10:8];
-          dbg_word_q[t]  <= apb_req_i.pwdata[21:16];
+          dbg_index_q[t] <= setup_wdata_q[4:0];
+          dbg_class_q[t] <= setup_wdata_q[10:8];
+          dbg_word_q[t]  <= setup_wdata_q[21:16];
         end
         if (dbg_write_here && offset == OffDbgData) begin
-          dbg_data_q[t] <= apb_req_i.pwdata;
+          dbg_data_q[t] <= setup_wdata_q;
         end
         if (dbg_accept && thread_sel == ThreadBits'(t)) begin
           dbg_done_q[t] <= 1'b0;
@@ -732,7 +761,7 @@ module gj_ctrl
     end else begin
       sem_q <= sem_thread;
       if (access && sem_hit && !partial_write) begin
-        sem_q[sem_index] <= apb_req_i.pwrite ? apb_req_i.pwdata[0] : 1'b1;
+        sem_q[sem_index] <= setup_write_q ? setup_wdata_q[0] : 1'b1;
       end
     end
   end
@@ -782,7 +811,7 @@ module gj_ctrl
       issue_stall_q <= '0;
       perf_clear_q  <= 1'b0;
     end else begin
-      perf_clear_q <= write && address == AddrPerfCtrl && apb_req_i.pwdata[0];
+      perf_clear_q <= write && address == AddrPerfCtrl && setup_wdata_q[0];
       if (perf_clear_q) begin
         cycle_q       <= '0;
         dma_beats_q   <= '0;
@@ -987,12 +1016,22 @@ module gj_ctrl
   // APB handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+    setup_q |-> apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite == setup_write_q
+      && 16'(apb_req_i.paddr) == setup_addr_q && apb_req_i.pwdata == setup_wdata_q
+      && apb_req_i.pstrb == setup_strb_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=> apb_req_i.psel && apb_req_i.penable
       && $stable(
       apb_req_i.paddr
   ) && $stable(
       apb_req_i.pwrite
   ));
+
+  // A memory fault always names its cause, which the commit decision relies on
+  for (genvar s = 0; s < 2; s++) begin : g_mfault_cause
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mfault_i[s].valid |-> mfault_i[s].cause != FaultNone);
+  end
 
   // At most one control outcome commits a cycle, from the thread it names
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ctl_commit | ctl_withdraw));

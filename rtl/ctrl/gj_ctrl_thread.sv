@@ -117,8 +117,12 @@ module gj_ctrl_thread
   gj_fault_e                     fault;
   logic                          bp_hit;
   logic                          wait_withdraw;
+  logic                          withdraw_early;
   logic                          withdraw;
+  logic                          kill_early;
+  logic                          commit_early;
   logic                          commit;
+  logic                          late_fault;
   logic                          flushing;
   logic                          drained;
   logic                          irq_request;
@@ -126,7 +130,7 @@ module gj_ctrl_thread
 
   assign ctl_here = ctl_i.kind != CtlNone && ctl_i.thread == ThreadBits'(Thread) && ex2_q.valid;
   assign ctl_done = ctl_here && ctl_i.taken;
-  assign fault = (ex2_q.fault != FaultNone) ? ex2_q.fault : (mfault_i ? mfault_cause_i : FaultNone);
+  assign fault = ex2_q.fault;
 
   always_comb begin
     bp_hit = 1'b0;
@@ -138,13 +142,20 @@ module gj_ctrl_thread
 
   // Withdraw a WAIT until an enabled interrupt is pending
   assign wait_withdraw = ctl_i.kind == CtlWait && !(|(pending_q & imask_q));
-  assign withdraw = ctl_done && (sync_withdraw_i || wait_withdraw) && fault == FaultNone && !bp_hit;
+  assign withdraw_early = ctl_done && (sync_withdraw_i || wait_withdraw) && fault == FaultNone && !bp_hit;
 
   // Drop anything that reaches a stopped thread
   assign flushing = state_q == StHalted || state_q == StSleeping;
-  assign kill_o = (ex2_q.valid && (fault != FaultNone || bp_hit || withdraw))
-               || (flushing && (rd_info_i.valid || ex1_q.valid || ex2_q.valid));
-  assign commit = ex2_q.valid && !kill_o;
+  assign kill_early = (ex2_q.valid && (fault != FaultNone || bp_hit || withdraw_early))
+                   || (flushing && (rd_info_i.valid || ex1_q.valid || ex2_q.valid));
+  assign commit_early = ex2_q.valid && !kill_early;
+
+  // Apply the memory fault last. It arrives late in the cycle, so everything
+  // above is decided without it and the fault only picks the final values.
+  assign late_fault = mfault_i && ex2_q.valid && fault == FaultNone && !flushing;
+  assign kill_o = kill_early || (ex2_q.valid && mfault_i);
+  assign commit = commit_early && !mfault_i;
+  assign withdraw = withdraw_early && !mfault_i;
 
   assign drained = !rd_info_i.valid && !ex1_q.valid && !ex2_q.valid;
 
@@ -264,17 +275,19 @@ module gj_ctrl_thread
     if (redirect_next) release_next = 1'b0;
   end
 
-  // Pipeline records up to EX2
+  // Pipeline records up to EX2. A kill clears the valid bits alone, because
+  // it arrives late and nothing reads a record that is not valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex1_q <= '0;
-      ex2_q <= '0;
-    end else if (kill_o) begin
       ex1_q <= '0;
       ex2_q <= '0;
     end else begin
       ex1_q <= rd_info_i;
       ex2_q <= ex1_q;
+      if (kill_o) begin
+        ex1_q.valid <= 1'b0;
+        ex2_q.valid <= 1'b0;
+      end
     end
   end
 
@@ -312,7 +325,7 @@ module gj_ctrl_thread
       end
 
       // Control registers written by MTCR
-      if (commit && ctl_done && ctl_i.kind == CtlMtcr) begin
+      if (commit_early && ctl_done && ctl_i.kind == CtlMtcr) begin
         unique case (ctl_i.num)
           CrStatus: ie_q <= ctl_i.data[1];
           CrEpc:    epc_q <= ctl_i.data[PcBits-1:0];
@@ -321,7 +334,7 @@ module gj_ctrl_thread
           default: ;
         endcase
       end
-      if (commit && ctl_done && ctl_i.kind == CtlRti) begin
+      if (commit_early && ctl_done && ctl_i.kind == CtlRti) begin
         ie_q <= 1'b1;
       end
 
@@ -351,13 +364,16 @@ module gj_ctrl_thread
         end
       end
 
-      // Commit
-      if (commit) begin
+      // Commit. The redirect target is loaded in every cycle, because it is
+      // read only with the valid bit and the commit decision comes late.
+      redirect_q.pc    <= pc_next;
+      redirect_q.loops <= loops_next;
+      if (commit_early) begin
         pc_q      <= pc_next;
         loops_q   <= loops_next;
         skip_bp_q <= 1'b0;
         if (redirect_next) begin
-          redirect_q <= '{valid: 1'b1, pc: pc_next, loops: loops_next};
+          redirect_q.valid <= 1'b1;
         end
       end
 
@@ -389,10 +405,10 @@ module gj_ctrl_thread
             fault_pc_q    <= ex2_q.pc;
             pc_q          <= ex2_q.pc;
             halt_event_o  <= 1'b1;
-          end else if (withdraw) begin
+          end else if (withdraw_early) begin
             state_q <= StSleeping;
             pc_q    <= ex2_q.pc;
-          end else if (commit && ctl_done && ctl_i.kind == CtlHalt) begin
+          end else if (commit_early && ctl_done && ctl_i.kind == CtlHalt) begin
             state_q       <= StHalted;
             halt_reason_q <= HaltOp;
             halt_event_o  <= 1'b1;
@@ -427,7 +443,7 @@ module gj_ctrl_thread
               StopIrq: begin
                 state_q <= StRunning;
                 if (irq_request) begin
-                  epc_q <= commit ? pc_next : pc_q;
+                  epc_q <= commit_early ? pc_next : pc_q;
                   cause_q <= irq_number;
                   ie_q <= 1'b0;
                   pending_q[irq_number] <= 1'b0;
@@ -494,6 +510,27 @@ module gj_ctrl_thread
           end
         end
       endcase
+
+      // Halt at a bundle with a late memory fault. The bundle commits nothing,
+      // so the writes of its commit and of a run command are taken back.
+      if (late_fault) begin
+        state_q          <= StHalted;
+        halt_reason_q    <= HaltFault;
+        fault_cause_q    <= mfault_cause_i;
+        fault_pc_q       <= ex2_q.pc;
+        pc_q             <= ex2_q.pc;
+        halt_event_o     <= 1'b1;
+        stop_q           <= stop_q;
+        step_hold_q      <= step_hold_q;
+        step_long_q      <= step_long_q;
+        skip_bp_q        <= skip_bp_q;
+        loops_q          <= loops_q;
+        redirect_q.valid <= 1'b0;
+        ie_q             <= ie_q;
+        epc_q            <= epc_q;
+        cause_q          <= cause_q;
+        imask_q          <= imask_we_i ? imask_wdata_i : imask_q;
+      end
     end
   end
 
