@@ -80,12 +80,14 @@ module gj_dsp
 
   // Write-back
   gj_swb_t                                           v2_swb;
+  gj_lane_t                                          v2_next;
   gj_vwb_t        [            1:0]                  mac_wb;
   logic           [            1:0][    VecBits-1:0] mac_wdata;
   gj_vwb_t        [            1:0]                  alu_wb;
   gj_vwb_t        [            1:0]                  alu_bypass;
   logic           [            1:0][    VecBits-1:0] alu_wdata;
   gj_lane_t       [ReturnLanes-1:0]                  lane;
+  gj_lane_t       [ReturnLanes-1:0]                  lane_next;
   logic           [ReturnLanes-1:0][    VecBits-1:0] lane_data;
   logic           [    Threads-1:0]                  sat_flag;
   logic           [    Threads-1:0][           61:0] gold_state;
@@ -199,7 +201,9 @@ module gj_dsp
       .ex1_sa_o      (ex1_sa),
       .ex1_sb_o      (ex1_sb),
       .v2_swb_i      (v2_swb),
+      .v2_next_i     (v2_next),
       .lane_i        (lane),
+      .lane_next_i   (lane_next),
       .lane_data_i   (lane_data),
       .ctl_o         (ctl),
       .cr_rd_thread_o(cr_rd_thread),
@@ -298,6 +302,7 @@ module gj_dsp
       .wb_bypass_o(alu_bypass),
       .wdata_o    (alu_wdata),
       .swb_o      (v2_swb),
+      .swb_next_o (v2_next),
       .crw_i      (crw),
       .gold_o     (gold_state)
   );
@@ -316,6 +321,7 @@ module gj_dsp
       .mloss_o       (mloss),
       .mland_o       (mland),
       .lane_o        (lane),
+      .lane_next_o   (lane_next),
       .lane_data_o   (lane_data),
       .credit_ret_o  (credit_ret),
       .replay_empty_o(replay_empty),

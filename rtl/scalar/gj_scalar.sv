@@ -16,7 +16,9 @@ module gj_scalar
     output logic     [   NumSlots-1:0][            31:0] ex1_sa_o,
     output logic     [   NumSlots-1:0][            31:0] ex1_sb_o,
     input  gj_swb_t                                      v2_swb_i,
+    input  gj_lane_t                                     v2_next_i,
     input  gj_lane_t [ReturnLanes-1:0]                   lane_i,
+    input  gj_lane_t [ReturnLanes-1:0]                   lane_next_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // A scalar load returns its data in the low word of a lane
     input  logic     [ReturnLanes-1:0][Cfg.vec_bits-1:0] lane_data_i,
@@ -230,6 +232,21 @@ module gj_scalar
     end
   end
 
+  // Destinations of the V2 write and the lanes one cycle ahead, V2 first as in the port order
+  localparam int unsigned NumEarly = 1 + ReturnLanes;
+
+  gj_lane_t [NumEarly-1:0]       early_dest;
+  logic     [NumEarly-1:0][31:0] early_data;
+
+  always_comb begin
+    early_dest[0] = v2_next_i;
+    early_data[0] = v2_swb_i.data;
+    for (int k = 0; k < ReturnLanes; k++) begin
+      early_dest[1+k] = lane_next_i[k];
+      early_data[1+k] = lane_data_i[k][31:0];
+    end
+  end
+
   // Operand service for every slot
   logic   [NumSlots-1:0]       ex1_valid_q;
   gj_op_t [NumSlots-1:0]       ex1_op_q;
@@ -244,6 +261,10 @@ module gj_scalar
     logic   [         31:0] rd_sb;
     logic                   rd_pred;
     logic                   ex1_pred;
+    logic   [ NumEarly-1:0] rd_early_sa;
+    logic   [ NumEarly-1:0] rd_early_sb;
+    logic   [ NumEarly-1:0] ex1_early_sa_q;
+    logic   [ NumEarly-1:0] ex1_early_sb_q;
 
     assign op     = rd_op_i[s];
     assign thread = op.thread[ThreadSel-1:0];
@@ -275,11 +296,25 @@ module gj_scalar
       end
     end
 
+    // Match the V2 write and the lanes of the next cycle in RD. Their ports are inputs that
+    // reach EX1 late, so EX1 only selects their data. A V2 write that a kill drops still
+    // matches, which is harmless because the same kill drops this reader.
+    always_comb begin
+      for (int e = 0; e < NumEarly; e++) begin
+        rd_early_sa[e] = early_dest[e].valid && !early_dest[e].vector
+                      && early_dest[e].thread == op.thread && early_dest[e].idx == op.sa;
+        rd_early_sb[e] = early_dest[e].valid && !early_dest[e].vector
+                      && early_dest[e].thread == op.thread && early_dest[e].idx == op.sb;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      ex1_op_q[s]   <= op;
-      ex1_sa_q[s]   <= rd_sa;
-      ex1_sb_q[s]   <= rd_sb;
-      ex1_pred_q[s] <= rd_pred;
+      ex1_op_q[s]    <= op;
+      ex1_sa_q[s]    <= rd_sa;
+      ex1_sb_q[s]    <= rd_sb;
+      ex1_pred_q[s]  <= rd_pred;
+      ex1_early_sa_q <= rd_early_sa;
+      ex1_early_sb_q <= rd_early_sb;
     end
 
     // Complete in EX1 from the write ports
@@ -287,11 +322,15 @@ module gj_scalar
       ex1_sa_o[s] = ex1_sa_q[s];
       ex1_sb_o[s] = ex1_sb_q[s];
       ex1_pred    = ex1_pred_q[s];
-      for (int p = 0; p < SwbDebug; p++) begin
+      for (int p = 0; p < SwbV2; p++) begin
         if (swb_port[p].valid && swb_port[p].thread == ex1_op_q[s].thread) begin
           if (swb_port[p].idx == ex1_op_q[s].sa) ex1_sa_o[s] = swb_port[p].data;
           if (swb_port[p].idx == ex1_op_q[s].sb) ex1_sb_o[s] = swb_port[p].data;
         end
+      end
+      for (int e = 0; e < NumEarly; e++) begin
+        if (ex1_early_sa_q[e]) ex1_sa_o[s] = early_data[e];
+        if (ex1_early_sb_q[e]) ex1_sb_o[s] = early_data[e];
       end
       for (int p = 0; p < PwbDebug; p++) begin
         if (pwb_port[p].valid && pwb_port[p].thread == ex1_op_q[s].thread &&
@@ -424,6 +463,17 @@ module gj_scalar
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_o.valid |->
                    32'(ctl_o.thread) < Threads);
+
+  // The destinations given a cycle ahead match the V2 write and the lanes. The V2 write is
+  // dropped only by a kill of its thread.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   v2_swb_i.valid |-> $past(v2_next_i.valid) && v2_swb_i.thread == $past(v2_next_i.thread)
+                                      && v2_swb_i.idx == $past(v2_next_i.idx));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   v2_next_i.valid && !kill[v2_next_i.thread] |=> v2_swb_i.valid);
+  for (genvar k = 0; k < ReturnLanes; k++) begin : g_lane_next
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lane_i[k] == $past(lane_next_i[k]));
+  end
 
   // A debug write meets no pipeline write or read of its thread, which is halted
   for (genvar p = 0; p < SwbDebug; p++) begin : g_swb_debug

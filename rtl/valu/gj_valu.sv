@@ -23,6 +23,7 @@ module gj_valu
     output gj_vwb_t [         1:0]              wb_bypass_o,
     output logic    [         1:0][VecBits-1:0] wdata_o,
     output gj_swb_t                             swb_o,
+    output gj_lane_t                            swb_next_o,
     input  gj_crw_t                             crw_i,
     output logic    [ Threads-1:0][       61:0] gold_o
 );
@@ -351,6 +352,15 @@ module gj_valu
           thread: lat2_thread_q,
           idx: lat2_d_q,
           data: swb_data_q
+      };
+
+  // Destination of the scalar write of the next cycle, before the kill, for the scalar unit's
+  // bypass select
+  assign swb_next_o = '{
+          valid: ex2_valid_q && ex2_q.kind != Lat2Permute,
+          thread: ex2_q.thread,
+          vector: 1'b0,
+          idx: ex2_q.d
       };
 
 `ifndef SYNTHESIS

@@ -19,7 +19,9 @@ module tb_scalar;
   logic        [   NumSlots-1:0][       31:0] ex1_sa;
   logic        [   NumSlots-1:0][       31:0] ex1_sb;
   gj_swb_t                                    v2_swb;
+  gj_lane_t                                   v2_next;
   gj_lane_t    [ReturnLanes-1:0]              lane;
+  gj_lane_t    [ReturnLanes-1:0]              lane_next;
   logic        [ReturnLanes-1:0][VecBits-1:0] lane_data;
   gj_ctl_t                                    ctl;
   logic        [ ThreadBits-1:0]              cr_rd_thread;
@@ -53,7 +55,9 @@ module tb_scalar;
       .ex1_sa_o      (ex1_sa),
       .ex1_sb_o      (ex1_sb),
       .v2_swb_i      (v2_swb),
+      .v2_next_i     (v2_next),
       .lane_i        (lane),
+      .lane_next_i   (lane_next),
       .lane_data_i   (lane_data),
       .ctl_o         (ctl),
       .cr_rd_thread_o(cr_rd_thread),
@@ -493,6 +497,16 @@ module tb_scalar;
         lane[k] = lane_plan[cycle][k];
         lane_data[k] = {{(VecBits - 32) {1'b1}}, lane_plan_data[cycle][k]};
       end
+    end
+
+    // Give the destinations of the next cycle's V2 and lane writes a cycle ahead
+    v2_next = '0;
+    if (v2_plan.exists(cycle + 1) && v2_plan[cycle+1].valid) begin
+      v2_next = '{valid: 1'b1, thread: v2_plan[cycle+1].thread, vector: 1'b0, idx: v2_plan[cycle+1].idx};
+    end
+    for (int k = 0; k < ReturnLanes; k++) begin
+      lane_next[k] = '0;
+      if (lane_plan.exists(cycle + 1) && lane_plan[cycle+1][k].valid) lane_next[k] = lane_plan[cycle+1][k];
     end
     @(negedge clk);
     check_cycle();
@@ -1083,7 +1097,9 @@ module tb_scalar;
     rd_op = '0;
     kill = '0;
     v2_swb = '0;
+    v2_next = '0;
     lane = '0;
+    lane_next = '0;
     lane_data = '0;
     foreach (thread_pc[t]) thread_pc[t] = 16'(t * 16'h0400);
     rst_n = 1'b0;
