@@ -80,21 +80,57 @@ module gj_fetch_loopbuf
   assign fifo_push = seed || (read_pending_q && !flush_i && !(bypass && pop_i));
   assign fifo_data = read_pending_q ? read_entry : write_entry;
 
-  gj_fifo #(
-      .T    (entry_t),
-      .Depth(PrefetchDepth)
-  ) u_prefetch (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(flush_i),
-      .push_i (fifo_push),
-      .data_i (fifo_data),
-      .full_o (fifo_full),
-      .pop_i  (pop_i && !bypass),
-      .data_o (fifo_head),
-      .empty_o(fifo_empty),
-      .count_o(fifo_count)
-  );
+  // Prefetch queue. The free entry at the write pointer is loaded whenever the queue has room,
+  // and only the pointers and the count take the push, pop and flush, which arrive late from
+  // the stop-bit scan and the loop end. An entry loaded without a push is never read.
+  localparam logic [1:0] LastEntry = 2'(PrefetchDepth - 1);
+
+  entry_t [PrefetchDepth-1:0] queue_q;
+  logic   [              1:0] queue_write_q;
+  logic   [              1:0] queue_read_q;
+  logic   [              1:0] queue_count_q;
+  logic                       do_push;
+  logic                       do_pop;
+
+  assign fifo_full  = queue_count_q == 2'(PrefetchDepth);
+  assign fifo_empty = queue_count_q == '0;
+  assign fifo_count = queue_count_q;
+  assign do_push    = fifo_push && !fifo_full;
+  assign do_pop     = pop_i && !bypass && !fifo_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+      queue_count_q <= '0;
+    end else if (flush_i) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (do_push) begin
+        queue_write_q <= (queue_write_q == LastEntry) ? '0 : queue_write_q + 1'b1;
+      end
+      if (do_pop) begin
+        queue_read_q <= (queue_read_q == LastEntry) ? '0 : queue_read_q + 1'b1;
+      end
+      if (do_push && !do_pop) begin
+        queue_count_q <= queue_count_q + 1'b1;
+      end else if (do_pop && !do_push) begin
+        queue_count_q <= queue_count_q - 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < PrefetchDepth; i++) begin : g_queue
+    always_ff @(posedge clk_i) begin
+      if (!fifo_full && queue_write_q == 2'(i)) begin
+        queue_q[i] <= fifo_data;
+      end
+    end
+  end
+
+  assign fifo_head = queue_q[queue_read_q];
 
   // Read ahead while the prefetch queue has room
   assign read_room  = play_i && ({1'b0, fifo_count} + {1'b0, read_pending_q} < 3'(PrefetchDepth));
@@ -149,6 +185,8 @@ module gj_fetch_loopbuf
   else $error("gj_fetch_loopbuf: prefetch overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) length_i inside {[1 : Entries]});
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i && !bypass |-> !fifo_empty)
+  else $error("gj_fetch_loopbuf: prefetch pop while empty");
 `endif
 
 endmodule
