@@ -902,8 +902,9 @@ The assumptions are the interface rules of each module and nothing else.
 * ``gj_ctrl``: the control outcome names a thread of the build, has a
   defined kind and belongs to a control bundle in that thread's EX2, and no
   younger bundle of a thread enters RD while its control bundle is in EX1 or
-  EX2, as the scheduler's block guarantees. APB, interrupts, faults and the
-  replay-empty flags are free.
+  EX2, as the scheduler's block guarantees. APB keeps to its protocol, in that
+  the access phase follows every setup phase with the same request.
+  Interrupts, faults and the replay-empty flags are free.
 * ``gj_dec_sb``: only a ready bundle issues, latencies are 1 to 4 with loads
   at 4, loads target the first register and late reads the second, a loss
   comes only in a load's EX2 cycle and a landing report only for a load

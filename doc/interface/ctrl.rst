@@ -18,6 +18,11 @@ write is then dropped), and for a DMA window access that the DMA refuses.
 Writes to read-only registers are ignored without an error. ``PPROT`` is not
 checked.
 
+The unit takes ``PADDR``, ``PWRITE``, ``PWDATA`` and ``PSTRB`` in the setup
+phase and decodes the access from that copy, because the bus inputs arrive
+late in the cycle. It relies on the APB rule that the access phase always
+follows the setup phase with the same request, and an assertion checks it.
+
 Global registers
 ----------------
 

@@ -30,7 +30,9 @@ flip-flops without reset, so you must write a register before its first read.
    ``ex1_sa_o``         out    ``logic [8][32]``                          scalar source A of each slot in EX1
    ``ex1_sb_o``         out    ``logic [8][32]``                          scalar source B of each slot in EX1
    ``v2_swb_i``         in     ``gj_swb_t``                               scalar result of V2, in its write cycle
+   ``v2_next_i``        in     ``gj_lane_t``                              destination of ``v2_swb_i`` one cycle ahead
    ``lane_i``           in     ``gj_lane_t [4]``                          load return lanes, scalar when ``vector`` is low
+   ``lane_next_i``      in     ``gj_lane_t [4]``                          ``lane_i`` one cycle ahead, without the data
    ``lane_data_i``      in     ``logic [4][vec_bits]``                    lane data, bits 31:0 used
    ``ctl_o``            out    ``gj_ctl_t``                               control outcome in EX2
    ``cr_rd_thread_o``   out    ``logic [2]``                              thread of the MFCR in EX1
@@ -50,6 +52,16 @@ EX1 bypass). ``ex1_guard_o[slot]`` is ``P[gpred] XOR gneg`` of the bypassed
 predicate and is 0 for an empty slot or one whose thread was killed in RD.
 For the C slot the unit also reads the predicates named by ``a[2:0]`` and
 ``b[2:0]`` in the same way, for the predicate logic operations.
+
+The EX1 bypass of the V2 port and the four lanes is decided one cycle early.
+In RD the unit compares the operation's sources with ``v2_next_i`` and
+``lane_next_i``, which give the thread, register and valid bit that
+``v2_swb_i`` and ``lane_i`` will carry in the next cycle, and registers the
+match. In EX1 it then only selects the data of these ports, because they
+arrive from other units late in the cycle. ``lane_next_i`` must equal the
+next cycle's ``lane_i``. ``v2_next_i`` is taken before the commit decision,
+so it may name a write that the kill of its thread then drops, and assertions
+check both.
 
 The EX1 outputs are not gated by ``kill_i`` of the EX1 cycle. The operands of
 an operation that is killed in its EX1 cycle can carry the value of a killed

@@ -87,6 +87,10 @@ therefore gates only the register write enables. The register write takes its
 data with the same early selects, and a latency-1 V2 write has the lowest
 priority, so a killed one never replaces a committed write of the same cycle.
 
+The scalar result of V2 (``swb_o``) is announced one cycle ahead on
+``swb_next_o``, with its thread, register and valid bit before the commit
+decision of the cycle, so the scalar unit can decode its bypass select in RD.
+
 The debug port (``dbg_thread_i``, ``dbg_index_i``, ``dbg_word_i``,
 ``dbg_we_i``, ``dbg_wdata_i``) writes one 32-bit word of one register at the
 end of the cycle, and ``dbg_rdata_o`` holds the selected word one cycle
