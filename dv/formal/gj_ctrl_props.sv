@@ -129,13 +129,14 @@ module gj_ctrl_props
         ctl_i.thread != ThreadBits'(t) || (ex2.valid && ex2.ctl));
   end
 
-  // Keep APB to its protocol: every setup phase is followed by the access phase with the same
-  // request, which the control unit decodes from its own copy of the setup phase
+  // Keep APB to its protocol: a setup phase is followed by the access phase, and the request
+  // stays until PREADY. The control unit decodes the access from its own copy of the request,
+  // taken in the setup phase or in the first access cycle after a reset.
   logic        apb_setup_q;
   gj_apb_req_t apb_setup_req_q;
 
   always_ff @(posedge clk_i) begin
-    apb_setup_q     <= rst_ni && apb_req_i.psel && !apb_req_i.penable;
+    apb_setup_q     <= rst_ni && u_dut.setup;
     apb_setup_req_q <= apb_req_i;
   end
 

@@ -153,8 +153,9 @@ module gj_ctrl
 
   // Decode the access from the request taken in the setup phase. APB holds the
   // request stable and always follows a setup phase with the access phase, so
-  // no late bus input reaches the register writes.
-  assign setup = apb_req_i.psel && !apb_req_i.penable;
+  // no late bus input reaches the register writes. A transfer whose setup phase
+  // met the reset is taken in its first access cycle and answered a cycle later.
+  assign setup = apb_req_i.psel && !setup_q && !respond_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
