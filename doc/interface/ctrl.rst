@@ -21,7 +21,9 @@ checked.
 The unit takes ``PADDR``, ``PWRITE``, ``PWDATA`` and ``PSTRB`` in the setup
 phase and decodes the access from that copy, because the bus inputs arrive
 late in the cycle. It relies on the APB rule that the access phase always
-follows the setup phase with the same request, and an assertion checks it.
+follows the setup phase with the same request, and an assertion checks it. A
+transfer whose setup phase falls in the reset is taken in its first access
+cycle after the reset instead, and takes one more wait state.
 
 Global registers
 ----------------
