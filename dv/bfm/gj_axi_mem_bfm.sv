@@ -45,6 +45,9 @@ module gj_axi_mem_bfm
   logic [1:0]      error_resp = AxiSlvErr;
   int unsigned     max_reads = 64;
   int unsigned     max_writes = 64;
+  bit              error_reads = 1'b1;
+  bit              error_writes = 1'b1;
+  bit              log_en = 1'b0;
 
   // Statistics
   longint unsigned cycles = 0;
@@ -54,6 +57,23 @@ module gj_axi_mem_bfm
   longint unsigned write_bursts = 0;
   longint unsigned error_bursts = 0;
   int unsigned     protocol_errors = 0;
+
+  // Burst log: address handshakes, completions and error responses taken, with their cycle
+  logic [IdBits-1:0] ar_ids[$];
+  addr_t             ar_addrs[$];
+  int unsigned       ar_lens[$];
+  longint unsigned   ar_cycles[$];
+  logic [IdBits-1:0] aw_ids[$];
+  addr_t             aw_addrs[$];
+  int unsigned       aw_lens[$];
+  longint unsigned   aw_cycles[$];
+  logic [IdBits-1:0] done_ids[$];
+  bit                done_writes[$];
+  longint unsigned   done_cycles[$];
+  logic [IdBits-1:0] error_ids[$];
+  bit                error_writes_seen[$];
+  logic [1:0]        error_resps[$];
+  longint unsigned   error_cycles[$];
 
   byte unsigned    mem                 [addr_t];
 
@@ -84,6 +104,41 @@ module gj_axi_mem_bfm
   function automatic bit in_error(addr_t addr, int unsigned bytes);
     if (!error_en) return 1'b0;
     return (addr + bytes - 1 >= error_lo) && (addr <= error_hi);
+  endfunction
+
+  function automatic bit read_error(addr_t addr, int unsigned bytes);
+    return error_reads && in_error(addr, bytes);
+  endfunction
+
+  function automatic bit write_error(addr_t addr, int unsigned bytes);
+    return error_writes && in_error(addr, bytes);
+  endfunction
+
+  function automatic void clear_log();
+    ar_ids.delete();
+    ar_addrs.delete();
+    ar_lens.delete();
+    ar_cycles.delete();
+    aw_ids.delete();
+    aw_addrs.delete();
+    aw_lens.delete();
+    aw_cycles.delete();
+    done_ids.delete();
+    done_writes.delete();
+    done_cycles.delete();
+    error_ids.delete();
+    error_writes_seen.delete();
+    error_resps.delete();
+    error_cycles.delete();
+  endfunction
+
+  // Bursts of one ID taken on AR or AW and not yet answered
+  function automatic int unsigned outstanding(logic [IdBits-1:0] id);
+    int unsigned count = 0;
+    foreach (aw_queue[i]) if (aw_queue[i].id == id) count++;
+    foreach (b_queue[i]) if (b_queue[i].id == id) count++;
+    foreach (ar_list[i]) if (ar_list[i].id == id) count++;
+    return count;
   endfunction
 
   function automatic int unsigned random_latency();
@@ -155,7 +210,7 @@ module gj_axi_mem_bfm
     for (int unsigned i = 0; i < DataBytes; i++) begin
       if (strb[i] && (i < first - first % bytes || i >= first - first % bytes + bytes))
         protocol_error($sformatf("write strobe on byte lane %0d outside the beat at %h", i, addr));
-      if (strb[i] && !in_error(lane_base + i, 1)) mem[lane_base+i] = data[8*i+:8];
+      if (strb[i] && !write_error(lane_base + i, 1)) mem[lane_base+i] = data[8*i+:8];
     end
   endfunction
 
@@ -203,6 +258,12 @@ module gj_axi_mem_bfm
         };
         check_ax(b, "AW");
         aw_queue.push_back(b);
+        if (log_en) begin
+          aw_ids.push_back(b.id);
+          aw_addrs.push_back(b.addr);
+          aw_lens.push_back(b.len);
+          aw_cycles.push_back(cycles);
+        end
       end
 
       // Take write data, in address order
@@ -211,7 +272,7 @@ module gj_axi_mem_bfm
           protocol_error("W beat without a write address");
         end else begin
           write_beat(aw_queue[0], req_i.w.data, req_i.w.strb);
-          if (in_error(beat_addr(aw_queue[0], aw_queue[0].beat), 1 << aw_queue[0].size))
+          if (write_error(beat_addr(aw_queue[0], aw_queue[0].beat), 1 << aw_queue[0].size))
             aw_queue[0].resp = error_resp;
           write_beats++;
           if (req_i.w.last != (aw_queue[0].beat == aw_queue[0].len))
@@ -233,6 +294,17 @@ module gj_axi_mem_bfm
 
       // Retire write responses
       if (rsp_q.b_valid && req_i.b_ready) begin
+        if (log_en) begin
+          done_ids.push_back(rsp_q.b.id);
+          done_writes.push_back(1'b1);
+          done_cycles.push_back(cycles);
+        end
+        if (log_en && rsp_q.b.resp != AxiOkay) begin
+          error_ids.push_back(rsp_q.b.id);
+          error_writes_seen.push_back(1'b1);
+          error_resps.push_back(rsp_q.b.resp);
+          error_cycles.push_back(cycles);
+        end
         void'(b_queue.pop_front());
         rsp_q.b_valid <= 1'b0;
       end
@@ -251,11 +323,28 @@ module gj_axi_mem_bfm
         };
         check_ax(b, "AR");
         ar_list.push_back(b);
+        if (log_en) begin
+          ar_ids.push_back(b.id);
+          ar_addrs.push_back(b.addr);
+          ar_lens.push_back(b.len);
+          ar_cycles.push_back(cycles);
+        end
       end
 
       // Retire a read beat
       if (rsp_q.r_valid && req_i.r_ready) begin
         read_beats++;
+        if (log_en && rsp_q.r.resp != AxiOkay) begin
+          error_ids.push_back(rsp_q.r.id);
+          error_writes_seen.push_back(1'b0);
+          error_resps.push_back(rsp_q.r.resp);
+          error_cycles.push_back(cycles);
+        end
+        if (log_en && rsp_q.r.last) begin
+          done_ids.push_back(rsp_q.r.id);
+          done_writes.push_back(1'b0);
+          done_cycles.push_back(cycles);
+        end
         rsp_q.r_valid <= 1'b0;
         if (ar_list[r_active].beat == ar_list[r_active].len) begin
           if (ar_list[r_active].resp != AxiOkay) error_bursts++;
@@ -281,11 +370,11 @@ module gj_axi_mem_bfm
         if (r_active < 0) r_active = pick_read(cycles);
         if (r_active >= 0 && $urandom_range(99) < r_valid_pct) begin
           b = ar_list[r_active];
-          if (in_error(beat_addr(b, b.beat), 1 << b.size)) ar_list[r_active].resp = error_resp;
+          if (read_error(beat_addr(b, b.beat), 1 << b.size)) ar_list[r_active].resp = error_resp;
           rsp_q.r_valid <= 1'b1;
           rsp_q.r.id    <= b.id;
           rsp_q.r.data  <= read_beat(b);
-          rsp_q.r.resp  <= in_error(beat_addr(b, b.beat), 1 << b.size) ? error_resp : AxiOkay;
+          rsp_q.r.resp  <= read_error(beat_addr(b, b.beat), 1 << b.size) ? error_resp : AxiOkay;
           rsp_q.r.last  <= (b.beat == b.len);
         end
       end
