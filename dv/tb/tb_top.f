@@ -9,6 +9,7 @@ dv/tb/gj_debug_tests_pkg.sv
 dv/tb/gj_lsu_tests_pkg.sv
 dv/tb/gj_regs_tests_pkg.sv
 dv/tb/gj_cover_tests_pkg.sv
+dv/tb/gj_verif_tests_pkg.sv
 dv/bfm/gj_axi_mem_bfm.sv
 dv/bfm/gj_axi_host_bfm.sv
 dv/bfm/gj_apb_bfm.sv

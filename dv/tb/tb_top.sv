@@ -590,6 +590,91 @@ module tb_top;
     count_case("cover case", name, known, env.errors);
   endtask
 
+  // Memory model services of the verification cases
+  class tb_verif_probe extends gj_verif_tests_pkg::gj_verif_probe;
+    virtual function void mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
+                                     logic [39:0] lo, logic [39:0] hi);
+      u_mem.error_en     = enable;
+      u_mem.error_reads  = reads;
+      u_mem.error_writes = writes;
+      u_mem.error_resp   = resp;
+      u_mem.error_lo     = lo;
+      u_mem.error_hi     = hi;
+    endfunction
+
+    virtual function void mem_log(bit enable);
+      u_mem.clear_log();
+      u_mem.log_en = enable;
+    endfunction
+
+    virtual function void mem_bursts(input bit writes, input int unsigned id,
+                                     output logic [39:0] addrs[$], output int unsigned lens[$],
+                                     output longint unsigned cycles[$]);
+      addrs.delete();
+      lens.delete();
+      cycles.delete();
+      if (writes) begin
+        foreach (u_mem.aw_ids[i])
+          if (u_mem.aw_ids[i] == id) begin
+            addrs.push_back(u_mem.aw_addrs[i]);
+            lens.push_back(u_mem.aw_lens[i]);
+            cycles.push_back(u_mem.aw_cycles[i]);
+          end
+      end else begin
+        foreach (u_mem.ar_ids[i])
+          if (u_mem.ar_ids[i] == id) begin
+            addrs.push_back(u_mem.ar_addrs[i]);
+            lens.push_back(u_mem.ar_lens[i]);
+            cycles.push_back(u_mem.ar_cycles[i]);
+          end
+      end
+    endfunction
+
+    virtual function void mem_done(input bit writes, input int unsigned id,
+                                   output longint unsigned cycles[$]);
+      cycles.delete();
+      foreach (u_mem.done_ids[i])
+        if (u_mem.done_ids[i] == id && u_mem.done_writes[i] == writes)
+          cycles.push_back(u_mem.done_cycles[i]);
+    endfunction
+
+    virtual function void mem_error_log(input int unsigned id, output longint unsigned cycles[$],
+                                        output logic [1:0] resps[$], output bit writes[$]);
+      cycles.delete();
+      resps.delete();
+      writes.delete();
+      foreach (u_mem.error_ids[i])
+        if (u_mem.error_ids[i] == id) begin
+          cycles.push_back(u_mem.error_cycles[i]);
+          resps.push_back(u_mem.error_resps[i]);
+          writes.push_back(u_mem.error_writes_seen[i]);
+        end
+    endfunction
+
+    virtual function int unsigned mem_outstanding(int unsigned id);
+      return u_mem.outstanding(id);
+    endfunction
+
+    virtual function void mem_pace(int unsigned ready_pct, int unsigned latency_min,
+                                   int unsigned latency_max);
+      u_mem.aw_ready_pct = ready_pct;
+      u_mem.w_ready_pct  = ready_pct;
+      u_mem.ar_ready_pct = ready_pct;
+      u_mem.latency_min  = latency_min;
+      u_mem.latency_max  = latency_max;
+    endfunction
+  endclass
+
+  // Run a verification case
+  task automatic run_verif(string name, int seed);
+    tb_sys_env     env = new();
+    tb_verif_probe probe = new();
+    tb_lsu_probe   lsu_probe = new();
+    bit            known;
+    gj_verif_tests_pkg::run_verif_case(name, env, probe, lsu_probe, seed, known);
+    count_case("verification case", name, known, env.errors);
+  endtask
+
   // Kernel cases and the performance targets
 
   task automatic thread_reg_read(int unsigned thread, logic [15:0] offset,
@@ -876,6 +961,8 @@ module tb_top;
       run_lsu(name, seed);
     end else if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
       run_cover(name, seed);
+    end else if (name.len() > 6 && name.substr(0, 5) == "verif_") begin
+      run_verif(name, seed);
     end else if (name.substr(0, 4) == "kern_") begin
       kernel_test(name, seed);
     end else begin

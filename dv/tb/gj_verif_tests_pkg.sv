@@ -1,0 +1,408 @@
+// Top-level verification cases
+
+package gj_verif_tests_pkg;
+  import gj_pkg::*;
+  import gj_asm_pkg::*;
+  import gj_ref_pkg::*;
+  import gj_gen_pkg::*;
+  import gj_tests_pkg::*;
+  import gj_sys_tests_pkg::*;
+  import gj_lsu_tests_pkg::*;
+
+  localparam logic [31:0] DmaAbort = 32'h2;
+  localparam int unsigned SysStride = 4096;
+  localparam int unsigned BurstBeats = 2;
+  localparam int unsigned RowBursts = 8;
+
+  // System memory model services beyond the system ones
+  virtual class gj_verif_probe;
+    pure virtual function void mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
+                                          logic [39:0] lo, logic [39:0] hi);
+    pure virtual function void mem_log(bit enable);
+    pure virtual function void mem_bursts(input bit writes, input int unsigned id,
+                                          output logic [39:0] addrs[$],
+                                          output int unsigned lens[$],
+                                          output longint unsigned cycles[$]);
+    pure virtual function void mem_done(input bit writes, input int unsigned id,
+                                        output longint unsigned cycles[$]);
+    pure virtual function void mem_error_log(input int unsigned id,
+                                             output longint unsigned cycles[$],
+                                             output logic [1:0] resps[$], output bit writes[$]);
+    pure virtual function int unsigned mem_outstanding(int unsigned id);
+    pure virtual function void mem_pace(int unsigned ready_pct, int unsigned latency_min,
+                                        int unsigned latency_max);
+  endclass
+
+  // DMA transfers with error responses --------------------------------------
+
+  // One channel's transfer: 2-beat bursts, eight to a row, rows 4 KiB apart in system memory
+  class gj_dma_job;
+    int unsigned channel;
+    bit          outbound;
+    int unsigned rows;
+    int unsigned bus;
+    int unsigned row_bytes;
+    int unsigned local_stride;
+    logic [39:0] sys_base;
+    logic [31:0] local_base;
+    bit          evt_en;
+    int unsigned evt_thread;
+    logic [31:0] ctrl;
+
+    // Data expected at the far side of a completed transfer, and the near side's bytes
+    byte unsigned local_before[$];
+    byte unsigned sys_before  [$];
+    byte unsigned source      [$];
+
+    function new(gj_cfg_t cfg, int unsigned channel, bit outbound, int unsigned rows,
+                 bit evt_en, int unsigned evt_thread);
+      this.channel    = channel;
+      this.outbound   = outbound;
+      this.rows       = rows;
+      this.evt_en     = evt_en;
+      this.evt_thread = evt_thread;
+      bus             = cfg.axi_data_bits / 8;
+      row_bytes       = RowBursts * BurstBeats * bus;
+      local_stride    = row_bytes + 2 * bus;
+      sys_base        = {8'h01, 32'h0020_0000 + 32'h2_0000 * channel};
+      local_base      = 32'h8000 + cfg.dmem_bytes / 16 * channel;
+      ctrl            = {16'h0, 8'(BurstBeats - 1), 2'b0, 2'(evt_thread), evt_en, outbound, 2'b00};
+    endfunction
+
+    function int unsigned bursts();
+      return rows * RowBursts;
+    endfunction
+
+    function logic [39:0] burst_addr(int unsigned index);
+      return sys_base + 40'(SysStride * (index / RowBursts)) +
+          40'((index % RowBursts) * BurstBeats * bus);
+    endfunction
+
+    function logic [39:0] sys_addr(int unsigned row, int unsigned offset);
+      return sys_base + 40'(SysStride * row + offset);
+    endfunction
+
+    function logic [31:0] local_addr(int unsigned row, int unsigned offset);
+      return local_base + local_stride * row + offset;
+    endfunction
+
+    function int unsigned local_span();
+      return local_stride * rows;
+    endfunction
+  endclass
+
+  // Fill both sides and keep what each held
+  task automatic dma_job_prepare(gj_sys_env env, gj_dma_job job, int unsigned seed);
+    gj_image     fill = new();
+    byte unsigned back[$];
+    fill.add_random(job.local_base, job.local_span(), seed);
+    load_image(env, fill);
+    job.local_before = fill.bytes[0];
+    job.source.delete();
+    job.sys_before.delete();
+    for (int unsigned r = 0; r < job.rows; r++)
+      for (int unsigned k = 0; k < job.row_bytes; k++) begin
+        logic [39:0] at = job.sys_addr(r, k);
+        if (!job.outbound) env.sys_poke(at, 8'(at[7:0] * 8'd13 + at[15:8] + 8'(seed)));
+        job.sys_before.push_back(env.sys_peek(at));
+      end
+  endtask
+
+  task automatic dma_job_start(gj_sys_env env, gj_dma_job job, bit restart = 1'b0);
+    int unsigned c = job.channel;
+    if (!restart) begin
+      reg_wr(env, dreg(c, DmaSysLo), job.sys_base[31:0]);
+      reg_wr(env, dreg(c, DmaSysHi), 32'(job.sys_base[39:32]));
+      reg_wr(env, dreg(c, DmaLocal), job.local_base);
+      reg_wr(env, dreg(c, DmaSize), {16'(job.rows), 16'(job.row_bytes)});
+      reg_wr(env, dreg(c, DmaSysStride), SysStride);
+      reg_wr(env, dreg(c, DmaLocalStride), job.local_stride);
+    end
+    reg_wr(env, dreg(c, DmaCtrl), job.ctrl | DmaStart);
+  endtask
+
+  task automatic dma_job_wait(input gj_sys_env env, input gj_dma_job job,
+                              output logic [31:0] status);
+    longint unsigned start = env.now();
+    do begin
+      env.clocks(16);
+      reg_rd(env, dreg(job.channel, DmaStatus), status);
+    end while (status[0] && env.now() - start < 200000);
+    if (status[0]) env.fail($sformatf("channel %0d still busy after 200000 cycles", job.channel));
+  endtask
+
+  // The descriptor reads back as written, START and ABORT as zero
+  task automatic dma_job_registers(gj_sys_env env, gj_dma_job job, string what);
+    int unsigned c = job.channel;
+    reg_expect(env, dreg(c, DmaCtrl), job.ctrl, {what, ": CTRL"});
+    reg_expect(env, dreg(c, DmaSysLo), job.sys_base[31:0], {what, ": SYS_ADDR_LO"});
+    reg_expect(env, dreg(c, DmaSysHi), 32'(job.sys_base[39:32]), {what, ": SYS_ADDR_HI"});
+    reg_expect(env, dreg(c, DmaLocal), job.local_base, {what, ": LOCAL_ADDR"});
+    reg_expect(env, dreg(c, DmaSize), {16'(job.rows), 16'(job.row_bytes)}, {what, ": SIZE"});
+    reg_expect(env, dreg(c, DmaSysStride), SysStride, {what, ": SYS_STRIDE"});
+    reg_expect(env, dreg(c, DmaLocalStride), job.local_stride, {what, ": LOCAL_STRIDE"});
+  endtask
+
+  // Check the issued bursts against the descriptor and return how many were issued
+  function automatic int unsigned dma_job_bursts(gj_sys_env env, gj_verif_probe probe,
+                                                 gj_dma_job job, string what,
+                                                 output longint unsigned issued_at[$]);
+    logic [39:0] addrs[$];
+    int unsigned lens [$];
+    longint unsigned done[$];
+    probe.mem_bursts(job.outbound, job.channel, addrs, lens, issued_at);
+    probe.mem_done(job.outbound, job.channel, done);
+    if (addrs.size() > job.bursts())
+      env.fail($sformatf("%s: %0d bursts issued, the descriptor holds %0d", what, addrs.size(),
+                         job.bursts()));
+    foreach (addrs[i]) begin
+      if (i >= job.bursts()) break;
+      if (addrs[i] !== job.burst_addr(i) || lens[i] != BurstBeats - 1) begin
+        env.fail($sformatf("%s: burst %0d at %h length %0d, expected %h length %0d", what, i,
+                           addrs[i], lens[i] + 1, job.burst_addr(i), BurstBeats));
+        break;
+      end
+    end
+    if (done.size() != addrs.size())
+      env.fail($sformatf("%s: %0d of %0d issued bursts answered when BUSY fell", what, done.size(),
+                         addrs.size()));
+    if (probe.mem_outstanding(job.channel) != 0)
+      env.fail($sformatf("%s: %0d bursts still open when BUSY fell", what,
+                         probe.mem_outstanding(job.channel)));
+    return addrs.size();
+  endfunction
+
+  // Compare both sides: the first issued bursts moved their beats except the error beat
+  task automatic dma_job_memory(gj_sys_env env, gj_dma_job job, int unsigned issued,
+                                bit has_error, logic [39:0] error_word, string what);
+    byte unsigned back[$];
+    int unsigned  bad = 0;
+    int unsigned  beat_count = job.row_bytes / job.bus;
+    env.read_data(job.local_base, job.local_span(), back);
+    for (int unsigned r = 0; r < job.rows; r++)
+      for (int unsigned beat = 0; beat < beat_count; beat++) begin
+        int unsigned index = r * RowBursts + beat / BurstBeats;
+        bit moved = index < issued;
+        logic [39:0] word = job.sys_addr(r, beat * job.bus);
+        if (has_error && word == error_word) moved = 1'b0;
+        for (int unsigned k = 0; k < job.bus; k++) begin
+          int unsigned  offset = beat * job.bus + k;
+          int unsigned  local_index = job.local_stride * r + offset;
+          byte unsigned local_now = back[local_index];
+          byte unsigned sys_now = env.sys_peek(job.sys_addr(r, offset));
+          byte unsigned expected;
+          if (job.outbound) begin
+            expected = moved ? job.local_before[local_index] :
+                job.sys_before[r*job.row_bytes+offset];
+            if (sys_now !== expected) begin
+              bad++;
+              if (bad <= 6)
+                env.fail($sformatf("%s: system byte %h is %h, expected %h (%s)", what,
+                                   job.sys_addr(r, offset), sys_now, expected,
+                                   moved ? "moved" : "not moved"));
+            end
+          end else begin
+            expected = moved ? job.sys_before[r*job.row_bytes+offset] :
+                job.local_before[local_index];
+            if (local_now !== expected) begin
+              bad++;
+              if (bad <= 6)
+                env.fail($sformatf("%s: data byte %h is %h, expected %h (%s)", what,
+                                   job.local_addr(r, offset), local_now, expected,
+                                   moved ? "moved" : "not moved"));
+            end
+          end
+        end
+      end
+
+    // Bytes between the rows are never written
+    for (int unsigned r = 0; r < job.rows; r++)
+      for (int unsigned k = job.row_bytes; k < job.local_stride; k++)
+        if (back[job.local_stride*r+k] !== job.local_before[job.local_stride*r+k]) begin
+          bad++;
+          if (bad <= 6)
+            env.fail($sformatf("%s: data byte %h between rows changed", what,
+                               job.local_addr(r, k)));
+        end
+    $display("verif: %s, %0d of %0d bursts moved, %0d bad bytes", what, issued, job.bursts(), bad);
+  endtask
+
+  // The channel's event reached its thread's SYS_CAUSE and event_o, then clear it
+  task automatic dma_job_event(gj_sys_env env, gj_dma_job job, string what);
+    logic [31:0] bit_of = 32'(1) << (8 + job.channel);
+    for (int unsigned t = 0; t < env.cfg.threads; t++) begin
+      logic [31:0] cause;
+      reg_rd(env, treg(t, RegSysCause), cause);
+      if (job.evt_en && t == job.evt_thread) begin
+        if ((cause & bit_of) == 0)
+          env.fail($sformatf("%s: SYS_CAUSE of thread %0d is %h, channel %0d bit clear", what, t,
+                             cause, job.channel));
+        if (!env.events() [t]) env.fail($sformatf("%s: event_o[%0d] low", what, t));
+      end else if ((cause & bit_of) != 0) begin
+        env.fail($sformatf("%s: SYS_CAUSE of thread %0d is %h, an event went to the wrong thread",
+                           what, t, cause));
+      end
+    end
+    if (job.evt_en) begin
+      reg_wr(env, treg(job.evt_thread, RegSysCause), bit_of);
+      env.clocks(2);
+      if (env.events() [job.evt_thread])
+        env.fail($sformatf("%s: event_o[%0d] high after SYS_CAUSE was cleared", what,
+                           job.evt_thread));
+    end
+  endtask
+
+  // An error response on one beat of a chosen burst, the stop, and a restart that completes.
+  // With beside set, another channel runs the other direction throughout.
+  task automatic dma_error_round(gj_sys_env env, gj_verif_probe probe, int unsigned channel,
+                                 bit outbound, logic [1:0] resp, int unsigned error_row,
+                                 int unsigned error_burst, int unsigned error_beat, bit beside,
+                                 int unsigned seed);
+    int unsigned            threads = env.cfg.threads;
+    gj_dma_job              job = new(env.cfg, channel, outbound, 4, 1'b1, seed % threads);
+    gj_dma_job              other;
+    logic            [39:0] error_word;
+    logic            [31:0] status;
+    longint unsigned        error_cycles[$];
+    logic            [ 1:0] error_resps [$];
+    bit                     error_writes[$];
+    longint unsigned        issued_at   [$];
+    longint unsigned        other_at    [$];
+    longint unsigned        other_done  [$];
+    int unsigned            issued;
+    int unsigned            late = 0;
+    string                  what;
+
+    what = $sformatf("channel %0d %s %s on row %0d burst %0d beat %0d%s", channel,
+                     outbound ? "outbound" : "inbound", resp == AxiDecErr ? "DECERR" : "SLVERR",
+                     error_row, error_burst, error_beat, beside ? " beside the other direction" : "");
+    $display("verif: %s", what);
+    error_word = job.sys_addr(error_row, (error_burst * BurstBeats + error_beat) * job.bus);
+    dma_job_prepare(env, job, seed);
+    if (beside) begin
+      other = new(env.cfg, (channel + 3) % DmaChannels, !outbound, 8, 1'b0, 0);
+      dma_job_prepare(env, other, seed + 7);
+    end
+    reg_wr(env, treg(job.evt_thread, RegSysEnable), 32'(1) << (8 + channel));
+
+    // Errors only in the tested direction, on one bus word
+    probe.mem_errors(1'b1, !outbound, outbound, resp, error_word, error_word + job.bus - 1);
+    probe.mem_log(1'b1);
+    if (beside) dma_job_start(env, other);
+    if (beside) env.clocks(40);
+    dma_job_start(env, job);
+    dma_job_wait(env, job, status);
+    if (status != 32'h4)
+      env.fail($sformatf("%s: STATUS %h, expected ERROR alone", what, status));
+    issued = dma_job_bursts(env, probe, job, what, issued_at);
+
+    // The error response and the bursts taken from its cycle on
+    probe.mem_error_log(channel, error_cycles, error_resps, error_writes);
+    if (error_cycles.size() == 0) begin
+      env.fail($sformatf("%s: no error response was given, so the case missed its error", what));
+    end else begin
+      if (error_resps[0] != resp || error_writes[0] != outbound)
+        env.fail($sformatf("%s: first error response %0d on the %s channel", what, error_resps[0],
+                           error_writes[0] ? "B" : "R"));
+      foreach (issued_at[i]) if (issued_at[i] >= error_cycles[0]) late++;
+      $display("verif: %s, error response at cycle %0d, %0d bursts issued, %0d of them after it",
+               what, error_cycles[0], issued, late);
+      if (late > 2)
+        env.fail($sformatf("%s: %0d bursts issued after the error response, at most 2 allowed",
+                           what, late));
+    end
+    if (issued <= error_row * RowBursts + error_burst)
+      env.fail($sformatf("%s: the burst with the error was never issued", what));
+    // Bursts in flight are bounded over all channels, so this follows from the rule above
+    if (issued > error_row * RowBursts + error_burst + (outbound ? 8 : 16) + 2)
+      env.fail($sformatf("%s: %0d bursts issued, more than the error allows", what, issued));
+    dma_job_memory(env, job, issued, 1'b1, error_word, what);
+    dma_job_registers(env, job, what);
+    dma_job_event(env, job, what);
+
+    // The other direction runs on to its end undisturbed
+    if (beside) begin
+      string other_what = $sformatf("channel %0d beside the error", other.channel);
+      dma_job_wait(env, other, status);
+      if (status != 32'h2)
+        env.fail($sformatf("%s: STATUS %h, expected DONE", other_what, status));
+      issued = dma_job_bursts(env, probe, other, other_what, other_at);
+      if (issued != other.bursts())
+        env.fail($sformatf("%s: %0d of %0d bursts issued", other_what, issued, other.bursts()));
+      probe.mem_done(other.outbound, other.channel, other_done);
+      if (error_cycles.size() != 0) begin
+        int unsigned open = 0;
+        foreach (other_at[i])
+          if (other_at[i] <= error_cycles[0] && i < other_done.size() &&
+              other_done[i] > error_cycles[0])
+            open++;
+        $display("verif: %s, %0d bursts in flight at the error response", other_what, open);
+        if (open == 0)
+          env.fail($sformatf("%s: no burst in flight at the error, so the case missed its overlap",
+                             other_what));
+      end
+      dma_job_memory(env, other, other.bursts(), 1'b0, 0, other_what);
+      dma_job_event(env, other, other_what);
+    end
+
+    // Restart the same descriptor without errors
+    probe.mem_errors(1'b0, 1'b1, 1'b1, AxiSlvErr, 0, 0);
+    probe.mem_log(1'b1);
+    if (job.outbound) begin
+      // Outbound moves the same data again, so the system side starts from what it holds now
+      job.sys_before.delete();
+      for (int unsigned r = 0; r < job.rows; r++)
+        for (int unsigned k = 0; k < job.row_bytes; k++)
+          job.sys_before.push_back(env.sys_peek(job.sys_addr(r, k)));
+    end
+    dma_job_start(env, job, 1'b1);
+    dma_job_wait(env, job, status);
+    if (status != 32'h2)
+      env.fail($sformatf("%s, restart: STATUS %h, expected DONE alone", what, status));
+    issued = dma_job_bursts(env, probe, job, {what, ", restart"}, issued_at);
+    if (issued != job.bursts())
+      env.fail($sformatf("%s, restart: %0d of %0d bursts issued", what, issued, job.bursts()));
+    dma_job_memory(env, job, issued, 1'b0, 0, {what, ", restart"});
+    dma_job_registers(env, job, {what, ", restart"});
+    dma_job_event(env, job, {what, ", restart"});
+    reg_wr(env, treg(job.evt_thread, RegSysEnable), 0);
+    probe.mem_log(1'b0);
+  endtask
+
+  // Positions of the error: first burst of the transfer, first, middle and last of a later row,
+  // and the last burst of the transfer
+  task automatic dma_error_positions(gj_sys_env env, gj_verif_probe probe, bit outbound,
+                                     logic [1:0] resp, int unsigned seed);
+    int unsigned rows  [5] = '{0, 1, 1, 1, 3};
+    int unsigned bursts[5] = '{0, 0, 3, 7, 7};
+    int unsigned beats [5] = '{0, 1, 0, 1, 1};
+    foreach (rows[i])
+      dma_error_round(env, probe, (seed + 2 * i) % DmaChannels, outbound, resp, rows[i],
+                      bursts[i], beats[i], 1'b0, seed + i);
+  endtask
+
+  // Case by name -----------------------------------------------------------
+
+  task automatic run_verif_case(input string name, input gj_sys_env env,
+                                input gj_verif_probe probe, input gj_lsu_probe lsu_probe,
+                                input int unsigned seed, output bit known);
+    known = 1'b1;
+    case (name)
+      "verif_dma_read_decerr": dma_error_positions(env, probe, 1'b0, AxiDecErr, seed);
+      "verif_dma_read_slverr": dma_error_positions(env, probe, 1'b0, AxiSlvErr, seed);
+      "verif_dma_write_slverr": dma_error_positions(env, probe, 1'b1, AxiSlvErr, seed);
+      "verif_dma_write_decerr": dma_error_positions(env, probe, 1'b1, AxiDecErr, seed);
+      "verif_dma_error_cross": begin
+        dma_error_round(env, probe, seed % DmaChannels, 1'b0, AxiSlvErr, 1, 3, 0, 1'b1, seed);
+        dma_error_round(env, probe, (seed + 1) % DmaChannels, 1'b1, AxiDecErr, 1, 3, 1, 1'b1,
+                        seed + 1);
+        dma_error_round(env, probe, (seed + 2) % DmaChannels, 1'b0, AxiDecErr, 2, 7, 1, 1'b1,
+                        seed + 2);
+        dma_error_round(env, probe, (seed + 5) % DmaChannels, 1'b1, AxiSlvErr, 0, 0, 0, 1'b1,
+                        seed + 3);
+      end
+      default: known = 1'b0;
+    endcase
+  endtask
+
+endpackage
