@@ -381,6 +381,102 @@ package gj_verif_tests_pkg;
                       bursts[i], beats[i], 1'b0, seed + i);
   endtask
 
+  // Kill windows swept by the delay of the faulting bundle -----------------
+
+  localparam string KillGrant = "older store granted in the kill cycle";
+  localparam string KillWait = "older store waits while the thread is killed";
+
+  // Pairs of vector stores on one bank, each pair's M1 store losing to its M0 store and the
+  // pairs before it, so the last M1 store is granted about depth cycles after its EX2. A
+  // faulting store follows after gap bundles, so the grant falls in the kill cycle for one gap.
+  function automatic gj_lsu_case kill_sweep_case(gj_cfg_t cfg, int unsigned depth,
+                                                 int unsigned gap, bit traffic,
+                                                 int unsigned seed, int unsigned round);
+    gj_lsu_case  lc = new($sformatf("kill sweep depth %0d gap %0d%s", depth, gap,
+                                    traffic ? " with traffic" : ""));
+    gj_program   prog = new(code_base(0));
+    logic [31:0] guard_lo = 3 * cfg.dmem_bytes / 4;
+    int unsigned banks[$] = '{HotBank};
+    int unsigned older;
+    logic [31:0] watched;
+
+    thread_init(cfg, prog, HotBank, line_addr(cfg, SeedLine));
+    set_areg(prog, 7, guard_lo);
+    nops(prog, 6);
+
+    // Store pairs on the hot bank, A4 and A5 first, A0 and A1 last
+    for (int unsigned pair = 3 - depth; pair < 3; pair++) begin
+      int unsigned first = 4 - 2 * pair;
+      older = prog.bundle(
+          '{m_mem(MemStv, 2 * pair, first, 0, SlotM0),
+            m_mem(MemStv, 2 * pair + 1, first + 1, 0, SlotM1)}
+      );
+    end
+    watched = line_addr(cfg, HotLine + HotBank + 8);
+
+    // Scalar bundles, then the store into the read-only page
+    for (int unsigned g = 0; g < gap; g++) void'(prog.bundle('{s_movi(20 + g % 4, int'(g))}));
+    void'(prog.bundle(
+        '{
+            m_mem(MemStw, 6, 7, 4 + int'(round % 16), (round % 2) ? SlotM1 : SlotM0),
+            s_movi(25, 99),
+            v_alu(ValSplat, 14, 25)
+        }
+    ));
+    void'(prog.bundle('{s_movi(26, 7), m_mem(MemStv, 1, 0, 0)}));
+    void'(prog.bundle('{c_halt()}));
+    lc.run.add(0, prog);
+    hot_image(cfg, lc.run.image, HotBank, seed + round);
+
+    // Read-only page at guard_lo, the rest open
+    lc.own_regions[0] = 1'b1;
+    foreach (lc.regions[0][r]) lc.regions[0][r] = '0;
+    lc.regions[0][0] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b1, base: 32'h0,
+                         limit: guard_lo - 1};
+    lc.regions[0][1] = '{enable: 1'b1, read: 1'b1, write: 1'b0, exec: 1'b0, base: guard_lo,
+                         limit: guard_lo + 32'hff};
+    lc.regions[0][2] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b1,
+                         base: guard_lo + 32'h100, limit: 32'hffff_ffff};
+
+    lc.window(KillGrant, 0, 16'(older), 16'(older), line_of(cfg, watched),
+              line_mask(cfg, watched, vbytes(cfg), line_of(cfg, watched)), 1, 1, -1, 1'b1);
+    lc.window(KillWait, 0, 16'(older), 16'(older), line_of(cfg, watched),
+              line_mask(cfg, watched, vbytes(cfg), line_of(cfg, watched)), 1, 1000, -1, 1'b1);
+    if (traffic) begin
+      add_hammers(cfg, lc, banks, 40, seed + round, 1 + round % 3);
+      if (round % 2) add_dma(cfg, lc, HotBank);
+      lc.start_delay = 20 + 7 * (round % 8);
+    end
+    return lc;
+  endfunction
+
+  // Sweep the gap over every depth. Alone, the pick order of the LSU chapter fixes the grant
+  // cycle, so exactly one gap of each depth must land the grant in the kill cycle. Beside other
+  // threads and the DMA the grant moves, and at least one hit over the sweep is required.
+  task automatic kill_sweep(gj_sys_env env, gj_lsu_probe probe, int unsigned seed, bit traffic);
+    gj_window_stats stats = new();
+    int unsigned    round = 0;
+    int unsigned    depths = 3;
+    int unsigned    needed = traffic ? 1 : depths;
+    for (int unsigned depth = 1; depth <= depths; depth++)
+      for (int unsigned gap = 0; gap <= depth + 1; gap++) begin
+        run_lsu_case(env, probe, kill_sweep_case(env.cfg, depth, gap, traffic, seed, round),
+                     stats);
+        round++;
+      end
+    stats.report(env);
+    $display("verif: grant in the kill cycle in %0d of %0d rounds%s, at least %0d needed",
+             stats.hits[KillGrant], round, traffic ? " beside traffic" : "", needed);
+    if (stats.hits[KillGrant] < needed)
+      env.fail($sformatf("the grant fell in the kill cycle in %0d rounds, at least %0d needed",
+                         stats.hits[KillGrant], needed));
+
+    // Alone, the store is still waiting at the kill for every gap below the depth
+    if (!traffic && stats.hits[KillWait] < depths * (depths + 1) / 2)
+      env.fail($sformatf("the older store waited through the kill in %0d rounds, %0d expected",
+                         stats.hits[KillWait], depths * (depths + 1) / 2));
+  endtask
+
   // Case by name -----------------------------------------------------------
 
   task automatic run_verif_case(input string name, input gj_sys_env env,
@@ -401,6 +497,8 @@ package gj_verif_tests_pkg;
         dma_error_round(env, probe, (seed + 5) % DmaChannels, 1'b1, AxiSlvErr, 0, 0, 0, 1'b1,
                         seed + 3);
       end
+      "verif_kill_sweep": kill_sweep(env, lsu_probe, seed, 1'b0);
+      "verif_kill_sweep_traffic": kill_sweep(env, lsu_probe, seed, 1'b1);
       default: known = 1'b0;
     endcase
   endtask
