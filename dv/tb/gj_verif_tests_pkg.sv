@@ -477,6 +477,116 @@ package gj_verif_tests_pkg;
                          stats.hits[KillWait], depths * (depths + 1) / 2));
   endtask
 
+  // Same-thread ordering stress over a few lines ---------------------------
+
+  // Random bundles whose loads and stores of every size stay within two lines either side of
+  // four bases, and half of which go back to the bytes of the thread's previous access
+  class gj_order_gen extends gj_gen;
+    int          last_areg = -1;
+    int          last_offset;
+    logic [31:0] window_lo;
+    int unsigned window_bytes;
+
+    // Bases A0 and A1 sit on word but not line boundaries around center, which may be the top
+    function new(gj_cfg_t cfg, int unsigned seed, int unsigned thread, logic [31:0] center);
+      super.new(cfg, seed, thread);
+      body_bundles = 200;
+      mem_pct      = 80;
+      dual_mem     = 1'b1;
+      data_base    = center - 2 * vec_bytes + 12 - 1024;
+      data_bytes   = 2 * (center + vec_bytes / 2 + 4 - data_base);
+      dump_base    = cfg.dmem_bytes / 2 + 4096 * thread;
+      // The prologue's vector loads reach 256 bytes below and above the bases
+      window_lo    = center - 2 * vec_bytes - 256;
+      window_bytes = 6 * vec_bytes + 544;
+    endfunction
+
+    virtual function automatic bit mem_op(gj_slot_e slot, ref word_t ops[$],
+                                          ref int unsigned writes[$], ref int unsigned lats[$]);
+      int unsigned sizes[4] = '{1, 2, 4, vec_bytes};
+      int unsigned bytes = sizes[pick(4)];
+      bit          store = chance(50);
+      int unsigned areg = pick(4);
+      int          offset = int'(pick(4 * vec_bytes)) - 2 * int'(vec_bytes);
+      int          scale = bytes == vec_bytes ? 2 : int'(bytes);
+      int          reg_num;
+      gj_memop_e   opc;
+
+      // Go back to the previous access's bytes, a little to either side
+      if (last_areg >= 0 && chance(50)) begin
+        areg   = last_areg;
+        offset = last_offset + int'(pick(9)) - 4;
+      end
+      if (offset >= 2 * int'(vec_bytes)) offset = 2 * int'(vec_bytes) - 4;
+      if (offset < -2 * int'(vec_bytes)) offset = -2 * int'(vec_bytes);
+      offset = offset & ~(scale - 1);
+      if (bytes == vec_bytes) begin
+        reg_num = store ? pick_src(RegV, NumVregs) : pick_free(RegV, NumVregs, writes);
+      end else begin
+        reg_num = store ? pick_src(RegR, NumSregs) :
+            pick_free(RegR, NumSregs, writes, FirstReserved);
+      end
+      if (reg_num < 0) return 1'b0;
+      case (bytes)
+        1: opc = store ? MemStb : (pick(2) ? MemLdb : MemLdbu);
+        2: opc = store ? MemSth : (pick(2) ? MemLdh : MemLdhu);
+        4: opc = store ? MemStw : MemLdw;
+        default: opc = store ? MemStv : MemLdv;
+      endcase
+      ops.push_back(guarded(m_mem(opc, reg_num, areg, offset / scale, slot)));
+      if (!store) begin
+        writes.push_back((bytes == vec_bytes ? RegV : RegR) + reg_num);
+        lats.push_back(LatLoad);
+      end
+      last_areg   = areg;
+      last_offset = offset;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Every thread on its own few lines, all on the same banks 32 lines apart, one of them
+  // wrapping over the top of memory, with both DMA streams running over the same banks
+  function automatic gj_lsu_case order_case(gj_cfg_t cfg, int unsigned seed);
+    gj_lsu_case  lc = new($sformatf("ordering stress seed %0d", seed));
+    int unsigned vb = vbytes(cfg);
+    logic [31:0] centers[MaxThreads];
+    for (int unsigned t = 0; t < cfg.threads; t++) begin
+      logic [31:0] center = cfg.dmem_bytes - 32 * vb * ((t + seed) % cfg.threads);
+      gj_order_gen gen = new(cfg, seed, t, center);
+      byte unsigned bytes[$];
+      logic [31:0] x = 32'h2545_f491 ^ (seed << 4) ^ t;
+      centers[t] = center;
+      lc.run.add(t, gen.build());
+      for (int unsigned k = 0; k < gen.window_bytes; k++) begin
+        x = x * 32'd1664525 + 32'd1013904223;
+        bytes.push_back(x[31:24]);
+      end
+
+      // Split the image where it wraps, because the host port stops at the top
+      if (gen.window_lo + gen.window_bytes > cfg.dmem_bytes) begin
+        int unsigned below = cfg.dmem_bytes - gen.window_lo;
+        lc.run.image.add(gen.window_lo, bytes[0:below-1]);
+        lc.run.image.add(0, bytes[below:$]);
+      end else begin
+        lc.run.image.add(gen.window_lo, bytes);
+      end
+      $display("verif: thread %0d works around %h%s", t, center,
+               center == cfg.dmem_bytes ? ", over the top" : "");
+    end
+
+    // Inbound rows into free lines, outbound reads over a thread's lines, eight lines each
+    lc.dma_traffic(1'b1, cfg.dmem_bytes / 4, 8 * vb, 1'b1, cfg.dmem_bytes - 36 * vb, 8 * vb);
+    lc.latency_min = 2;
+    lc.latency_max = 8;
+    lc.start_delay = 0;
+    return lc;
+  endfunction
+
+  task automatic order_stress(gj_sys_env env, gj_lsu_probe probe, int unsigned seed);
+    gj_window_stats stats = new();
+    run_lsu_case(env, probe, order_case(env.cfg, seed), stats);
+  endtask
+
   // Case by name -----------------------------------------------------------
 
   task automatic run_verif_case(input string name, input gj_sys_env env,
@@ -499,6 +609,7 @@ package gj_verif_tests_pkg;
       end
       "verif_kill_sweep": kill_sweep(env, lsu_probe, seed, 1'b0);
       "verif_kill_sweep_traffic": kill_sweep(env, lsu_probe, seed, 1'b1);
+      "verif_order_stress": order_stress(env, lsu_probe, seed);
       default: known = 1'b0;
     endcase
   endtask
