@@ -8,6 +8,7 @@ package gj_verif_tests_pkg;
   import gj_tests_pkg::*;
   import gj_sys_tests_pkg::*;
   import gj_lsu_tests_pkg::*;
+  import gj_regs_tests_pkg::*;
 
   localparam logic [31:0] DmaAbort = 32'h2;
   localparam int unsigned SysStride = 4096;
@@ -31,6 +32,7 @@ package gj_verif_tests_pkg;
     pure virtual function int unsigned mem_outstanding(int unsigned id);
     pure virtual function void mem_pace(int unsigned ready_pct, int unsigned latency_min,
                                         int unsigned latency_max);
+    pure virtual function longint unsigned last_apb_write();
   endclass
 
   // DMA transfers with error responses --------------------------------------
@@ -117,6 +119,11 @@ package gj_verif_tests_pkg;
       reg_wr(env, dreg(c, DmaSize), {16'(job.rows), 16'(job.row_bytes)});
       reg_wr(env, dreg(c, DmaSysStride), SysStride);
       reg_wr(env, dreg(c, DmaLocalStride), job.local_stride);
+    end
+    if (job.evt_en) begin
+      logic [31:0] enable;
+      reg_rd(env, treg(job.evt_thread, RegSysEnable), enable);
+      reg_wr(env, treg(job.evt_thread, RegSysEnable), enable | 32'(1) << (8 + c));
     end
     reg_wr(env, dreg(c, DmaCtrl), job.ctrl | DmaStart);
   endtask
@@ -283,7 +290,6 @@ package gj_verif_tests_pkg;
       other = new(env.cfg, (channel + 3) % DmaChannels, !outbound, 8, 1'b0, 0);
       dma_job_prepare(env, other, seed + 7);
     end
-    reg_wr(env, treg(job.evt_thread, RegSysEnable), 32'(1) << (8 + channel));
 
     // Errors only in the tested direction, on one bus word
     probe.mem_errors(1'b1, !outbound, outbound, resp, error_word, error_word + job.bus - 1);
@@ -587,6 +593,281 @@ package gj_verif_tests_pkg;
     run_lsu_case(env, probe, order_case(env.cfg, seed), stats);
   endtask
 
+  // Resets applied alone in mid-traffic -------------------------------------
+
+  localparam logic [31:0] HostArea = 32'h3000;
+  localparam int unsigned IrqLine = 5;
+
+  // Stores and loads of the thread's own lines on the shared hot bank, in a counted loop
+  function automatic gj_program busy_program(gj_cfg_t cfg, int unsigned thread,
+                                             int unsigned rounds, bit enable_ie);
+    gj_program   prog = new(code_base(thread));
+    int unsigned vb = vbytes(cfg);
+    int unsigned first = ThreadLines * thread + HotLine + HotBank;
+    int unsigned at;
+    zero_scalars(prog);
+    if (enable_ie) enable_interrupts(prog);
+    for (int unsigned k = 0; k < 4; k++) set_areg(prog, k, line_addr(cfg, first + 8 * k));
+    void'(prog.bundle('{s_movi(1, int'(1000 + thread)), s_movi(4, int'(77 * thread + 5), SlotS1)}));
+    void'(prog.bundle('{v_alu(ValSplat, 1, 1)}));
+    void'(prog.bundle('{v_alu(ValSplat, 2, 4)}));
+    void'(prog.bundle('{v_alu(ValXor, 3, 1, 2)}));
+    prog.load_const(2, rounds);
+    at = prog.bundle('{c_loop(0, 2, 0)});
+    void'(prog.bundle('{m_mem(MemStv, 1, 0, 0, SlotM0), m_mem(MemLdv, 8, 1, 0, SlotM1)}));
+    void'(prog.bundle(
+        '{m_mem(MemStv, 2, 2, 0, SlotM0), m_mem(MemStv, 3, 1, int'(vb / 4), SlotM1)}
+    ));
+    void'(prog.bundle('{m_mem(MemLdv, 9, 2, 0, SlotM0), m_mem(MemStw, 1, 0, 1, SlotM1)}));
+    void'(prog.bundle('{m_mem(MemLdv, 10, 3, int'(vb / 4), SlotM1), s_alui(SopAddi, 5, 5, 1)}));
+    close_loop(prog, at, 0, 2);
+    void'(prog.bundle('{m_mem(MemStw, 5, 3, 2)}));
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  function automatic logic [31:0] thread_lo(gj_cfg_t cfg, int unsigned thread);
+    return line_addr(cfg, ThreadLines * thread + HotLine + HotBank);
+  endfunction
+
+  // Host writes and reads back its own area until told to stop
+  class gj_host_traffic;
+    bit          stop = 1'b0;
+    bit          stopped = 1'b0;
+    int unsigned rounds = 0;
+    int unsigned bad = 0;
+
+    task run(gj_sys_env env, int unsigned seed);
+      logic [31:0] x = 32'h1357_9bdf ^ seed;
+      while (!stop) begin
+        byte unsigned bytes[$];
+        byte unsigned back [$];
+        logic [31:0]  at = HostArea + 64 * (rounds % 16);
+        for (int unsigned k = 0; k < 64; k++) begin
+          x = x * 32'd1664525 + 32'd1013904223;
+          bytes.push_back(x[31:24]);
+        end
+        env.load_data(at, bytes);
+        env.read_data(at, 64, back);
+        foreach (bytes[k])
+          if (back[k] !== bytes[k]) begin
+            bad++;
+            if (bad <= 4)
+              env.fail($sformatf("host read back %h: %h, written %h", at + k, back[k], bytes[k]));
+          end
+        rounds++;
+      end
+      stopped = 1'b1;
+    endtask
+
+    task finish(gj_sys_env env);
+      stop = 1'b1;
+      while (!stopped) env.clocks(1);
+      $display("verif: host wrote and read back %0d blocks, %0d bad bytes", rounds, bad);
+      if (rounds == 0) env.fail("the host made no access, so the case missed its host traffic");
+    endtask
+  endclass
+
+  // Threads on the hot bank, for every thread but the one given
+  function automatic gj_run busy_run(gj_cfg_t cfg, int unsigned rounds, int unsigned seed,
+                                     int subject = -1, bit subject_ie = 1'b0);
+    gj_run run = new();
+    for (int unsigned t = 0; t < cfg.threads; t++) begin
+      run.add(t, busy_program(cfg, t, rounds + 7 * t, t == subject && subject_ie));
+      hammer_image(cfg, run.image, t, HotBank, 100 * seed + t);
+    end
+    run.model_all(cfg);
+    return run;
+  endfunction
+
+  task automatic busy_compare(gj_sys_env env, gj_run run, int subject = -1);
+    for (int unsigned t = 0; t < env.cfg.threads; t++) begin
+      expect_halt(env, t, ReasonHaltOp, 0, "thread beside the reset");
+      void'(compare_thread(env, t, run.models[t], '0, '0, 0, 0, t == subject));
+      compare_memory(env, run.models[t], thread_lo(env.cfg, t),
+                     thread_lo(env.cfg, t) + 32 * vbytes(env.cfg), run.image);
+    end
+  endtask
+
+  // A DMA job at a chosen place of the data memory
+  function automatic gj_dma_job placed_job(gj_cfg_t cfg, int unsigned channel, bit outbound,
+                                           int unsigned rows, logic [31:0] local_base,
+                                           int unsigned evt_thread);
+    gj_dma_job job = new(cfg, channel, outbound, rows, 1'b1, evt_thread);
+    job.local_base = local_base;
+    return job;
+  endfunction
+
+  // Soft reset of one thread while the others, both DMA directions and the host run
+  task automatic soft_reset_round(gj_sys_env env, int unsigned subject, int unsigned seed);
+    int unsigned    threads = env.cfg.threads;
+    bit             with_ie = subject % 2 == 0;
+    gj_run          run = busy_run(env.cfg, 60, seed, subject, with_ie);
+    gj_dma_job      dma_in = placed_job(env.cfg, 2, 1'b0, 8, env.cfg.dmem_bytes / 2, 0);
+    gj_dma_job      dma_out = placed_job(env.cfg, 6, 1'b1, 8, env.cfg.dmem_bytes / 2 +
+                                         env.cfg.dmem_bytes / 8, threads - 1);
+    gj_host_traffic host = new();
+    logic [31:0]    value;
+    longint unsigned issued_at[$];
+    int unsigned    state;
+    int unsigned    reason;
+    int unsigned    cause;
+    bit             reached;
+
+    $display("verif: soft reset of thread %0d in mid-traffic, interrupts %s", subject,
+             with_ie ? "enabled" : "pending");
+    load_run(env, run);
+    dma_job_prepare(env, dma_in, seed);
+    dma_job_prepare(env, dma_out, seed + 1);
+    reg_wr(env, treg(subject, RegIrqEnable), with_ie ? 32'h0 : 32'(1) << IrqLine);
+    start_run(env, run);
+    dma_job_start(env, dma_in);
+    dma_job_start(env, dma_out);
+    fork
+      host.run(env, seed);
+    join_none
+    env.clocks(150 + 61 * subject);
+
+    // The thread holds interrupt state that soft reset must clear
+    if (!with_ie) begin
+      env.irq_pulse(IrqLine, 2);
+      env.clocks(4);
+      reg_expect(env, treg(subject, RegIrqPending), 32'(1) << IrqLine, "IRQ_PENDING before");
+    end
+    thread_status(env, subject, state, reason, cause);
+    reg_rd(env, treg(subject, RegStatus), value);
+    if (state != StateRunning || value[3] != with_ie)
+      env.fail($sformatf("thread %0d STATUS %h before the soft reset, expected running with IE %0d",
+                         subject, value, with_ie));
+
+    // Soft reset, then the specified state
+    run_cmd(env, subject, RunSoftReset);
+    wait_state(env, subject, StateHalted, 2000, reached);
+    expect_halt(env, subject, ReasonSoftReset, 0, "soft reset");
+    reg_rd(env, treg(subject, RegStatus), value);
+    if (value[3]) env.fail($sformatf("thread %0d STATUS %h, IE still set after soft reset",
+                                     subject, value));
+    reg_expect(env, treg(subject, RegIrqPending), 0, "IRQ_PENDING after soft reset");
+    reg_expect(env, treg(subject, RegPc), code_base(subject), "PC after soft reset");
+    for (int unsigned level = 0; level < 3; level++) begin
+      dbg_read(env, subject, ClassCtrl, 'h0a + 3 * level, 0, value);
+      if (value != 0)
+        env.fail($sformatf("thread %0d LC%0d is %h after soft reset", subject, level, value));
+    end
+    // Everything else was still running across the reset
+    for (int unsigned t = 0; t < threads; t++) begin
+      if (t == subject) continue;
+      thread_status(env, t, state, reason, cause);
+      if (state != StateRunning)
+        env.fail($sformatf("thread %0d in state %0d reason %0d after the soft reset, so it did not run beside it",
+                           t, state, reason));
+    end
+    reg_rd(env, dreg(dma_in.channel, DmaStatus), value);
+    if (!value[0]) env.fail("the inbound channel ended before the soft reset was checked");
+    reg_rd(env, dreg(dma_out.channel, DmaStatus), value);
+    if (!value[0]) env.fail("the outbound channel ended before the soft reset was checked");
+
+    // Give the thread its lines back as loaded, then start it again and let everything finish
+    begin
+      gj_image fresh = new();
+      hammer_image(env.cfg, fresh, subject, HotBank, 100 * seed + subject);
+      load_image(env, fresh);
+    end
+    run_cmd(env, subject, RunStart);
+    wait_halted(env, run.mask, 100000);
+    dma_job_wait(env, dma_in, value);
+    if (value != 32'h2) env.fail($sformatf("inbound channel STATUS %h beside the reset", value));
+    dma_job_wait(env, dma_out, value);
+    if (value != 32'h2) env.fail($sformatf("outbound channel STATUS %h beside the reset", value));
+    host.finish(env);
+    dma_job_memory(env, dma_in, dma_in.bursts(), 1'b0, 0, "inbound beside the reset");
+    dma_job_memory(env, dma_out, dma_out.bursts(), 1'b0, 0, "outbound beside the reset");
+    dma_job_event(env, dma_in, "inbound beside the reset");
+    dma_job_event(env, dma_out, "outbound beside the reset");
+    busy_compare(env, run, subject);
+    reg_wr(env, treg(subject, RegIrqEnable), 0);
+    for (int unsigned t = 0; t < threads; t++) reg_wr(env, treg(t, RegSysEnable), 0);
+  endtask
+
+  // Abort one channel while the other direction, the threads and the host run, then restart it
+  task automatic abort_round(gj_sys_env env, gj_verif_probe probe, bit outbound,
+                             int unsigned seed);
+    int unsigned     threads = env.cfg.threads;
+    gj_run           run = busy_run(env.cfg, 60, seed);
+    gj_dma_job       job = placed_job(env.cfg, outbound ? 4 : 1, outbound, 12,
+                                      env.cfg.dmem_bytes / 2, seed % threads);
+    gj_dma_job       other = placed_job(env.cfg, outbound ? 0 : 7, !outbound, 16,
+                                        env.cfg.dmem_bytes / 2 + env.cfg.dmem_bytes / 8,
+                                        (seed + 1) % threads);
+    gj_host_traffic  host = new();
+    logic [31:0]     status;
+    longint unsigned issued_at[$];
+    longint unsigned abort_cycle;
+    int unsigned     issued;
+    int unsigned     late = 0;
+    string           what = $sformatf("abort of %s channel %0d",
+                                      outbound ? "outbound" : "inbound", job.channel);
+
+    $display("verif: %s in mid-traffic", what);
+    load_run(env, run);
+    dma_job_prepare(env, job, seed);
+    dma_job_prepare(env, other, seed + 1);
+    probe.mem_log(1'b1);
+    start_run(env, run);
+    dma_job_start(env, other);
+    dma_job_start(env, job);
+    fork
+      host.run(env, seed);
+    join_none
+    env.clocks(240);
+    reg_rd(env, dreg(job.channel, DmaStatus), status);
+    if (!status[0]) env.fail($sformatf("%s: channel not busy before the abort", what));
+    reg_wr(env, dreg(job.channel, DmaCtrl), job.ctrl | DmaAbort);
+    abort_cycle = probe.last_apb_write();
+    dma_job_wait(env, job, status);
+    if (status != 32'h10) env.fail($sformatf("%s: STATUS %h, expected ABORTED alone", what, status));
+    issued = dma_job_bursts(env, probe, job, what, issued_at);
+
+    // The write reaches the DMA in its first access cycle at the earliest
+    foreach (issued_at[i]) if (issued_at[i] + 1 >= abort_cycle) late++;
+    $display("verif: %s, %0d of %0d bursts issued, %0d from the abort write's access phase on",
+             what, issued, job.bursts(), late);
+    if (late > 2)
+      env.fail($sformatf("%s: %0d bursts issued after the abort write, at most 2 allowed", what,
+                         late));
+    if (issued == job.bursts())
+      env.fail($sformatf("%s: every burst was issued, so the abort came too late", what));
+    dma_job_memory(env, job, issued, 1'b0, 0, what);
+    dma_job_registers(env, job, what);
+    dma_job_event(env, job, what);
+
+    // The rest runs to its end
+    dma_job_wait(env, other, status);
+    if (status != 32'h2) env.fail($sformatf("%s: the other channel's STATUS %h", what, status));
+    issued = dma_job_bursts(env, probe, other, {what, ", other channel"}, issued_at);
+    if (issued != other.bursts())
+      env.fail($sformatf("%s: the other channel issued %0d of %0d bursts", what, issued,
+                         other.bursts()));
+    dma_job_memory(env, other, other.bursts(), 1'b0, 0, {what, ", other channel"});
+    dma_job_event(env, other, {what, ", other channel"});
+    wait_halted(env, run.mask, 100000);
+    host.finish(env);
+    busy_compare(env, run);
+
+    // Restart the aborted channel
+    probe.mem_log(1'b1);
+    dma_job_start(env, job, 1'b1);
+    dma_job_wait(env, job, status);
+    if (status != 32'h2) env.fail($sformatf("%s, restart: STATUS %h", what, status));
+    issued = dma_job_bursts(env, probe, job, {what, ", restart"}, issued_at);
+    if (issued != job.bursts())
+      env.fail($sformatf("%s, restart: %0d of %0d bursts issued", what, issued, job.bursts()));
+    dma_job_memory(env, job, issued, 1'b0, 0, {what, ", restart"});
+    dma_job_event(env, job, {what, ", restart"});
+    for (int unsigned t = 0; t < threads; t++) reg_wr(env, treg(t, RegSysEnable), 0);
+    probe.mem_log(1'b0);
+  endtask
+
   // Case by name -----------------------------------------------------------
 
   task automatic run_verif_case(input string name, input gj_sys_env env,
@@ -610,6 +891,12 @@ package gj_verif_tests_pkg;
       "verif_kill_sweep": kill_sweep(env, lsu_probe, seed, 1'b0);
       "verif_kill_sweep_traffic": kill_sweep(env, lsu_probe, seed, 1'b1);
       "verif_order_stress": order_stress(env, lsu_probe, seed);
+      "verif_soft_reset":
+        for (int unsigned t = 0; t < env.cfg.threads; t++) soft_reset_round(env, t, seed + t);
+      "verif_dma_abort": begin
+        abort_round(env, probe, 1'b0, seed);
+        abort_round(env, probe, 1'b1, seed + 1);
+      end
       default: known = 1'b0;
     endcase
   endtask

@@ -663,7 +663,18 @@ module tb_top;
       u_mem.latency_min  = latency_min;
       u_mem.latency_max  = latency_max;
     endfunction
+
+    virtual function longint unsigned last_apb_write();
+      return apb_write_cycle;
+    endfunction
   endclass
+
+  // Memory model cycle of the latest APB write handshake. Sample at the falling edge, because
+  // the model counts its cycle at the rising edge that takes the handshake.
+  longint unsigned apb_write_cycle = 0;
+  always @(negedge clk)
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready)
+      apb_write_cycle = u_mem.cycles + 1;
 
   // Run a verification case
   task automatic run_verif(string name, int seed);
