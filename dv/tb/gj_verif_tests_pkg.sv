@@ -868,6 +868,137 @@ package gj_verif_tests_pkg;
     probe.mem_log(1'b0);
   endtask
 
+  // Block reset with every register away from its reset value, then a normal run
+  task automatic block_reset(gj_sys_env env, gj_verif_probe probe, int unsigned seed);
+    int unsigned threads = env.cfg.threads;
+    gj_run       run = busy_run(env.cfg, 80, seed, 0, 1'b1);
+    gj_dma_job   dma_in = placed_job(env.cfg, 0, 1'b0, 8, env.cfg.dmem_bytes / 2, 0);
+    gj_dma_job   dma_out = placed_job(env.cfg, 1, 1'b1, 8, env.cfg.dmem_bytes / 2 +
+                                      env.cfg.dmem_bytes / 8, threads - 1);
+    logic [31:0] value;
+    longint unsigned issued_at_unused[$];
+
+    // Move every writable register away from its reset value
+    $display("verif: block reset with every register written");
+    load_run(env, run);
+    dma_job_prepare(env, dma_in, seed);
+    dma_job_prepare(env, dma_out, seed + 1);
+    for (int unsigned t = 0; t < threads; t++) begin
+      reg_wr(env, treg(t, RegIrqEnable), t == 1 ? 32'(1) << IrqLine : 32'h0);
+      reg_wr(env, treg(t, RegVectorBase), 32'h0000_3c00);
+      reg_wr(env, treg(t, RegEventEnable), 32'hffff_ffff);
+      reg_wr(env, treg(t, RegSysEnable), 32'h0000_ff01);
+      reg_wr(env, treg(t, RegIssueShare), 32'd3);
+      reg_wr(env, treg(t, RegWaitBound), 32'd7);
+      reg_wr(env, treg(t, RegDbgAddr), 32'h0001_0405);
+      reg_wr(env, treg(t, RegDbgData), 32'h1234_5678);
+      for (int unsigned r = 1; r < 8; r++) begin
+        reg_wr(env, treg(t, RegRegionBase + 16'(16 * r)), 32'h100 * r);
+        reg_wr(env, treg(t, RegRegionBase + 16'(16 * r + 4)), 32'h100 * r + 32'hff);
+        reg_wr(env, treg(t, RegRegionBase + 16'(16 * r + 8)), 32'h3);
+      end
+      for (int unsigned b = 0; b < 4; b++) begin
+        reg_wr(env, treg(t, RegBreakBase + 16'(8 * b)), 32'hfff0 - 32'h10 * b);
+        reg_wr(env, treg(t, RegBreakBase + 16'(8 * b + 4)), 32'h1);
+      end
+    end
+    for (int unsigned c = 2; c < DmaChannels; c++) begin
+      reg_wr(env, dreg(c, DmaSysLo), 32'h0040_0000 + c);
+      reg_wr(env, dreg(c, DmaSysHi), 32'h3);
+      reg_wr(env, dreg(c, DmaLocal), 32'h100 * c);
+      reg_wr(env, dreg(c, DmaSize), 32'h0002_0040);
+      reg_wr(env, dreg(c, DmaSysStride), 32'h1000);
+      reg_wr(env, dreg(c, DmaLocalStride), 32'h40);
+      reg_wr(env, dreg(c, DmaCtrl), 32'h0000_073c);
+    end
+    for (int unsigned n = 0; n < 4; n++) reg_expect(env, RegSemBase + 16'(4 * n), 0, "SEM taken");
+
+    // Traffic everywhere, then the reset
+    start_run(env, run);
+    dma_job_start(env, dma_in);
+    dma_job_start(env, dma_out);
+    env.clocks(60);
+    env.irq_pulse(IrqLine, 2);
+    env.clocks(200);
+    reg_expect(env, treg(1, RegIrqPending), 32'(1) << IrqLine, "IRQ_PENDING before reset");
+    fork
+      begin
+        fork
+          forever begin
+            byte unsigned bytes[$];
+            repeat (128) bytes.push_back(8'($urandom));
+            env.load_data(HostArea, bytes);
+            env.read_data(HostArea, 128, bytes);
+          end
+        join_none
+        env.clocks(37 + seed % 50);
+        reg_rd(env, dreg(0, DmaStatus), value);
+        if (!value[0]) env.fail("the inbound channel was not busy at the reset");
+        env.set_reset(1'b1);
+        disable fork;
+      end
+    join
+    env.abandon();
+    env.clocks(8);
+    env.set_reset(1'b0);
+    env.clocks(8);
+    if (env.events() != 0) env.fail($sformatf("event_o %b after reset", env.events()));
+
+    // Every register of the thread and DMA tables is at its reset value
+    for (int unsigned t = 0; t < threads; t++) begin
+      reg_expect(env, treg(t, RegStartPc), 0, "START_PC after reset");
+      reg_expect(env, treg(t, RegStatus), 0, "STATUS after reset");
+      reg_expect(env, treg(t, RegFaultPc), 0, "FAULT_PC after reset");
+      reg_expect(env, treg(t, RegPc), 0, "PC after reset");
+      reg_expect(env, treg(t, RegIrqEnable), 0, "IRQ_ENABLE after reset");
+      reg_expect(env, treg(t, RegIrqPending), 0, "IRQ_PENDING after reset");
+      reg_expect(env, treg(t, RegVectorBase), 0, "VECTOR_BASE after reset");
+      reg_expect(env, treg(t, RegEventCause), 0, "EVENT_CAUSE after reset");
+      reg_expect(env, treg(t, RegEventEnable), 0, "EVENT_ENABLE after reset");
+      reg_expect(env, treg(t, RegSysCause), 0, "SYS_CAUSE after reset");
+      reg_expect(env, treg(t, RegSysEnable), 0, "SYS_ENABLE after reset");
+      reg_expect(env, treg(t, RegIssueShare), 0, "ISSUE_SHARE after reset");
+      reg_expect(env, treg(t, RegWaitBound), 16, "WAIT_BOUND after reset");
+      for (int unsigned k = 0; k < 4; k++)
+        reg_expect(env, treg(t, RegPerfBundles + 16'(4 * k)), 0, "performance counter after reset");
+      reg_expect(env, treg(t, RegDbgAddr), 0, "DBG_ADDR after reset");
+      reg_expect(env, treg(t, RegDbgData), 0, "DBG_DATA after reset");
+      reg_expect(env, treg(t, RegDbgCtrl), 0, "DBG_CTRL after reset");
+      reg_expect(env, treg(t, RegRegionBase), 0, "REGION0_BASE after reset");
+      reg_expect(env, treg(t, RegRegionBase + 4), 32'hffff_ffff, "REGION0_LIMIT after reset");
+      reg_expect(env, treg(t, RegRegionBase + 8), 32'hf, "REGION0_CTRL after reset");
+      for (int unsigned r = 1; r < 8; r++)
+        for (int unsigned k = 0; k < 3; k++)
+          reg_expect(env, treg(t, RegRegionBase + 16'(16 * r + 4 * k)), 0, "region after reset");
+      for (int unsigned b = 0; b < 4; b++)
+        for (int unsigned k = 0; k < 2; k++)
+          reg_expect(env, treg(t, RegBreakBase + 16'(8 * b + 4 * k)), 0,
+                     "breakpoint after reset");
+    end
+    for (int unsigned c = 0; c < DmaChannels; c++) begin
+      reg_expect(env, dreg(c, DmaCtrl), 32'h0f00, "DMA CTRL after reset");
+      for (int unsigned i = 1; i < 8; i++)
+        reg_expect(env, dreg(c, i), 0, $sformatf("DMA register %0d after reset", i));
+    end
+    reg_expect(env, RegSemFlags, 0, "SEM_FLAGS after reset");
+
+    // A normal run afterwards, its memory as the model has it
+    $display("verif: normal run after the block reset");
+    run = busy_run(env.cfg, 30, seed + 1);
+    load_run(env, run);
+    probe.mem_log(1'b1);
+    dma_job_prepare(env, dma_in, seed + 2);
+    dma_job_start(env, dma_in);
+    start_run(env, run);
+    wait_halted(env, run.mask, 100000);
+    dma_job_wait(env, dma_in, value);
+    if (value != 32'h2) env.fail($sformatf("inbound STATUS %h after the reset", value));
+    void'(dma_job_bursts(env, probe, dma_in, "inbound after the reset", issued_at_unused));
+    dma_job_memory(env, dma_in, dma_in.bursts(), 1'b0, 0, "inbound after the reset");
+    busy_compare(env, run);
+    probe.mem_log(1'b0);
+  endtask
+
   // Case by name -----------------------------------------------------------
 
   task automatic run_verif_case(input string name, input gj_sys_env env,
@@ -897,6 +1028,7 @@ package gj_verif_tests_pkg;
         abort_round(env, probe, 1'b0, seed);
         abort_round(env, probe, 1'b1, seed + 1);
       end
+      "verif_block_reset": block_reset(env, probe, seed);
       default: known = 1'b0;
     endcase
   endtask
