@@ -171,6 +171,12 @@ module gj_axi_mem_bfm
     endcase
   endfunction
 
+  // Bytes of beat n up to the end of its aligned lane, fewer than the size for an unaligned start
+  function automatic int unsigned beat_bytes(burst_t b, int unsigned n);
+    addr_t at = beat_addr(b, n);
+    return (1 << b.size) - int'(at % (1 << b.size));
+  endfunction
+
   function automatic void protocol_error(string what);
     protocol_errors++;
     $error("axi_mem: %s", what);
@@ -190,7 +196,7 @@ module gj_axi_mem_bfm
     if (b.burst == AxiFixed && b.len > 15)
       protocol_error($sformatf("%s FIXED length %0d", channel, b.len + 1));
     if (b.burst == AxiIncr) begin
-      last = beat_addr(b, b.len) + (1 << b.size) - 1;
+      last = beat_addr(b, b.len) + beat_bytes(b, b.len) - 1;
       if ((last >> 12) != (b.addr >> 12))
         protocol_error($sformatf("%s INCR burst at %h crosses 4 KiB", channel, b.addr));
     end
@@ -272,7 +278,8 @@ module gj_axi_mem_bfm
           protocol_error("W beat without a write address");
         end else begin
           write_beat(aw_queue[0], req_i.w.data, req_i.w.strb);
-          if (write_error(beat_addr(aw_queue[0], aw_queue[0].beat), 1 << aw_queue[0].size))
+          if (write_error(beat_addr(aw_queue[0], aw_queue[0].beat),
+                          beat_bytes(aw_queue[0], aw_queue[0].beat)))
             aw_queue[0].resp = error_resp;
           write_beats++;
           if (req_i.w.last != (aw_queue[0].beat == aw_queue[0].len))
@@ -370,11 +377,13 @@ module gj_axi_mem_bfm
         if (r_active < 0) r_active = pick_read(cycles);
         if (r_active >= 0 && $urandom_range(99) < r_valid_pct) begin
           b = ar_list[r_active];
-          if (read_error(beat_addr(b, b.beat), 1 << b.size)) ar_list[r_active].resp = error_resp;
+          if (read_error(beat_addr(b, b.beat), beat_bytes(b, b.beat)))
+            ar_list[r_active].resp = error_resp;
           rsp_q.r_valid <= 1'b1;
           rsp_q.r.id    <= b.id;
           rsp_q.r.data  <= read_beat(b);
-          rsp_q.r.resp  <= read_error(beat_addr(b, b.beat), 1 << b.size) ? error_resp : AxiOkay;
+          rsp_q.r.resp  <= read_error(beat_addr(b, b.beat), beat_bytes(b, b.beat)) ? error_resp :
+              AxiOkay;
           rsp_q.r.last  <= (b.beat == b.len);
         end
       end
