@@ -120,7 +120,7 @@ package gj_verif_tests_pkg;
       reg_wr(env, dreg(c, DmaSysStride), SysStride);
       reg_wr(env, dreg(c, DmaLocalStride), job.local_stride);
     end
-    if (job.evt_en) begin
+    if (job.evt_en && job.evt_thread < env.cfg.threads) begin
       logic [31:0] enable;
       reg_rd(env, treg(job.evt_thread, RegSysEnable), enable);
       reg_wr(env, treg(job.evt_thread, RegSysEnable), enable | 32'(1) << (8 + c));
@@ -250,7 +250,7 @@ package gj_verif_tests_pkg;
                            what, t, cause));
       end
     end
-    if (job.evt_en) begin
+    if (job.evt_en && job.evt_thread < env.cfg.threads) begin
       reg_wr(env, treg(job.evt_thread, RegSysCause), bit_of);
       env.clocks(2);
       if (env.events() [job.evt_thread])
@@ -999,6 +999,180 @@ package gj_verif_tests_pkg;
     probe.mem_log(1'b0);
   endtask
 
+  // DMA rules without a top-level test elsewhere ----------------------------
+
+  task automatic apb_expect_error(gj_sys_env env, logic [15:0] addr, bit write,
+                                  logic [31:0] wdata, bit error_expected, string what);
+    logic [31:0] rdata;
+    logic        error;
+    env.apb(addr, write, wdata, 4'hf, rdata, error);
+    if (error != error_expected)
+      env.fail($sformatf("%s: PSLVERR %0d, expected %0d", what, error, error_expected));
+  endtask
+
+  // One row at chosen addresses, checked beat for beat against the bursts it must be cut into
+  task automatic dma_row(gj_sys_env env, gj_verif_probe probe, int unsigned channel,
+                         bit outbound, logic [39:0] sys_addr, logic [31:0] local_addr,
+                         int unsigned row_bytes, int unsigned max_len, string what);
+    int unsigned     bus = env.cfg.axi_data_bits / 8;
+    logic [39:0]     addrs[$];
+    int unsigned     lens[$];
+    longint unsigned cycles[$];
+    logic [39:0]     expected_addrs[$];
+    int unsigned     expected_lens[$];
+    byte unsigned    local_bytes[$];
+    byte unsigned    sys_bytes[$];
+    byte unsigned    back[$];
+    logic [31:0]     status;
+    logic [39:0]     word;
+    logic [39:0]     last_word;
+    longint unsigned start;
+    int unsigned     bad = 0;
+
+    // Bursts end at the row's end, at 4 KiB and after max_len + 1 beats
+    word      = sys_addr & ~40'(bus - 1);
+    last_word = (sys_addr + 40'(row_bytes - 1)) & ~40'(bus - 1);
+    while (1) begin
+      int unsigned beats = 0;
+      logic [39:0] first = word;
+      do begin
+        beats++;
+        word += 40'(bus);
+      end while (word != last_word + 40'(bus) && word[11:0] != 0 && beats < max_len + 1);
+      expected_addrs.push_back(first);
+      expected_lens.push_back(beats - 1);
+      if (word == last_word + 40'(bus)) break;
+    end
+
+    // Both sides start from known bytes, and the bytes next to the row must stay
+    for (int unsigned k = 0; k < row_bytes + 2 * bus; k++) begin
+      local_bytes.push_back(8'($urandom));
+      sys_bytes.push_back(8'($urandom));
+    end
+    env.load_data(local_addr - bus, local_bytes);
+    for (int unsigned k = 0; k < row_bytes + 2 * bus; k++)
+      env.sys_poke(sys_addr - 40'(bus) + 40'(k), sys_bytes[k]);
+
+    probe.mem_log(1'b1);
+    reg_wr(env, dreg(channel, DmaSysLo), sys_addr[31:0]);
+    reg_wr(env, dreg(channel, DmaSysHi), 32'(sys_addr[39:32]));
+    reg_wr(env, dreg(channel, DmaLocal), local_addr);
+    reg_wr(env, dreg(channel, DmaSize), {16'd1, 16'(row_bytes)});
+    reg_wr(env, dreg(channel, DmaCtrl), {16'h0, 8'(max_len), 5'h0, outbound, 2'b01});
+    start = env.now();
+    do begin
+      env.clocks(16);
+      reg_rd(env, dreg(channel, DmaStatus), status);
+    end while (status[0] && env.now() - start < 50000);
+    if (status != 32'h2) env.fail($sformatf("%s: STATUS %h, expected DONE", what, status));
+
+    probe.mem_bursts(outbound, channel, addrs, lens, cycles);
+    if (addrs.size() != expected_addrs.size())
+      env.fail($sformatf("%s: %0d bursts, expected %0d", what, addrs.size(),
+                         expected_addrs.size()));
+    foreach (addrs[i])
+      if (i < expected_addrs.size() &&
+          ((addrs[i] & ~40'(bus - 1)) !== expected_addrs[i] || lens[i] != expected_lens[i]))
+        env.fail($sformatf("%s: burst %0d at %h of %0d beats, expected bus word %h of %0d", what,
+                           i, addrs[i], lens[i] + 1, expected_addrs[i], expected_lens[i] + 1));
+
+    // The row moved, and the bytes either side of it are as loaded
+    env.read_data(local_addr - bus, row_bytes + 2 * bus, back);
+    for (int unsigned k = 0; k < row_bytes + 2 * bus; k++) begin
+      bit          in_row = k >= bus && k < bus + row_bytes;
+      byte unsigned sys_now = env.sys_peek(sys_addr - 40'(bus) + 40'(k));
+      byte unsigned local_expected = in_row && !outbound ? sys_bytes[k] : local_bytes[k];
+      byte unsigned sys_expected = in_row && outbound ? local_bytes[k] : sys_bytes[k];
+      if (back[k] !== local_expected || sys_now !== sys_expected) begin
+        bad++;
+        if (bad <= 4)
+          env.fail($sformatf("%s: byte %0d of the row (%0d bytes before it): data %h, system %h, expected %h and %h",
+                             what, int'(k) - int'(bus), bus, back[k], sys_now, local_expected,
+                             sys_expected));
+      end
+    end
+    $display("verif: %s, %0d bursts, %0d bad bytes", what, addrs.size(), bad);
+    probe.mem_log(1'b0);
+  endtask
+
+  task automatic dma_rules(gj_sys_env env, gj_verif_probe probe, int unsigned seed);
+    int unsigned threads = env.cfg.threads;
+    int unsigned bus = env.cfg.axi_data_bits / 8;
+    logic [31:0] local_base = env.cfg.dmem_bytes / 2;
+    logic [31:0] status;
+    logic [11:0] offsets[4] = '{12'h100, 12'h104, 12'h800, 12'hffc};
+    gj_dma_job   job;
+
+    // Offsets from 0x100 to the end of the DMA window answer with an error
+    $display("verif: DMA window past the channels");
+    foreach (offsets[i]) begin
+      apb_expect_error(env, RegDmaBase + 16'(offsets[i]), 1'b0, 0, 1'b1, "read past the channels");
+      apb_expect_error(env, RegDmaBase + 16'(offsets[i]), 1'b1, 32'h1, 1'b1,
+                       "write past the channels");
+    end
+    apb_expect_error(env, dreg(5, DmaStatus), 1'b1, 32'h0, 1'b1, "STATUS write while idle");
+
+    // Writes to a busy channel
+    $display("verif: writes to a busy channel");
+    job = placed_job(env.cfg, 3, 1'b0, 8, local_base, 0);
+    job.evt_en = 1'b0;
+    job.ctrl[3] = 1'b0;
+    dma_job_prepare(env, job, seed);
+    probe.mem_log(1'b1);
+    dma_job_start(env, job);
+    env.clocks(20);
+    for (int unsigned i = 2; i < 8; i++)
+      apb_expect_error(env, dreg(3, i), 1'b1, 32'h40, 1'b1,
+                       $sformatf("write of register %0d while busy", i));
+    apb_expect_error(env, dreg(3, DmaStatus), 1'b1, 32'h0, 1'b1, "STATUS write while busy");
+    apb_expect_error(env, dreg(3, DmaCtrl), 1'b1, 32'h0000_3f05, 1'b0, "CTRL write while busy");
+    reg_rd(env, dreg(3, DmaStatus), status);
+    if (!status[0]) env.fail("the channel was no longer busy after the writes");
+    dma_job_registers(env, job, "descriptor written while busy");
+    dma_job_wait(env, job, status);
+    if (status != 32'h2) env.fail($sformatf("busy-write channel STATUS %h, expected DONE", status));
+    begin
+      longint unsigned issued_at[$];
+      int unsigned issued = dma_job_bursts(env, probe, job, "descriptor written while busy",
+                                           issued_at);
+      if (issued != job.bursts())
+        env.fail($sformatf("busy-write channel issued %0d of %0d bursts", issued, job.bursts()));
+    end
+    dma_job_memory(env, job, job.bursts(), 1'b0, 0, "descriptor written while busy");
+
+    // An event thread past the build's threads raises no event
+    if (threads < 4) begin
+      $display("verif: event thread %0d past the build's threads", threads);
+      for (int unsigned t = 0; t < threads; t++) reg_wr(env, treg(t, RegSysEnable), 32'hff00);
+      job = placed_job(env.cfg, 2, 1'b1, 2, local_base, threads);
+      dma_job_prepare(env, job, seed + 1);
+      dma_job_start(env, job);
+      for (int unsigned poll = 0; poll < 400; poll++) begin
+        if (env.events() != 0) env.fail($sformatf("event_o %b for an absent thread", env.events()));
+        env.clocks(5);
+      end
+      dma_job_wait(env, job, status);
+      if (status != 32'h2) env.fail($sformatf("absent-thread channel STATUS %h", status));
+      dma_job_event(env, job, "event to an absent thread");
+      for (int unsigned t = 0; t < threads; t++) reg_wr(env, treg(t, RegSysEnable), 0);
+    end
+
+    // Burst cuts, rotation and the address wrap
+    dma_row(env, probe, 4, 1'b0, 40'h00_0050_1000 - 20, local_base + 8, 3 * bus, 15,
+            "inbound row over a 4 KiB boundary");
+    dma_row(env, probe, 4, 1'b1, 40'h00_0050_3000 - 20, local_base + 4 * bus + 12, 3 * bus, 15,
+            "outbound row over a 4 KiB boundary");
+    dma_row(env, probe, 5, 1'b0, 40'h00_0050_5000 + 4, local_base + 8 * bus + 24, 20 * bus, 3,
+            "inbound row of 4-beat bursts");
+    dma_row(env, probe, 5, 1'b1, 40'h00_0050_7000 + 8, local_base + 32 * bus + 4, 20 * bus, 3,
+            "outbound row of 4-beat bursts");
+    dma_row(env, probe, 6, 1'b0, 40'h0 - 40'(2 * bus) + 4, local_base + 64 * bus, 6 * bus, 15,
+            "inbound row over the top of the system address space");
+    dma_row(env, probe, 6, 1'b1, 40'h0 - 40'(3 * bus) + 8, local_base + 72 * bus, 6 * bus, 15,
+            "outbound row over the top of the system address space");
+    probe.mem_errors(1'b0, 1'b1, 1'b1, AxiSlvErr, 0, 0);
+  endtask
+
   // Case by name -----------------------------------------------------------
 
   task automatic run_verif_case(input string name, input gj_sys_env env,
@@ -1029,6 +1203,7 @@ package gj_verif_tests_pkg;
         abort_round(env, probe, 1'b1, seed + 1);
       end
       "verif_block_reset": block_reset(env, probe, seed);
+      "verif_dma_rules": dma_rules(env, probe, seed);
       default: known = 1'b0;
     endcase
   endtask
