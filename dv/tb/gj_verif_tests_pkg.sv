@@ -179,6 +179,50 @@ package gj_verif_tests_pkg;
     return addrs.size();
   endfunction
 
+  // Most bursts of one direction in flight over every channel, from the logged handshakes. A
+  // burst answered in a cycle leaves before one taken in the same cycle is counted.
+  function automatic int unsigned most_in_flight(gj_verif_probe probe, bit writes);
+    longint unsigned taken[$];
+    longint unsigned answered[$];
+    int unsigned     open = 0;
+    int unsigned     most = 0;
+    int unsigned     next_taken = 0;
+    int unsigned     next_answered = 0;
+    for (int unsigned c = 0; c < DmaChannels; c++) begin
+      logic [39:0]     addrs[$];
+      int unsigned     lens[$];
+      longint unsigned cycles[$];
+      longint unsigned done[$];
+      probe.mem_bursts(writes, c, addrs, lens, cycles);
+      probe.mem_done(writes, c, done);
+      foreach (cycles[i]) taken.push_back(cycles[i]);
+      foreach (done[i]) answered.push_back(done[i]);
+    end
+    taken.sort();
+    answered.sort();
+    while (next_taken < taken.size()) begin
+      if (next_answered < answered.size() && answered[next_answered] <= taken[next_taken]) begin
+        open--;
+        next_answered++;
+      end else begin
+        open++;
+        next_taken++;
+        if (open > most) most = open;
+      end
+    end
+    return most;
+  endfunction
+
+  task automatic check_in_flight(gj_sys_env env, gj_verif_probe probe, string what);
+    int unsigned reads = most_in_flight(probe, 1'b0);
+    int unsigned writes = most_in_flight(probe, 1'b1);
+    $display("verif: %s, at most %0d read and %0d write bursts in flight", what, reads, writes);
+    if (reads > 16) env.fail($sformatf("%s: %0d read bursts in flight, at most 16 allowed", what,
+                                       reads));
+    if (writes > 8) env.fail($sformatf("%s: %0d write bursts in flight, at most 8 allowed", what,
+                                       writes));
+  endtask
+
   // Compare both sides: the first issued bursts moved their beats except the error beat
   task automatic dma_job_memory(gj_sys_env env, gj_dma_job job, int unsigned issued,
                                 bit has_error, logic [39:0] error_word, string what);
@@ -349,6 +393,7 @@ package gj_verif_tests_pkg;
       end
       dma_job_memory(env, other, other.bursts(), 1'b0, 0, other_what);
       dma_job_event(env, other, other_what);
+      check_in_flight(env, probe, what);
     end
 
     // Restart the same descriptor without errors
@@ -850,6 +895,7 @@ package gj_verif_tests_pkg;
                          other.bursts()));
     dma_job_memory(env, other, other.bursts(), 1'b0, 0, {what, ", other channel"});
     dma_job_event(env, other, {what, ", other channel"});
+    check_in_flight(env, probe, what);
     wait_halted(env, run.mask, 100000);
     host.finish(env);
     busy_compare(env, run);
