@@ -645,7 +645,8 @@ package gj_verif_tests_pkg;
 
   // Stores and loads of the thread's own lines on the shared hot bank, in a counted loop
   function automatic gj_program busy_program(gj_cfg_t cfg, int unsigned thread,
-                                             int unsigned rounds, bit enable_ie);
+                                             int unsigned rounds, bit enable_ie,
+                                             int abort_channel = -1);
     gj_program   prog = new(code_base(thread));
     int unsigned vb = vbytes(cfg);
     int unsigned first = ThreadLines * thread + HotLine + HotBank;
@@ -667,6 +668,7 @@ package gj_verif_tests_pkg;
     void'(prog.bundle('{m_mem(MemLdv, 10, 3, int'(vb / 4), SlotM1), s_alui(SopAddi, 5, 5, 1)}));
     close_loop(prog, at, 0, 2);
     void'(prog.bundle('{m_mem(MemStw, 5, 3, 2)}));
+    if (abort_channel >= 0) mtcr_const(prog, CrDmaBase + 8 * abort_channel + DmaCtrl, DmaAbort);
     void'(prog.bundle('{c_halt()}));
     return prog;
   endfunction
@@ -714,11 +716,15 @@ package gj_verif_tests_pkg;
   endclass
 
   // Threads on the hot bank, for every thread but the one given
+  // With an abort channel, thread 0 runs a short loop and then aborts that channel by MTCR
   function automatic gj_run busy_run(gj_cfg_t cfg, int unsigned rounds, int unsigned seed,
-                                     int subject = -1, bit subject_ie = 1'b0);
+                                     int subject = -1, bit subject_ie = 1'b0,
+                                     int abort_channel = -1);
     gj_run run = new();
     for (int unsigned t = 0; t < cfg.threads; t++) begin
-      run.add(t, busy_program(cfg, t, rounds + 7 * t, t == subject && subject_ie));
+      if (t == 0 && abort_channel >= 0)
+        run.add(t, busy_program(cfg, t, 20, 1'b0, abort_channel));
+      else run.add(t, busy_program(cfg, t, rounds + 7 * t, t == subject && subject_ie));
       hammer_image(cfg, run.image, t, HotBank, 100 * seed + t);
     end
     run.model_all(cfg);
@@ -836,10 +842,11 @@ package gj_verif_tests_pkg;
 
   // Abort one channel while the other direction, the threads and the host run, then restart it
   task automatic abort_round(gj_sys_env env, gj_verif_probe probe, bit outbound,
-                             int unsigned seed);
+                             int unsigned seed, bit by_thread = 1'b0);
     int unsigned     threads = env.cfg.threads;
-    gj_run           run = busy_run(env.cfg, 60, seed);
-    gj_dma_job       job = placed_job(env.cfg, outbound ? 4 : 1, outbound, 12,
+    int unsigned     channel = by_thread ? 2 : outbound ? 4 : 1;
+    gj_run           run = busy_run(env.cfg, 60, seed, -1, 1'b0, by_thread ? int'(channel) : -1);
+    gj_dma_job       job = placed_job(env.cfg, channel, outbound, 12,
                                       env.cfg.dmem_bytes / 2, seed % threads);
     gj_dma_job       other = placed_job(env.cfg, outbound ? 0 : 7, !outbound, 16,
                                         env.cfg.dmem_bytes / 2 + env.cfg.dmem_bytes / 8,
@@ -850,31 +857,44 @@ package gj_verif_tests_pkg;
     longint unsigned abort_cycle;
     int unsigned     issued;
     int unsigned     late = 0;
-    string           what = $sformatf("abort of %s channel %0d",
-                                      outbound ? "outbound" : "inbound", job.channel);
+    string           what = $sformatf("abort of %s channel %0d%s",
+                                      outbound ? "outbound" : "inbound", job.channel,
+                                      by_thread ? " by MTCR" : "");
 
     $display("verif: %s in mid-traffic", what);
     load_run(env, run);
     dma_job_prepare(env, job, seed);
     dma_job_prepare(env, other, seed + 1);
     probe.mem_log(1'b1);
-    start_run(env, run);
-    dma_job_start(env, other);
-    dma_job_start(env, job);
+    if (by_thread) begin
+      dma_job_start(env, other);
+      dma_job_start(env, job);
+      start_run(env, run);
+    end else begin
+      start_run(env, run);
+      dma_job_start(env, other);
+      dma_job_start(env, job);
+    end
     fork
       host.run(env, seed);
     join_none
-    env.clocks(240);
-    reg_rd(env, dreg(job.channel, DmaStatus), status);
-    if (!status[0]) env.fail($sformatf("%s: channel not busy before the abort", what));
-    reg_wr(env, dreg(job.channel, DmaCtrl), job.ctrl | DmaAbort);
-    abort_cycle = probe.last_apb_write();
+    if (by_thread) begin
+      bit reached;
+      wait_state(env, 0, StateHalted, 5000, reached);
+    end else begin
+      env.clocks(240);
+      reg_rd(env, dreg(job.channel, DmaStatus), status);
+      if (!status[0]) env.fail($sformatf("%s: channel not busy before the abort", what));
+      reg_wr(env, dreg(job.channel, DmaCtrl), job.ctrl | DmaAbort);
+      abort_cycle = probe.last_apb_write();
+    end
     dma_job_wait(env, job, status);
     if (status != 32'h10) env.fail($sformatf("%s: STATUS %h, expected ABORTED alone", what, status));
     issued = dma_job_bursts(env, probe, job, what, issued_at);
 
-    // The write reaches the DMA in its first access cycle at the earliest
-    foreach (issued_at[i]) if (issued_at[i] + 1 >= abort_cycle) late++;
+    // The write reaches the DMA in its first access cycle at the earliest. The MTCR's cycle is
+    // not known in the memory model's count, so only the APB abort is measured.
+    if (!by_thread) foreach (issued_at[i]) if (issued_at[i] + 1 >= abort_cycle) late++;
     $display("verif: %s, %0d of %0d bursts issued, %0d from the abort write's access phase on",
              what, issued, job.bursts(), late);
     if (late > 2)
@@ -1247,6 +1267,7 @@ package gj_verif_tests_pkg;
       "verif_dma_abort": begin
         abort_round(env, probe, 1'b0, seed);
         abort_round(env, probe, 1'b1, seed + 1);
+        abort_round(env, probe, 1'b0, seed + 2, 1'b1);
       end
       "verif_block_reset": block_reset(env, probe, seed);
       "verif_dma_rules": dma_rules(env, probe, seed);
