@@ -32,7 +32,8 @@ package gj_verif_tests_pkg;
     pure virtual function int unsigned mem_outstanding(int unsigned id);
     pure virtual function void mem_pace(int unsigned ready_pct, int unsigned latency_min,
                                         int unsigned latency_max);
-    pure virtual function longint unsigned last_apb_write();
+    pure virtual task timed_write(input logic [15:0] addr, input logic [31:0] value,
+                                  output logic error, output longint unsigned at);
   endclass
 
   // DMA transfers with error responses --------------------------------------
@@ -885,8 +886,11 @@ package gj_verif_tests_pkg;
       env.clocks(240);
       reg_rd(env, dreg(job.channel, DmaStatus), status);
       if (!status[0]) env.fail($sformatf("%s: channel not busy before the abort", what));
-      reg_wr(env, dreg(job.channel, DmaCtrl), job.ctrl | DmaAbort);
-      abort_cycle = probe.last_apb_write();
+      begin
+        logic error;
+        probe.timed_write(dreg(job.channel, DmaCtrl), job.ctrl | DmaAbort, error, abort_cycle);
+        if (error) env.fail($sformatf("%s: the abort write answered PSLVERR", what));
+      end
     end
     dma_job_wait(env, job, status);
     if (status != 32'h10) env.fail($sformatf("%s: STATUS %h, expected ABORTED alone", what, status));
@@ -1262,13 +1266,19 @@ package gj_verif_tests_pkg;
       "verif_kill_sweep": kill_sweep(env, lsu_probe, seed, 1'b0);
       "verif_kill_sweep_traffic": kill_sweep(env, lsu_probe, seed, 1'b1);
       "verif_order_stress": order_stress(env, lsu_probe, seed);
-      "verif_soft_reset":
-        for (int unsigned t = 0; t < env.cfg.threads; t++) soft_reset_round(env, t, seed + t);
+      "verif_soft_reset_t0": soft_reset_round(env, 0, seed);
+      "verif_soft_reset_t1": soft_reset_round(env, 1, seed);
+      "verif_soft_reset_t2":
+        if (env.cfg.threads > 2) soft_reset_round(env, 2, seed);
+        else known = 1'b0;
+      "verif_soft_reset_t3":
+        if (env.cfg.threads > 3) soft_reset_round(env, 3, seed);
+        else known = 1'b0;
       "verif_dma_abort": begin
         abort_round(env, probe, 1'b0, seed);
         abort_round(env, probe, 1'b1, seed + 1);
-        abort_round(env, probe, 1'b0, seed + 2, 1'b1);
       end
+      "verif_dma_abort_mtcr": abort_round(env, probe, 1'b0, seed, 1'b1);
       "verif_block_reset": block_reset(env, probe, seed);
       "verif_dma_rules": dma_rules(env, probe, seed);
       default: known = 1'b0;

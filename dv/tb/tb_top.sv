@@ -664,17 +664,15 @@ module tb_top;
       u_mem.latency_max  = latency_max;
     endfunction
 
-    virtual function longint unsigned last_apb_write();
-      return apb_write_cycle;
-    endfunction
+    // Read the model's cycle at the falling edge after the handshake, because the model counts
+    // its cycle at the rising edge that takes it
+    virtual task timed_write(input logic [15:0] addr, input logic [31:0] value,
+                             output logic error, output longint unsigned at);
+      u_apb.write(addr, value, error);
+      @(negedge clk);
+      at = u_mem.cycles;
+    endtask
   endclass
-
-  // Memory model cycle of the latest APB write handshake. Sample at the falling edge, because
-  // the model counts its cycle at the rising edge that takes the handshake.
-  longint unsigned apb_write_cycle = 0;
-  always @(negedge clk)
-    if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready)
-      apb_write_cycle = u_mem.cycles + 1;
 
   // Run a verification case
   task automatic run_verif(string name, int seed);
