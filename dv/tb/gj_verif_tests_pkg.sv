@@ -30,8 +30,6 @@ package gj_verif_tests_pkg;
                                              output longint unsigned cycles[$],
                                              output logic [1:0] resps[$], output bit writes[$]);
     pure virtual function int unsigned mem_outstanding(int unsigned id);
-    pure virtual function void mem_pace(int unsigned ready_pct, int unsigned latency_min,
-                                        int unsigned latency_max);
     pure virtual task timed_write(input logic [15:0] addr, input logic [31:0] value,
                                   output logic error, output longint unsigned at);
   endclass
@@ -760,7 +758,6 @@ package gj_verif_tests_pkg;
                                          env.cfg.dmem_bytes / 8, threads - 1);
     gj_host_traffic host = new();
     logic [31:0]    value;
-    longint unsigned issued_at[$];
     int unsigned    state;
     int unsigned    reason;
     int unsigned    cause;

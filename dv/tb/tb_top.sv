@@ -655,15 +655,6 @@ module tb_top;
       return u_mem.outstanding(id);
     endfunction
 
-    virtual function void mem_pace(int unsigned ready_pct, int unsigned latency_min,
-                                   int unsigned latency_max);
-      u_mem.aw_ready_pct = ready_pct;
-      u_mem.w_ready_pct  = ready_pct;
-      u_mem.ar_ready_pct = ready_pct;
-      u_mem.latency_min  = latency_min;
-      u_mem.latency_max  = latency_max;
-    endfunction
-
     // Read the model's cycle at the falling edge after the handshake, because the model counts
     // its cycle at the rising edge that takes it
     virtual task timed_write(input logic [15:0] addr, input logic [31:0] value,
