@@ -763,15 +763,22 @@ accepts only immediate assertions and clocked ``assert property`` statements
 of one expression. Every property is therefore written as one expression
 with reset folded in (``!rst_ni || ...``), and history that a concurrent
 property would express with ``$past`` is kept in registers of the wrapper.
+The DMA wrapper states its facts as immediate assertions in the proof, so
+that they are checked on the current cycle and induction over one cycle
+needs a depth of 1. In the simulator the same facts are clocked assertions.
 
 Each wrapper also states its properties as concurrent SVA under the
 ``GJ_SVA`` define. A testbench per wrapper drives random legal traffic with
 a reset in mid-traffic, runs both forms and the wrapper's assumptions as
 assertions in the simulator, and fails unless the corners that the
-properties speak about were reached. These tests are listed in
+properties speak about were reached. Clock, reset, the mid-run reset, the
+watchdog and the pass or fail ending come from one shared bench module
+(``dv/formal/tb_props_bench.sv``). These tests are listed in
 ``dv/tests/signoff.list`` (FIFO, arbiter, scheduler) and
 ``dv/tests/formal_sva.list`` (control unit, scoreboard, DMA) and run with
-``make test``.
+``make test``. The load-store unit's properties are bound to the unit in its
+own testbench instead (``dv/tests/formal_lsu.list``, see Load-store unit
+proofs).
 
 Jobs
 ~~~~
@@ -788,17 +795,71 @@ Jobs
              host on APB as a further requester
    dec_sb    ``gj_dec_sb``, 2 registers (one load target, one abc pdr    unbounded
              accumulator), up to 6 writes in flight to each
-   dma       ``gj_dma`` in the small build, 2 active channels abc pdr    unbounded
-             of the 8, single-beat bursts, properties on the
-             2 active channels
+   dma       ``gj_dma`` in the small build, 2 active channels smtbmc     unbounded
+             of the 8, single-beat bursts, all 16 read slots  bitwuzla
+             and 8 write bursts
+   lsu       ``gj_lsu``, 2 threads of 2 credits, 2 banks of   abc pdr    unbounded
+             2 lines, 2 return lanes, 32-bit data
    ========= ================================================ ========== =========
 
-The DMA properties are proved one group per task, because one prover run on
-all of them is slow. Only the write-book group has closed so far. The other
-four groups (``limits``, ``read_book``, ``idle``, ``stop``) are in the job
-``dma_open``, which ``make formal`` does not run, because they did not
-finish within 50 minutes (see Results). Their concurrent forms pass in the
-simulation test ``formal_dma_sva``.
+DMA proof
+~~~~~~~~~
+
+The DMA properties are not inductive on their own, so the wrapper adds
+facts that hold in every reachable state and proves them with the
+properties, by induction over one cycle (k-induction of depth 1). The facts
+fall into layers. Each layer is proved in a task of its own with the facts
+of the earlier layers assumed, so no task assumes what it helps to prove.
+
+.. table:: DMA fact layers
+
+   ========= ================================================================
+   Task      Facts
+   ========= ================================================================
+   walker    every channel is in a defined state, a busy channel has MAX_LEN
+             0, an offered burst is one beat long and comes from a channel in
+             RUN or DRAIN, a channel in LIMIT holds its row length as the row
+             remainder, a channel in RUN has a nonzero row length and
+             remainder, and channels 2 to 7 stay idle
+   writes    the write book and the 8-write limit, and the channels' write
+             counts sum to the engine's own count, which never exceeds 8
+   slots     a busy read slot holds a one-beat burst, and the inbound beat
+             stage holds only last beats and is empty in the cycle after
+             reset
+   read_*    the read slot lists (below) and the read book, in four parts
+   limits    the 16-read limit
+   channels  the idle rule and the stop rule, a channel before RUN holds no
+             slot, write count or offer, an address waiting on AR or AW
+             belongs to a channel of that direction, and after a stop the
+             bursts accepted, waiting and offered add up to at most two
+   ========= ================================================================
+
+The read slots form one linked list per channel inside ``gj_dma_rx``. The
+wrapper numbers every slot in its channel's issue order and counts each
+channel's retired bursts, so a busy slot's place in its list is its number
+less that count. The read layer states that every busy slot sits at a
+place below its list's length, that no two busy slots of one channel share a
+number, that each list's head and tail are busy slots of that channel at the
+first and last places, that every other busy slot links to a busy slot one
+place further, that the lists together hold exactly the busy slots, and
+that the per-channel beat index is 0.
+
+One induction step over the whole read layer did not finish in runs of 13
+minutes under the machine's load, so the layer is proved in four parts:
+``read_books`` (read book, heads, tails and the slot total),
+``read_links_low`` and ``read_links_high`` (the links of slots 0 to 7 and 8
+to 15) and ``read_places`` (places and distinct numbers). A part assumes the other
+facts of its layer only on the previous cycle, so together the parts still
+show that all facts of one cycle imply all facts of the next, and the base
+case is the reset state.
+
+The proof tasks replace parts of the design that the properties do not
+depend on with free values (cut points): the walker's address registers
+(``cur_sys_q``, ``row_sys_q``, ``cur_local_q``, ``row_local_q``), the
+descriptor extent check (``local_end``), the inbound merge masks
+(``merge_mask``, ``spill_mask``) and the outbound data path's full flag
+(``full_o``). A cut point only adds behaviour, so a property proven with it
+holds for the design. The cover task reads the design without cut points.
 
 Every job also has a cover task (smtbmc with yices; 12 cycles for ``fifo``
 and ``rr_arb``, 16 for ``sched``, ``dec_sb`` and ``dma``, 20 for ``ctrl``)
@@ -809,8 +870,7 @@ pass only because the assumptions exclude all traffic.
 Properties
 ~~~~~~~~~~
 
-Every property below is proven except those of ``dma_open``, which are
-stated and checked in simulation but not yet proven.
+Every property below is proven.
 
 .. table:: Properties of the formal jobs
 
@@ -861,20 +921,20 @@ stated and checked in simulation but not yet proven.
              a destination is unresolved or waiting on a replay
    dec_sb    writes to one register land in issue order and never two in one
              cycle, replayed loads included
-   dma_open  read bursts in flight never exceed 16 and write bursts never
+   dma       read bursts in flight never exceed 16 and write bursts never
              exceed 8, counted from the AXI handshakes
    dma       each channel's own count of outstanding write bursts
              (``chan_writes_q``) equals the bursts issued on AW less the B
              responses taken, counting a burst from the cycle its address is
              presented, so every write burst is retired by exactly one
              response
-   dma_open  the same for read bursts (``list_count_q`` of the inbound
+   dma       the same for read bursts (``list_count_q`` of the inbound
              slots against AR and the last R beats), counting a read until
              its beat leaves the inbound beat stage
-   dma_open  a channel that is not busy has no burst in flight, so an error or
+   dma       a channel that is not busy has no burst in flight, so an error or
              an abort ends the transfer only after its outstanding bursts
              return
-   dma_open  at most two bursts of a channel are accepted on AR or AW after an
+   dma       at most two bursts of a channel are accepted on AR or AW after an
              R or B error response or an abort write to it
    ========= ==================================================================
 
@@ -912,7 +972,8 @@ The assumptions are the interface rules of each module and nothing else.
   CTRL write sets MAX_LEN to 0, so every burst is one beat, R beats carry
   RLAST, and R and B responses come only for an ID with a burst
   outstanding. Ready signals, response timing and IDs, error responses and
-  the bank grants are free.
+  the bank grants are free. The proof tasks also leave the cut points of
+  the DMA proof section free.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -928,15 +989,156 @@ What the proofs leave out
   as landing, as the RTL counts them, so the no-needless-stall direction
   holds relative to that choice.
 * ``dma``: bursts are one beat, so the inbound beat counting of longer
-  bursts and the outbound data path are not covered, and six of the eight
-  channels stay idle. The 16-read and 8-write limits are reached in the
+  bursts is not covered, and six of the eight channels stay idle. Two
+  channels are the fewest at which two lists share the 16 read slots, which
+  is where a stale tail pointer of an empty list could link a slot of the
+  other channel. The slots and the 8 write bursts stay at full size, because
+  the limits are the specification's figures. The walker's addressing, the
+  descriptor extent check, the inbound merge and the outbound data path are
+  cut points, so the proofs say nothing about addresses, data or the
+  configuration error. The 16-read and 8-write limits are reached in the
   simulation test, not in the cover task, whose depth of 16 cycles reaches
-  4 reads and 2 writes in flight. The limits, the read book, the idle rule and the
-  stop rule are proven only once ``dma_open`` closes.
-* The load-store unit has no proof. Its pipelined RTL was committed on its
-  own branch during this work, and its proofs (same-thread order, entries
-  and lines granted exactly once, credits summing to 16 per thread, the
-  replay bound) were not written.
+  4 reads and 2 writes in flight.
+* ``lsu``: see Load-store unit proofs.
+
+Load-store unit proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The job ``lsu`` proves the load-store unit at the smallest sizes at which
+its requests collide. The unit's sizes are package constants, so the job
+reads a copy of the shared package that ``dv/formal/lsu_pkg.sh`` writes to
+``dv/formal/gj_pkg_lsu.sv``, with two banks of two lines, one replay and one
+holding entry per thread (two credits) and two return lanes. The unit is
+built with two threads and 32-bit data, and ``run.sh`` fails when the
+committed copy no longer matches the generator's output. The replay
+counters are replaced by an empty module of the same ports
+(``dv/formal/gj_lsu_perf_cut.sv``), because they need eight entries or more
+and no property reads them.
+
+The properties are stated in ``gj_lsu_check``. It keeps books of its own
+from the unit's allocation, grant and free events: a free-credit count per
+thread, a live and an unfinished flag per entry, the lines each entry has
+left, the order in which entries were taken and each entry's wait. An entry
+finishes at the grant of its last line, or at its lane claim when it waits
+only for a lane. Each group below is proved in a task of its own. The
+books task assumes nothing beyond the interface rules, and every other task
+assumes the books. The order, progress and bound tasks also assume the
+waits, and the bound task assumes the progress facts as well. No task
+assumes a group whose proof assumes that task's own group.
+
+.. table:: Properties of the ``lsu`` job
+
+   ========= ==================================================================
+   Task      Property
+   ========= ==================================================================
+   books     for every thread, free credits and held entries add up to the
+             thread's credits (2 here, 16 at full size), with the free
+             credits counted from the requests and ``credit_ret_o``
+   books     an entry is taken only while free and only from its own
+             thread's entries, and two entries taken in one cycle differ
+   books     an entry is freed only while live, after its last line, and a
+             load entry only after it has finished
+   books     an entry finishes only once, with no line left
+   books     each line of an access reaches its bank exactly once: a replay
+             grant only for a line still to do, never two banks for one line,
+             and a new access that completes in EX2 uses every line it has
+   books     the entries' pending flags and age matrix equal the books
+   waits     an entry with lines left waits for every older entry of its
+             thread that has lines left, overlaps it and makes a store pair
+             with it, and waits for no other entry
+   order     no line of an access reaches its bank while an older access of
+             its thread, held in an entry or on the other slot of its bundle,
+             still has a line to do that overlaps it, when one of the two is
+             a store
+   progress  the oldest unfinished entry finishes in every cycle unless a
+             DMA stream or the host at its starvation bound takes a bank it
+             needs, or, in the cycle after its EX2, a killed access of
+             another thread from the same cycle holds the bank's pick
+   progress  each DMA stream takes a bank by force at most once in any four
+             cycles, and the host at most once in any 16
+   bound     every entry finishes within 17 cycles of its EX2, the LSU
+             chapter's formula for 4 entries (job ``lsu_open``, not proven)
+   ========= ==================================================================
+
+The progress facts, the entry count that the credits give and the
+allocation order are the steps on which the LSU chapter's replay bound
+rests. The bound itself is the task ``bound`` of the job ``lsu_open``, which
+``make formal`` does not run. It assumes every group above and was stopped
+undecided after 17 minutes of the prover under a load average of about 65,
+so the sum of the steps is shown by the argument in the LSU chapter and by
+the simulation tests, not by a proof.
+
+The assumptions are that the proof starts in reset, that requests come from
+threads 0 and 1, that no thread sends more requests than it has free
+credits, and that a DMA stream or the host that loses a bank holds its
+request, line and direction until granted. Addresses, sizes, kinds, slots,
+guards, kills, protection regions, data and the agents' requests are
+otherwise free, and ``rst_ni`` is free after the first cycle.
+
+The proofs leave out the following.
+
+* Data. Loaded values, forwarded store data, merges and lane data are
+  checked by the LSU testbench's program-order memory model, not here. A
+  forwarded load is taken to have no line, so the choice of its source store
+  is not proven.
+* The sizes of the builds. Eight banks, 16 entries a thread, four lanes and
+  four threads are not proven. With two entries a thread, a bundle whose
+  older access waits behind a third entry of its thread cannot occur in the
+  proof.
+* Order is checked against the span that the entry records (line, offset,
+  size and kind), so a fault that records a wrong span in the entry is seen
+  only by the testbench's data checks.
+* Faults, the loss and landing reports, ``replay_empty_o``, the DMA and host
+  read returns and the counters.
+
+The same checker runs at full size in simulation, bound to ``gj_lsu`` in the
+LSU testbench by ``dv/formal/tb_lsu_props.sv``, where its properties are
+concurrent SVA. ``dv/tests/formal_lsu.list`` runs it on random traffic with
+kills and faults, on same-bundle pairs and on the directed cases. Each run
+prints the entries taken, the replayed lines, the entry cycles spent
+waiting for an older entry and the longest wait against the bound.
+
+``make formal`` was run once on this job's final form with 8 tasks at a
+time, while the machine carried a load average of 48 to 81 from other work.
+Every ``lsu`` task passed, in the wall-clock times below. The run as a whole
+took 1,800 seconds and failed, because ``sched`` large ran out of time at
+1,800 seconds under that load. Earlier runs of these tasks on slightly
+earlier forms of the properties, three or four at a time while other work
+also loaded the machine, took 131 seconds (books), 244 to 411 (waits), 122
+(order), 616 (progress) and 152 (cover). The target of adding
+at most about two minutes to ``make formal`` on an idle machine was not
+measured, and the progress and waits tasks alone are likely to exceed it.
+
+.. table:: ``lsu`` tasks in ``make formal``
+
+   ========= ====== ========
+   Task      Result Time (s)
+   ========= ====== ========
+   books     PASS   376
+   waits     PASS   1,032
+   order     PASS   363
+   progress  PASS   1,250
+   cover     PASS   426
+   ========= ====== ========
+
+The cover task (depth 12) reaches a full replay buffer, a forced agent grant
+over a replay pick, an entry finishing in the cycle another is taken, a
+lane-only entry claiming a lane beside a bank grant, an entry waiting for an
+older one while a bank is granted, and a wait of 5 cycles.
+
+.. table:: Simulation tests of the ``lsu`` properties (``make test``)
+
+   ======================== ======= =============== ==================== ============
+   Test                     Entries Replayed lines  Entry cycles behind  Longest wait
+                                                    an older entry
+   ======================== ======= =============== ==================== ============
+   ``formal_lsu_sva``       2,105   2,538           0                    5
+   ``formal_lsu_pairs_sva`` 3,793   4,970           247                  10
+   ``formal_lsu_dir_sva``   551     756             275                  32
+   ======================== ======= =============== ==================== ============
+
+All three pass. The random test never places an entry behind an older one,
+so its order and wait properties are exercised only by the other two.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -955,9 +1157,23 @@ repository to show that the new properties can fail. None is kept.
    the pending landing cycle                     landing order), the proof was not run
    ``gj_ctrl``: an arrival stays when its thread ``ctrl`` small fails at step 17, and
    leaves the sleep                              ``formal_ctrl_sva`` fails
-   ``gj_dma``: a channel counts as idle with     ``formal_dma_sva`` fails (idle rule), the
-   write bursts outstanding                      proof was not run
+   ``gj_dma``: a channel counts as idle with     ``dma`` channels fails in its induction
+   write bursts outstanding                      step, and ``formal_dma_sva`` fails (idle
+                                                 rule)
+   ``gj_dma_rx``: a new slot is linked behind    ``dma`` read_links_high fails in its
+   the stale tail of an empty list               induction step, and ``formal_dma_sva``
+                                                 fails (slot link)
+   ``gj_lsu``: a new entry records no wait for   ``lsu`` waits fails at step 6, and
+   older entries of its thread                   ``formal_lsu_dir_sva`` fails, while
+                                                 ``formal_lsu_sva`` and
+                                                 ``formal_lsu_pairs_sva`` pass
+   ``gj_lsu``: a killed access does not count    ``lsu`` books fails at step 3 (credits),
+   in the credits returned                       and ``formal_lsu_sva`` fails
    ============================================= ============================================
+
+A failed induction step of depth 1 does not show that the fault is reached
+from reset, only that the facts no longer carry over one cycle. The
+simulation test shows for both DMA faults that a real trace breaks them.
 
 Planted faults in copies of the scheduler (a pair allowed three operations,
 urgency one cycle late) and of the FIFO (a read pointer that wraps early)
@@ -994,7 +1210,8 @@ whole run on 8 cores was not measured.
    ========= ============================= ====== ===========================
 
 The four ``dma_open`` tasks were run with a limit of 3,000 seconds under
-the same load and all four ran out of time, so they are undecided.
+the same load and all four ran out of time, so they were undecided. The
+layered DMA proof below replaced them.
 
 These runs were made before later changes to the control unit and the DMA
 (debug register access, address requests taken only into an empty
@@ -1006,6 +1223,40 @@ small_cover and ``dma`` cover passed in 42 and 84 seconds. The scheduler
 also changed. Its ``large`` and ``small`` tasks passed again in 703 and 105
 seconds, and its simulation test ``formal_sched_sva`` passes.
 
+The DMA job was then rebuilt as the layered proof described above. Its ten
+tasks were run through ``dv/formal/run.sh --one``, five at a time, while the
+machine's 8 cores carried a load average of 50 to 65 from other work, with
+the limit of 1,800 seconds per task. All ten passed. The process time is
+the CPU time that SymbiYosys reports for the task and its solvers, and says
+more than the wall-clock time under that load.
+
+.. table:: Results of the DMA tasks
+
+   ================== ====== ============== ================
+   Task               Result Wall clock (s) Process time (s)
+   ================== ====== ============== ================
+   walker             PASS   86             9
+   writes             PASS   123            13
+   slots              PASS   88             10
+   read_books         PASS   461            52
+   read_links_low     PASS   636            73
+   read_links_high    PASS   615            71
+   read_places        PASS   672            82
+   limits             PASS   98             13
+   channels           PASS   147            19
+   cover              PASS   222            44
+   ================== ====== ============== ================
+
+The nine proof tasks and the cover task take 386 seconds of process time
+together. The former ``write_book`` task took 35 seconds of CPU time when it
+was run once more before the rebuild, and the former cover task was not
+measured again. Spread over 8 jobs beside the scheduler's large task, the
+longest of ``make formal``, the difference is an estimated 45 seconds or
+less for the whole run, inside the 2 minutes that the DMA may add. This is
+an estimate from process times. ``make formal`` as a whole was not run
+again, because no other job changed and the loaded machine would not have
+given a figure for an idle one.
+
 Read error stop
 ~~~~~~~~~~~~~~~
 
@@ -1014,4 +1265,4 @@ bursts after a read error response, and more while the bank grant was held
 back, because the error was reported only when the beat left the inbound
 beat stage. The DMA now reports a read error when the beat is accepted. The
 stop property counts read errors, and ``formal_dma_sva`` passes with them.
-Its proof is part of ``dma_open`` and is still undecided.
+The stop property is now proven by the ``channels`` task.
