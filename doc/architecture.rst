@@ -22,7 +22,7 @@ Units
    ``u_dec``      gj_dec       decode, bundle legality, IS holding register, scoreboard
    ``u_sched``    gj_sched     slot merging, twin steering, issue share, wait bound, credits
    ``u_scalar``   gj_scalar    scalar and predicate files, S0, S1, C, guards, scalar operands
-   ``u_agu``      gj_agu       address and modifier registers, M0 and M1 address stage
+   ``u_agu``      gj_agu       address registers, M0 and M1 address stage, protection check
    ``u_vrf``      gj_vrf       vector registers, vector operands with bypass
    ``u_vmac``     gj_vmac      V0, V1, accumulators
    ``u_valu``     gj_valu      V2, shuffle, reductions, Gold generator
@@ -48,8 +48,9 @@ one bundle a cycle, so a thread holds at most one bundle in each stage.
    DE           decode, legality, source and destination lists
    IS     p     scoreboard readiness, merge, steering
    RD     p+1   operand read from the register files
-   EX1    p+2   bypass, guard, ALU, address generation, branch resolution
-   EX2    p+3   commit point, protection check, bank arbitration, multiply stage 2
+   EX1    p+2   bypass, guard, ALU, address generation, protection check, branch
+                resolution
+   EX2    p+3   commit point, bank arbitration, multiply stage 2
    EX3    p+4   bank access, forwarded store data read, MAC accumulate
    EX4    p+5   bank read data, load merge and alignment, readout saturation
    ====== ===== ==================================================================
@@ -132,7 +133,7 @@ Commit and faults
 EX2 is the commit point. ``u_ctrl`` keeps, per thread, a record
 (``gj_binfo_t``) of the bundle in RD, EX1 and EX2, taken from ``rd_info``. In
 each cycle it combines, for the bundle of thread t in EX2, the fault that
-decode attached to the bundle and the memory faults ``mfault`` of the LSU, and
+decode attached to the bundle and the memory faults ``mfault`` of the AGU, and
 drives ``kill[t]`` in the same cycle. A killed bundle writes nothing: every
 unit drops the thread's operations in RD, EX1 and EX2 and suppresses their
 writes, stores and control outcomes. Operations in EX3 and EX4 belong to
@@ -267,7 +268,8 @@ modulo its size. Line n lives in bank n mod 8. Each bank is a one-port RAM
 with a byte write mask that serves one line access a cycle. The AGU sends the
 two memory requests of EX2 as ``mreq[slot]`` with the store data in
 ``mreq_data``. An access whose guard was false arrives with ``exec`` low and
-only returns its credit.
+only returns its credit. The AGU checks each access against the regions in
+EX1 and reports its fault as ``mfault[slot]`` in EX2, from a register.
 
 The bank arbiter runs in EX2. Replays go first, oldest first, then new
 accesses (M0 before M1), then the DMA's inbound and outbound streams and the
@@ -292,7 +294,7 @@ EX2 in cycle g and of a replay entry granted in cycle g.
    ====== ===== ====================================================================
    Stage  Cycle Work
    ====== ===== ====================================================================
-   EX2    g     protection check, line, bank and byte masks, order search over the
+   EX2    g     line, bank and byte masks, order search over the
                 thread's own 16 entries, bank grants, lane claim, loss report,
                 credit return, entry allocation, bank inputs registered (kill gates
                 the write enable only), forwarding choice registered

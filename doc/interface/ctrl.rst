@@ -264,7 +264,7 @@ Commit
 
 The unit keeps a record of each thread's bundle in RD, EX1 and EX2, taken
 from ``rd_info``. In EX2 the bundle is killed (``kill[t]``) when decode or
-fetch attached a fault, when the LSU reports a memory fault for the thread
+fetch attached a fault, when the AGU reports a memory fault for the thread
 (``mfault``), when its PC matches an enabled breakpoint, or when its control
 operation is withdrawn. A killed bundle writes nothing, and the thread's
 records in RD and EX1 are dropped with it. While a thread is halted or

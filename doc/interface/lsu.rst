@@ -18,8 +18,6 @@ Ports
    ``mreq_i[1:0]``       in     memory requests in EX2 by physical slot
    ``mreq_data_i[1:0]``  in     store data (vector: whole width, scalar: bits 31:0)
    ``kill_i[t]``         in     thread t's bundle in EX2 faulted, same cycle
-   ``regions_i``         in     protection regions of every thread
-   ``mfault_o[1:0]``     out    misalignment or protection fault in EX2, independent of ``kill_i``
    ``mloss_o[1:0]``      out    new load that did not complete in EX2
    ``mland_o[3:0]``      out    replayed load that claimed lane n in this cycle
    ``lane_o[3:0]``       out    lane write ports, valid three cycles after the grant
@@ -36,15 +34,10 @@ Ports
 Scalar ``size`` is 0 for a byte, 1 for a half and 2 for a word. The value 3
 is taken as a word.
 
-Faults
-------
-
-A request with ``valid`` and ``exec`` set raises ``FaultMisalign`` when a
-vector address is odd or a scalar address is not aligned to its size.
-Otherwise it raises ``FaultData`` unless its first and last byte addresses,
-each taken modulo the memory size, both lie in an enabled region of the
-thread that grants read (loads) or write (stores). A request with ``exec``
-low never faults.
+The unit does not check protection. The AGU checks every request in EX1 and
+reports its fault to the control unit in EX2 (see the AGU section of the
+scalar chapter). A faulting access reaches the unit like any other, and
+``kill_i`` drops it.
 
 Pipeline
 --------
@@ -60,8 +53,7 @@ banks take them in g+1 and their read data is used in g+2. Load latency stays
    Cycle Work
    ===== ===============================================================
    g-1   the bank's pick for g is chosen from the entries' state after g-1
-   g     EX2: protection, arbitration, lane claim, entry update, bank inputs
-         registered
+   g     EX2: arbitration, lane claim, entry update, bank inputs registered
    g+1   EX3: bank access, forwarded store data read from its source
    g+2   EX4: bank read data, merge with the entry's or the store's bytes,
          rotate into register order, extend scalars
@@ -216,8 +208,7 @@ Results
 The LSU testbench (``dv/unit/lsu/tb_lsu.sv``) drives M0 and M1 with random
 addresses from all four threads every cycle, both DMA streams at full rate and
 the host now and then. It checks every load and every DMA or host read against
-a per-thread program-order memory model, and every fault report against a
-model of the fault rules. Replay waits are counted from the access's EX2 to
+a per-thread program-order memory model. Replay waits are counted from the access's EX2 to
 the grant of its last line. The figures below come from the lines of
 ``dv/tests/lsu.list``, which ``make test`` runs (5,000 cycles each).
 
@@ -336,11 +327,11 @@ request held is an error, and every granted read must return exactly once.
 In the fill case the requesters lose to the threads and then ask again in the
 cycle after each grant.
 
-``lsu_kill_faults`` adds faults and kills to random traffic. The top 4 KB of
-each thread's span is read-only and other threads' spans are closed, and 3%
-of accesses get an odd address. The testbench kills a thread's bundle
-whenever it expects a fault, as the commit logic does, and kills 5% of the
-other bundles at random. ``lsu_reset`` resets the unit twice under traffic
+``lsu_kill_faults`` adds faulting accesses and kills to random traffic. The
+top 4 KB of each thread's span is read-only and other threads' spans are
+closed, and 3% of accesses get an odd address. The testbench applies the
+fault rules itself and kills a thread's bundle whenever an access faults, as
+the commit logic does, and kills 5% of the other bundles at random. ``lsu_reset`` resets the unit twice under traffic
 and checks that the replay buffers empty and the lanes, read returns and
 credit returns stay quiet in reset.
 

@@ -209,7 +209,9 @@ and M1 slots, which are ``rd_op_i[3]`` and ``rd_op_i[4]``.
    ``ex1_sa_i``         in     ``logic [8][32]``                          Ra of AMOV and MMOV
    ``ex1_sb_i``         in     ``logic [8][32]``                          Rb of AADD, data of scalar stores
    ``ex1_va_i``         in     ``logic [8][vec_bits]``                    data of vector stores
+   ``regions_i``        in     ``gj_region_t [threads][8]``               protection regions of every thread
    ``mreq_o``           out    ``gj_mreq_t [2]``                          memory request of each physical M slot in EX2
+   ``mfault_o``         out    ``gj_mfault_t [2]``                        fault of each request in EX2, from a register
    ``mreq_data_o``      out    ``logic [2][vec_bits]``                    store data of each request
    ==================== ====== ========================================== ====================================================
 
@@ -254,9 +256,25 @@ MMOV, AADDI and AADD never produce a request.
 
 The request is not gated by ``kill_i`` of its own EX2 cycle. The LSU must
 apply ``kill_i`` itself, to drop a killed access and return its credit,
-because the scheduler returns only the credits of bundles in RD and EX1. This
-also keeps the LSU's fault check, which feeds ``kill_i``, free of a
-combinational loop through the request.
+because the scheduler returns only the credits of bundles in RD and EX1.
+
+Protection check
+~~~~~~~~~~~~~~~~
+
+The unit checks every load and store in EX1, from the address it has just
+formed, and registers the outcome. ``mfault_o[slot]`` is valid in the
+request's EX2 cycle, so the control unit's commit decision starts from a
+register. A request with ``valid`` and ``exec`` set raises ``FaultMisalign``
+when a vector address is odd or a scalar address is not aligned to its size.
+Otherwise it raises ``FaultData`` unless its first and last byte addresses,
+each taken modulo the memory size, both lie in an enabled region of the
+thread that grants read (loads) or write (stores). A request with ``exec``
+low never faults, and a request killed in RD or EX1 reports nothing.
+
+The check reads ``regions_i`` in the access's EX1 cycle. A thread's own MTCR
+blocks its issue until it has passed EX2, so its later accesses always see
+the new region. A region written over APB applies to accesses that reach EX1
+after the write.
 
 .. table:: Fields of ``mreq_o``
 

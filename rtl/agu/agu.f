@@ -1,2 +1,3 @@
+rtl/agu/gj_agu_prot.sv
 rtl/agu/gj_agu_addr.sv
 rtl/agu/gj_agu.sv

@@ -19,7 +19,9 @@ module gj_agu
     input  logic     [   NumSlots-1:0][            31:0] ex1_sb_i,
     input  logic     [   NumSlots-1:0][Cfg.vec_bits-1:0] ex1_va_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  gj_region_t [Cfg.threads-1:0][NumRegions-1:0]   regions_i,
     output gj_mreq_t [            1:0]                   mreq_o,
+    output gj_mfault_t [          1:0]                   mfault_o,
     output logic     [            1:0][Cfg.vec_bits-1:0] mreq_data_o,
     // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
     input  logic     [ ThreadBits-1:0]                   dbg_thread_i = '0,
@@ -36,6 +38,8 @@ module gj_agu
 
   logic    [MaxThreads-1:0] kill;
   gj_swb_t [    NumAwb-1:0] awb_port;
+  logic    [           1:0][4:0] awb_next_idx;
+  logic    [           1:0][ThreadBits-1:0] awb_next_thread;
   gj_swb_t [    NumAwb-1:0] awb_write;
   gj_swb_t                  debug_awb;
 
@@ -124,6 +128,8 @@ module gj_agu
     logic   [          4:0] ex1_m_idx;
     logic   [         31:0] ex1_areg;
     logic   [         31:0] ex1_mreg;
+    logic   [ AwbDebug-1:0] ex1_a_hit_q;
+    logic   [ AwbDebug-1:0] ex1_m_hit_q;
 
     assign op     = rd_op_i[Slot];
     assign thread = op.thread[ThreadSel-1:0];
@@ -156,6 +162,15 @@ module gj_agu
       ex1_mreg_q <= rd_mreg;
     end
 
+    // Match the writes now in EX1 against this operation's registers a cycle ahead
+    // Only the write's valid bit, which carries the late kill, is left for the EX1 select.
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < AwbDebug; p++) begin
+        ex1_a_hit_q[p] <= awb_next_thread[p] == op.thread && awb_next_idx[p] == a_idx;
+        ex1_m_hit_q[p] <= awb_next_thread[p] == op.thread && awb_next_idx[p] == m_idx;
+      end
+    end
+
     // Complete in EX1 from the write ports
     assign ex1_a_idx = {2'b00, ex1_op_q.a[2:0]};
     assign ex1_m_idx = {2'b01, ex1_op_q.a[2:0]};
@@ -164,12 +179,12 @@ module gj_agu
       ex1_areg = ex1_areg_q;
       ex1_mreg = ex1_mreg_q;
       for (int p = 0; p < AwbDebug; p++) begin
-        if (awb_port[p].valid && awb_port[p].thread == ex1_op_q.thread) begin
-          if (awb_port[p].idx == ex1_a_idx) ex1_areg = awb_port[p].data;
-          if (awb_port[p].idx == ex1_m_idx) ex1_mreg = awb_port[p].data;
-        end
+        if (awb_port[p].valid && ex1_a_hit_q[p]) ex1_areg = awb_port[p].data;
+        if (awb_port[p].valid && ex1_m_hit_q[p]) ex1_mreg = awb_port[p].data;
       end
     end
+
+    assign awb_next_thread[m] = ex1_op_q.thread;
 
     gj_agu_addr #(
         .Cfg(Cfg)
@@ -191,8 +206,11 @@ module gj_agu
         .sb_i       (ex1_sb_i[Slot]),
         .va_i       (ex1_va_i[Slot]),
         .kill_i     (kill_i),
+        .regions_i  (regions_i),
+        .awb_idx_o  (awb_next_idx[m]),
         .awb_o      (awb_port[m]),
         .mreq_o     (mreq_o[m]),
+        .mfault_o   (mfault_o[m]),
         .mreq_data_o(mreq_data_o[m])
     );
   end
@@ -220,6 +238,18 @@ module gj_agu
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_we_i |-> dbg_index_i < 5'(2 * NumAregs));
+
+  // The EX1 select matches the full compare of the write ports
+  for (genvar m = 0; m < 2; m++) begin : g_hit_sva
+    for (genvar p = 0; p < AwbDebug; p++) begin : g_port
+      assert property (@(posedge clk_i) disable iff (!rst_ni) awb_port[p].valid |->
+                       g_slot[m].ex1_a_hit_q[p] == (awb_port[p].thread == g_slot[m].ex1_op_q.thread
+                       && awb_port[p].idx == g_slot[m].ex1_a_idx));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) awb_port[p].valid |->
+                       g_slot[m].ex1_m_hit_q[p] == (awb_port[p].thread == g_slot[m].ex1_op_q.thread
+                       && awb_port[p].idx == g_slot[m].ex1_m_idx));
+    end
+  end
 
   // A request keeps the encoded slot of its twin pair
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_o[0].valid && mreq_o[1].valid &&

@@ -22,8 +22,11 @@ module gj_agu_addr
     input  logic     [            31:0] sb_i,
     input  logic     [Cfg.vec_bits-1:0] va_i,
     input  logic     [ Cfg.threads-1:0] kill_i,
+    input  gj_region_t [Cfg.threads-1:0][NumRegions-1:0] regions_i,
+    output logic     [             4:0] awb_idx_o,
     output gj_swb_t                     awb_o,
     output gj_mreq_t                    mreq_o,
+    output gj_mfault_t                  mfault_o,
     output logic     [Cfg.vec_bits-1:0] mreq_data_o
 );
 
@@ -126,9 +129,10 @@ module gj_agu_addr
     end
   end
 
+  // Above and below add all three terms at once instead of waiting for the offset sum
   assign offset = OffsetBits'(areg_i[RevBits-1:0] & window) + OffsetBits'(step);
-  assign above  = offset - OffsetBits'(length);
-  assign below  = offset[RevBits-1:0] + length;
+  assign above  = OffsetBits'(areg_i[RevBits-1:0] & window) + OffsetBits'(step) - OffsetBits'(length);
+  assign below  = RevBits'(areg_i[RevBits-1:0] & window) + RevBits'(step) + length;
 
   always_comb begin
     if (offset[OffsetBits-1]) begin
@@ -210,6 +214,7 @@ module gj_agu_addr
   end
 
   assign awb_o = '{valid: awb_valid_q, thread: awb_thread_q, idx: awb_idx_q, data: awb_data_q};
+  assign awb_idx_o = write_idx;
 
   // Register the memory request into EX2
   logic     mreq_valid_q;
@@ -248,6 +253,39 @@ module gj_agu_addr
   always_comb begin
     mreq_o       = mreq_q;
     mreq_o.valid = mreq_valid_q;
+  end
+
+  // Check protection in EX1 so that the fault leaves a register in EX2
+  logic      fault;
+  gj_fault_e cause;
+  logic      fault_q;
+  gj_fault_e cause_q;
+
+  gj_agu_prot #(
+      .Cfg(Cfg)
+  ) u_prot (
+      .thread_i (thread_i),
+      .store_i  (store),
+      .vector_i (vector),
+      .size_i   (size),
+      .addr_i   (address[$clog2(Cfg.dmem_bytes)-1:0]),
+      .regions_i(regions_i),
+      .fault_o  (fault),
+      .cause_o  (cause)
+  );
+
+  always_ff @(posedge clk_i) begin
+    fault_q <= fault;
+    cause_q <= cause;
+  end
+
+  always_comb begin
+    mfault_o        = '0;
+    mfault_o.thread = mreq_q.thread;
+    if (mreq_valid_q && mreq_q.exec && fault_q) begin
+      mfault_o.valid = 1'b1;
+      mfault_o.cause = cause_q;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -10,8 +10,6 @@ module gj_lsu
     input  gj_mreq_t     [               1:0]                   mreq_i,
     input  logic         [               1:0][Cfg.vec_bits-1:0] mreq_data_i,
     input  logic         [   Cfg.threads-1:0]                   kill_i,
-    input  gj_region_t   [   Cfg.threads-1:0][  NumRegions-1:0] regions_i,
-    output gj_mfault_t   [               1:0]                   mfault_o,
     output gj_mdest_t    [               1:0]                   mloss_o,
     output gj_mdest_t    [   ReturnLanes-1:0]                   mland_o,
     output gj_lane_t     [   ReturnLanes-1:0]                   lane_o,
@@ -55,6 +53,7 @@ module gj_lsu
   typedef logic [OffBits-1:0] off_t;
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [OffBits:0] end_t;
 
   // Lines and byte masks of one access, in line byte order
   typedef struct packed {
@@ -119,6 +118,30 @@ module gj_lsu
         || (a.two && b.two && a.line0 == b.line0 && |(a.mask1 & b.mask1));
   endfunction
 
+  // One past the last byte of an access in its first line
+  function automatic end_t end_of(input off_t off, input logic vector, input logic [1:0] size);
+    end_t last;
+    if (vector) return end_t'(VecBytes);
+    unique case (size)
+      2'd0: last = end_t'(off) + end_t'(1);
+      2'd1: last = end_t'(off) + end_t'(2);
+      default: last = end_t'(off) + end_t'(4);
+    endcase
+    return last > end_t'(VecBytes) ? end_t'(VecBytes) : last;
+  endfunction
+
+  // The same test as overlap, from byte offsets instead of shifted masks
+  // Each first-line byte range is [off, end) and each second-line range [0, off), and the line
+  // matches arrive as flags so that the entry side can form them from its own registers.
+  function automatic logic overlap_at(input logic same00, input logic same01, input logic same10,
+                                      input off_t a_off, input end_t a_end, input logic a_two,
+                                      input off_t b_off, input end_t b_end, input logic b_two);
+    return (same00 && end_t'(a_off) < b_end && end_t'(b_off) < a_end)
+        || (b_two && same01 && a_off < b_off)
+        || (a_two && same10 && b_off < a_off)
+        || (a_two && b_two && same00);
+  endfunction
+
   // Every byte of inner is written by outer
   function automatic logic contains(input span_t outer, input span_t inner);
     logic first_ok;
@@ -163,11 +186,15 @@ module gj_lsu
   data_t [AllEntries-1:0]                 data_q;
 
   span_t [AllEntries-1:0]                 entry_span;
+  end_t  [AllEntries-1:0]                 entry_end;
+  line_t [AllEntries-1:0]                 entry_before;
   logic  [AllEntries-1:0]                 active;
 
   always_comb begin
     for (int e = 0; e < AllEntries; e++) begin
       entry_span[e] = span_of(line_q[e], off_q[e], vector_q[e], size_q[e]);
+      entry_end[e] = end_of(off_q[e], vector_q[e], size_q[e]);
+      entry_before[e] = line_q[e] - 1'b1;
       active[e] = valid_q[e] && (pend0_q[e] || pend1_q[e]);
     end
   end
@@ -193,6 +220,7 @@ module gj_lsu
 
   // Decode the new accesses
   span_t [1:0]                 new_span;
+  end_t  [1:0]                 new_end;
   logic  [1:0]                 new_req;
   logic  [1:0]                 killed;
   logic  [1:0][ThreadBits-1:0] new_thread;
@@ -206,22 +234,12 @@ module gj_lsu
         mreq_i[s].vector,
         mreq_i[s].size
       );
+      new_end[s] = end_of(mreq_i[s].addr[OffBits-1:0], mreq_i[s].vector, mreq_i[s].size);
       new_req[s] = mreq_i[s].valid && mreq_i[s].exec;
       new_thread[s] = mreq_i[s].thread;
       killed[s] = |(kill_i & (Threads'(1) << mreq_i[s].thread));
       new_line_data[s] = data_t'({mreq_data_i[s], mreq_data_i[s]} << (8 * int'(mreq_i[s].addr[OffBits-1:0])) >> VecBits);
     end
-  end
-
-  // Protection and alignment
-  for (genvar s = 0; s < 2; s++) begin : g_prot
-    gj_lsu_prot #(
-        .Cfg(Cfg)
-    ) u_prot (
-        .mreq_i   (mreq_i[s]),
-        .regions_i(regions_i),
-        .mfault_o (mfault_o[s])
-    );
   end
 
   // DMA and host take the banks the threads leave
@@ -358,7 +376,13 @@ module gj_lsu
       int                               base;
       base = int'(new_thread[s]) * Entries;
       for (int i = 0; i < Entries; i++) begin
-        hit[i] = active[base+i] && overlap(new_span[s], entry_span[base+i]);
+        hit[i] = active[base+i] && overlap_at(
+            new_span[s].line0 == line_q[base+i],
+            new_span[s].line0 == entry_span[base+i].line1,
+            new_span[s].line0 == entry_before[base+i],
+            new_span[s].off, new_end[s], new_span[s].two,
+            off_q[base+i], entry_end[base+i], entry_span[base+i].two
+        );
         hazard[s][i] = hit[i] && (store_q[base+i] || mreq_i[s].store);
         store_hit[i] = hit[i] && store_q[base+i];
         for (int j = 0; j < Entries; j++) local_older[i][j] = older_q[base+i][base+j];
@@ -395,8 +419,12 @@ module gj_lsu
   assign pair = new_req[0] && new_req[1] && new_thread[0] == new_thread[1];
   assign elder = mreq_i[0].enc_m1;
   assign young = pair ? !elder : 1'b1;
-  assign pair_hazard = pair && overlap(
-      new_span[0], new_span[1]
+  assign pair_hazard = pair && overlap_at(
+      new_span[0].line0 == new_span[1].line0,
+      new_span[0].line0 == new_span[1].line1,
+      new_span[0].line1 == new_span[1].line0,
+      new_span[0].off, new_end[0], new_span[0].two,
+      new_span[1].off, new_end[1], new_span[1].two
   ) && (mreq_i[0].store || mreq_i[1].store);
   assign pair_fwd = pair_hazard && mreq_i[elder].store && !mreq_i[!elder].store && contains(
       new_span[elder], new_span[!elder]
@@ -1046,31 +1074,47 @@ module gj_lsu
   end
 
   // Bank conflicts for the counters, from the entries' registered state
+  // Requesters are merged as one-or-more and two-or-more flags in a tree, because a running
+  // count over 133 requesters is a chain of adders far longer than the clock.
+  localparam int unsigned Requesters = 2 * AllEntries + 5;
+
   logic [NumBanks-1:0] conflict;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      int requesters;
-      requesters = 0;
+      logic [Requesters-1:0] wants;
+      logic [Requesters-1:0] any;
+      logic [Requesters-1:0] many;
+      wants = '0;
       for (int e = 0; e < AllEntries; e++) begin
         if (valid_q[e] && !(|(deps_q[e] & active[(e/Entries)*Entries+:Entries]))) begin
-          if (pend0_q[e] && bank_of(entry_span[e].line0) == bank_t'(b)) requesters++;
-          if (pend1_q[e] && bank_of(entry_span[e].line1) == bank_t'(b)) requesters++;
+          wants[2*e] = pend0_q[e] && bank_of(entry_span[e].line0) == bank_t'(b);
+          wants[2*e+1] = pend1_q[e] && bank_of(entry_span[e].line1) == bank_t'(b);
         end
       end
       for (int s = 0; s < 2; s++) begin
-        if (new_req[s] && (bank_of(
-                new_span[s].line0
-            ) == bank_t'(b) || (new_span[s].two && bank_of(
-                new_span[s].line1
-            ) == bank_t'(b)))) begin
-          requesters++;
+        wants[2*AllEntries+s] = new_req[s] && (bank_of(new_span[s].line0) == bank_t'(b)
+            || (new_span[s].two && bank_of(new_span[s].line1) == bank_t'(b)));
+      end
+      wants[2*AllEntries+2] = dma_wr_req_i.valid && bank_of(dma_wr_req_i.line) == bank_t'(b);
+      wants[2*AllEntries+3] = dma_rd_req_i.valid && bank_of(dma_rd_req_i.line) == bank_t'(b);
+      wants[2*AllEntries+4] = host_req_i.valid && bank_of(host_req_i.line) == bank_t'(b);
+
+      // Pairwise merge, halving the width each level
+      any = wants;
+      many = '0;
+      for (int width = Requesters; width > 1; width = (width + 1) / 2) begin
+        for (int i = 0; i < (width + 1) / 2; i++) begin
+          if (2 * i + 1 < width) begin
+            many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
+            any[i] = any[2*i] || any[2*i+1];
+          end else begin
+            many[i] = many[2*i];
+            any[i] = any[2*i];
+          end
         end
       end
-      if (dma_wr_req_i.valid && bank_of(dma_wr_req_i.line) == bank_t'(b)) requesters++;
-      if (dma_rd_req_i.valid && bank_of(dma_rd_req_i.line) == bank_t'(b)) requesters++;
-      if (host_req_i.valid && bank_of(host_req_i.line) == bank_t'(b)) requesters++;
-      conflict[b] = requesters > 1;
+      conflict[b] = many[0];
     end
   end
 
@@ -1089,6 +1133,24 @@ module gj_lsu
   );
 
 `ifndef SYNTHESIS
+  // The offset form of the overlap test agrees with the masks
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int e = 0; e < AllEntries; e++) begin
+          assert (overlap_at(new_span[s].line0 == line_q[e], new_span[s].line0 == entry_span[e].line1,
+                             new_span[s].line0 == entry_before[e], new_span[s].off, new_end[s],
+                             new_span[s].two, off_q[e], entry_end[e], entry_span[e].two)
+                  == overlap(new_span[s], entry_span[e]) || !valid_q[e] || !mreq_i[s].valid)
+          else $error("slot %0d and entry %0d: offset overlap disagrees with the masks", s, e);
+        end
+      end
+      assert (pair_hazard == (pair && overlap(new_span[0], new_span[1])
+                              && (mreq_i[0].store || mreq_i[1].store)))
+      else $error("same-bundle overlap disagrees with the masks");
+    end
+  end
+
   // A pick names a live entry that still has that line to do
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)

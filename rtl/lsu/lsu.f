@@ -1,4 +1,3 @@
-rtl/lsu/gj_lsu_prot.sv
 rtl/lsu/gj_lsu_perf.sv
 rtl/lsu/gj_lsu_return.sv
 rtl/lsu/gj_lsu_agents.sv

@@ -1,5 +1,6 @@
 rtl/gj_pkg.sv
 rtl/common/gj_regfile.sv
+rtl/agu/gj_agu_prot.sv
 rtl/agu/gj_agu_addr.sv
 rtl/agu/gj_agu.sv
 dv/unit/agu/tb_agu.sv

@@ -18,12 +18,16 @@ module tb_agu;
   logic        [NumSlots-1:0][       31:0] ex1_sa;
   logic        [NumSlots-1:0][       31:0] ex1_sb;
   logic        [NumSlots-1:0][VecBits-1:0] ex1_va;
+  gj_region_t  [ Threads-1:0][NumRegions-1:0] regions;
   gj_mreq_t    [         1:0]              mreq;
+  gj_mfault_t  [         1:0]              mfault;
   logic        [         1:0][VecBits-1:0] mreq_data;
 
   int unsigned                             errors = 0;
   int unsigned                             checked_writes = 0;
   int unsigned                             checked_requests = 0;
+  int unsigned                             faults_seen = 0;
+  int unsigned                             clean_seen = 0;
   int                                      cycle = 0;
 
   initial clk = 1'b0;
@@ -47,7 +51,9 @@ module tb_agu;
       .ex1_sa_i   (ex1_sa),
       .ex1_sb_i   (ex1_sb),
       .ex1_va_i   (ex1_va),
+      .regions_i  (regions),
       .mreq_o     (mreq),
+      .mfault_o   (mfault),
       .mreq_data_o(mreq_data)
   );
 
@@ -75,6 +81,60 @@ module tb_agu;
     op.pc = pc;
     op.next_pc = pc + 16'd4;
     return op;
+  endfunction
+
+  // Protection regions, random per thread, so that about a quarter of the accesses fault
+  localparam int unsigned MemBytes = Cfg.dmem_bytes;
+
+  task automatic init_regions();
+    for (int t = 0; t < Threads; t++) begin
+      int unsigned base;
+      for (int r = 0; r < NumRegions; r++) regions[t][r] = '0;
+      base = $urandom_range(0, MemBytes / 4);
+      regions[t][0] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b1, base: base,
+                        limit: base + MemBytes / 2 - 1};
+      regions[t][1] = '{enable: 1'b1, read: 1'b1, write: 1'b0, exec: 1'b0,
+                        base: base + MemBytes / 2, limit: base + MemBytes / 2 + MemBytes / 8 - 1};
+      for (int r = 2; r < NumRegions; r++) begin
+        int unsigned start;
+        start = $urandom_range(0, MemBytes - 1);
+        regions[t][r] = '{enable: 1'($urandom_range(0, 1)), read: 1'($urandom_range(0, 1)),
+                          write: 1'($urandom_range(0, 1)), exec: 1'b0, base: start,
+                          limit: start + $urandom_range(0, 4096)};
+      end
+    end
+  endtask
+
+  function automatic bit region_hit(int thread, bit store, int unsigned address);
+    for (int r = 0; r < NumRegions; r++) begin
+      if (regions[thread][r].enable && (store ? regions[thread][r].write : regions[thread][r].read)
+          && address >= regions[thread][r].base && address <= regions[thread][r].limit)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Expected fault of one request in EX2, from the fault rules
+  function automatic gj_mfault_t reference_fault(gj_mreq_t req);
+    gj_mfault_t result;
+    int unsigned bytes;
+    int unsigned first;
+    int unsigned last;
+    result = '0;
+    result.thread = req.thread;
+    if (!(req.valid && req.exec)) return result;
+    bytes = req.vector ? VecBits / 8 : (req.size == 2'd3 ? 4 : (1 << req.size));
+    first = req.addr % MemBytes;
+    last = (req.addr + bytes - 1) % MemBytes;
+    if ((req.vector && req.addr[0]) || (!req.vector && (req.addr % bytes) != 0)) begin
+      result.valid = 1'b1;
+      result.cause = FaultMisalign;
+    end else if (!region_hit(req.thread, req.store, first)
+                 || !region_hit(req.thread, req.store, last)) begin
+      result.valid = 1'b1;
+      result.cause = FaultData;
+    end
+    return result;
   endfunction
 
   // Reference state
@@ -349,6 +409,20 @@ module tb_agu;
         $error("cycle %0d: M%0d request %p, expected %p", cycle, m, mreq[m], e);
       end
       if (e.valid) checked_requests++;
+      begin
+        gj_mfault_t want_fault;
+        want_fault = reference_fault(e);
+        if (mfault[m].valid !== want_fault.valid
+            || (want_fault.valid && (mfault[m].cause !== want_fault.cause
+            || mfault[m].thread !== want_fault.thread))) begin
+          errors++;
+          $error("cycle %0d: M%0d fault %0d cause %0d, expected %0d cause %0d at address %08h",
+                 cycle, m, mfault[m].valid, mfault[m].cause, want_fault.valid, want_fault.cause,
+                 e.addr);
+        end
+        if (want_fault.valid) faults_seen++;
+        else if (e.valid && e.exec) clean_seen++;
+      end
       want_data = exp_data.exists(cycle) ? exp_data[cycle][m] : '0;
       if (e.valid && e.store && mreq_data[m] !== want_data) begin
         errors++;
@@ -610,6 +684,7 @@ module tb_agu;
     $display("tb_agu: running %s", test_name);
     rd_op = '0;
     kill = '0;
+    init_regions();
     ex1_guard = '0;
     ex1_sa = '0;
     ex1_sb = '0;
@@ -628,9 +703,15 @@ module tb_agu;
     if (test_name == "random" || test_name == "all") test_random(4000);
     $display("tb_agu: %0d cycles, %0d register writes and %0d requests checked", cycle,
              checked_writes, checked_requests);
+    $display("tb_agu: %0d faults and %0d accesses without a fault checked", faults_seen,
+             clean_seen);
     if (checked_writes == 0 || checked_requests == 0) begin
       errors++;
       $error("nothing was checked");
+    end
+    if ((test_name == "random" || test_name == "all") && (faults_seen == 0 || clean_seen == 0)) begin
+      errors++;
+      $error("the random test saw no fault or no access without one");
     end
     if (errors != 0) begin
       $error("%0d mismatches", errors);

@@ -23,7 +23,6 @@ module tb_lsu;
   logic         [            1:0][   VecBits-1:0] mreq_data;
   logic         [    Threads-1:0]                 kill;
   gj_region_t   [    Threads-1:0][NumRegions-1:0] regions;
-  gj_mfault_t   [            1:0]                 mfault;
   gj_mdest_t    [            1:0]                 mloss;
   gj_mdest_t    [ReturnLanes-1:0]                 mland;
   gj_lane_t     [ReturnLanes-1:0]                 lane;
@@ -55,8 +54,6 @@ module tb_lsu;
       .mreq_i        (mreq),
       .mreq_data_i   (mreq_data),
       .kill_i        (kill),
-      .regions_i     (regions),
-      .mfault_o      (mfault),
       .mloss_o       (mloss),
       .mland_o       (mland),
       .lane_o        (lane),
@@ -354,17 +351,6 @@ module tb_lsu;
   // Check what the design reported in the EX2 cycle
   task automatic check_ex2();
     for (int s = 0; s < 2; s++) begin
-      if (mfault[s].valid !== expect_fault[s].valid
-          || (mfault[s].valid && (mfault[s].cause !== expect_fault[s].cause
-          || mfault[s].thread !== expect_fault[s].thread)))
-        fail($sformatf(
-             "slot %0d fault %0d cause %0d, expected %0d cause %0d",
-             s,
-             mfault[s].valid,
-             mfault[s].cause,
-             expect_fault[s].valid,
-             expect_fault[s].cause
-             ));
       if (mloss[s].valid) begin
         losses++;
         if (!pending_valid[mloss[s].thread][mloss[s].dest]) fail("loss report for no pending load");
@@ -585,7 +571,7 @@ module tb_lsu;
       $display("%s: %0d of %0d replayed loads (%0.2f%%) landed within 3 cycles", name, quick,
                sorted.size(), 100.0 * quick / sorted.size());
     end
-    $display("%s: %0d faults reported and killed", name, faults_seen);
+    $display("%s: %0d faulting bundles killed", name, faults_seen);
     $display(
         "%s: design counters replays %0d, waits 1-3 %0d, 4-12 %0d, over 12 %0d, max %0d, bank conflicts %0d",
         name, perf.replays, perf.wait_short, perf.wait_mid, perf.wait_long, perf.wait_max,

@@ -1,13 +1,18 @@
-// LSU protection and alignment check
+// Protection and alignment check
 
-module gj_lsu_prot
+module gj_agu_prot
   import gj_pkg::*;
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg
 ) (
-    input  gj_mreq_t                                     mreq_i,
-    input  gj_region_t [Cfg.threads-1:0][NumRegions-1:0] regions_i,
-    output gj_mfault_t                                   mfault_o
+    input  logic       [      ThreadBits-1:0]                 thread_i,
+    input  logic                                              store_i,
+    input  logic                                              vector_i,
+    input  logic       [                 1:0]                 size_i,
+    input  logic       [$clog2(Cfg.dmem_bytes)-1:0]           addr_i,
+    input  gj_region_t [     Cfg.threads-1:0][NumRegions-1:0] regions_i,
+    output logic                                              fault_o,
+    output gj_fault_e                                         cause_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -26,7 +31,7 @@ module gj_lsu_prot
   always_comb begin
     thread_regions = regions_i[0];
     for (int t = 1; t < Threads; t++) begin
-      if (mreq_i.thread == t[ThreadBits-1:0]) begin
+      if (thread_i == t[ThreadBits-1:0]) begin
         thread_regions = regions_i[t];
       end
     end
@@ -36,26 +41,26 @@ module gj_lsu_prot
   always_comb begin
     span_minus_one = '0;
     misaligned = 1'b0;
-    if (mreq_i.vector) begin
+    if (vector_i) begin
       span_minus_one = AddrBits'(VecBytes - 1);
-      misaligned = mreq_i.addr[0];
+      misaligned = addr_i[0];
     end else begin
-      unique case (mreq_i.size)
+      unique case (size_i)
         2'd0: span_minus_one = AddrBits'(0);
         2'd1: begin
           span_minus_one = AddrBits'(1);
-          misaligned = mreq_i.addr[0];
+          misaligned = addr_i[0];
         end
         default: begin
           span_minus_one = AddrBits'(3);
-          misaligned = |mreq_i.addr[1:0];
+          misaligned = |addr_i[1:0];
         end
       endcase
     end
   end
 
   // First and last byte, modulo the memory size
-  assign first_byte = mreq_i.addr[AddrBits-1:0];
+  assign first_byte = addr_i;
   assign last_byte  = first_byte + span_minus_one;
 
   // Look the two bytes up in the enabled regions
@@ -63,8 +68,7 @@ module gj_lsu_prot
     first_ok = 1'b0;
     last_ok  = 1'b0;
     for (int r = 0; r < NumRegions; r++) begin
-      if (thread_regions[r].enable
-          && (mreq_i.store ? thread_regions[r].write : thread_regions[r].read)) begin
+      if (thread_regions[r].enable && (store_i ? thread_regions[r].write : thread_regions[r].read)) begin
         if (32'(first_byte) >= thread_regions[r].base && 32'(first_byte) <= thread_regions[r].limit) begin
           first_ok = 1'b1;
         end
@@ -75,18 +79,13 @@ module gj_lsu_prot
     end
   end
 
-  // Report; misalignment comes first
+  // Misalignment comes first
   always_comb begin
-    mfault_o = '0;
-    mfault_o.thread = mreq_i.thread;
-    if (mreq_i.valid && mreq_i.exec) begin
-      if (misaligned) begin
-        mfault_o.valid = 1'b1;
-        mfault_o.cause = FaultMisalign;
-      end else if (!(first_ok && last_ok)) begin
-        mfault_o.valid = 1'b1;
-        mfault_o.cause = FaultData;
-      end
+    fault_o = 1'b1;
+    cause_o = FaultMisalign;
+    if (!misaligned) begin
+      fault_o = !(first_ok && last_ok);
+      cause_o = fault_o ? FaultData : FaultNone;
     end
   end
 
