@@ -154,6 +154,22 @@ module gj_lsu
     return first_ok && second_ok;
   endfunction
 
+  // The same test as contains, from byte offsets
+  // Flag same_io is set when line i of inner equals line o of outer.
+  function automatic logic contains_at(input logic same00, input logic same01, input logic same10,
+                                       input logic same11, input off_t out_off, input end_t out_end,
+                                       input logic out_two, input off_t in_off, input end_t in_end,
+                                       input logic in_two);
+    logic first_ok;
+    logic second_ok;
+    first_ok = (same00 && in_off >= out_off && in_end <= out_end)
+            || (out_two && same01 && in_end <= end_t'(out_off));
+    second_ok = !in_two
+             || (same10 && out_off == '0 && end_t'(in_off) <= out_end)
+             || (out_two && same11 && in_off <= out_off);
+    return first_ok && second_ok;
+  endfunction
+
   function automatic bank_t bank_of(input line_t line);
     return line[BankBits-1:0];
   endfunction
@@ -395,7 +411,14 @@ module gj_lsu
         end
         youngest[i] = store_hit[i] && !younger_hit;
         fwd_hot[s][i] = youngest[i] && !mreq_i[s].store
-                        && contains(entry_span[base+i], new_span[s]);
+                        && contains_at(
+                            new_span[s].line0 == line_q[base+i],
+                            new_span[s].line0 == entry_span[base+i].line1,
+                            new_span[s].line0 == entry_before[base+i],
+                            new_span[s].line0 == line_q[base+i],
+                            off_q[base+i], entry_end[base+i], entry_span[base+i].two,
+                            new_span[s].off, new_end[s], new_span[s].two
+                        );
       end
       entry_fwd[s] = |fwd_hot[s];
       entry_behind[s] = |hazard[s] && !entry_fwd[s];
@@ -419,15 +442,23 @@ module gj_lsu
   assign pair = new_req[0] && new_req[1] && new_thread[0] == new_thread[1];
   assign elder = mreq_i[0].enc_m1;
   assign young = pair ? !elder : 1'b1;
+  // Line matches of the two new accesses
+  logic pair_same;
+  logic pair_next0;
+  logic pair_next1;
+
+  assign pair_same  = new_span[0].line0 == new_span[1].line0;
+  assign pair_next0 = new_span[0].line0 == new_span[1].line1;
+  assign pair_next1 = new_span[0].line1 == new_span[1].line0;
   assign pair_hazard = pair && overlap_at(
-      new_span[0].line0 == new_span[1].line0,
-      new_span[0].line0 == new_span[1].line1,
-      new_span[0].line1 == new_span[1].line0,
+      pair_same, pair_next0, pair_next1,
       new_span[0].off, new_end[0], new_span[0].two,
       new_span[1].off, new_end[1], new_span[1].two
   ) && (mreq_i[0].store || mreq_i[1].store);
-  assign pair_fwd = pair_hazard && mreq_i[elder].store && !mreq_i[!elder].store && contains(
-      new_span[elder], new_span[!elder]
+  assign pair_fwd = pair_hazard && mreq_i[elder].store && !mreq_i[!elder].store && contains_at(
+      pair_same, elder ? pair_next0 : pair_next1, elder ? pair_next1 : pair_next0, pair_same,
+      new_span[elder].off, new_end[elder], new_span[elder].two,
+      new_span[!elder].off, new_end[!elder], new_span[!elder].two
   );
 
   always_comb begin
@@ -1145,9 +1176,22 @@ module gj_lsu
           else $error("slot %0d and entry %0d: offset overlap disagrees with the masks", s, e);
         end
       end
+      for (int s = 0; s < 2; s++) begin
+        for (int e = 0; e < AllEntries; e++) begin
+          assert (contains_at(new_span[s].line0 == line_q[e], new_span[s].line0 == entry_span[e].line1,
+                              new_span[s].line0 == entry_before[e], new_span[s].line0 == line_q[e],
+                              off_q[e], entry_end[e], entry_span[e].two, new_span[s].off, new_end[s],
+                              new_span[s].two)
+                  == contains(entry_span[e], new_span[s]) || !valid_q[e] || !mreq_i[s].valid)
+          else $error("slot %0d and entry %0d: offset containment disagrees with the masks", s, e);
+        end
+      end
       assert (pair_hazard == (pair && overlap(new_span[0], new_span[1])
                               && (mreq_i[0].store || mreq_i[1].store)))
       else $error("same-bundle overlap disagrees with the masks");
+      assert (pair_fwd == (pair_hazard && mreq_i[elder].store && !mreq_i[!elder].store
+                           && contains(new_span[elder], new_span[!elder])))
+      else $error("same-bundle containment disagrees with the masks");
     end
   end
 
