@@ -341,6 +341,12 @@ Limits of these tests:
 * ``agu_random`` uses the linear and bit-reversed modes only, because random
   registers break the precondition of the circular mode. ``agu_modes`` covers
   the circular mode, including back-to-back steps.
+* Every AGU test gives each thread random protection regions (a read-write
+  region, a read-only region above it and six random small ones) and checks
+  ``mfault_o`` of every request against the fault rules. The random
+  addresses seldom fall exactly on a region's limit. A check that took the
+  limit as excluded was not caught by ``agu_random``, while one that ignored
+  the write permission was.
 * The testbenches were run in the project's simulator only. A Verilator
   build of ``tb_scalar`` did not finish within 400 seconds and was stopped,
   so the tests have not run under Verilator and the line and branch coverage
