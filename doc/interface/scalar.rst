@@ -325,7 +325,8 @@ the lines of ``dv/tests/scalar.list``.
                      stub ``cr_rdata_i``
    ``scalar_random`` 4,000 cycles of latency-honoring bundles from four threads with twin steering, random
                      guards, kills, lane and V2 writes
-   ``agu_forms``     offset addressing of every load and store form, AMOV, MMOV, AADDI, AADD, steering
+   ``agu_forms``     offset addressing of every load and store form, AMOV, MMOV, AADDI, AADD, steering,
+                     accesses across the edges of the protection regions
    ``agu_modes``     circular wrap in both directions with random buffers, length 0, linear and
                      bit-reversed steps of every post-update form
    ``agu_fft``       bit-reversed order for a 16-point and a 64-point FFT against the reversed index
@@ -344,9 +345,12 @@ Limits of these tests:
 * Every AGU test gives each thread random protection regions (a read-write
   region, a read-only region above it and six random small ones) and checks
   ``mfault_o`` of every request against the fault rules. The random
-  addresses seldom fall exactly on a region's limit. A check that took the
-  limit as excluded was not caught by ``agu_random``, while one that ignored
-  the write permission was.
+  addresses seldom fall exactly on a region's edge, so ``agu_forms`` also
+  loads and stores every size from four bytes below to two bytes above the
+  base and the end of the first two regions of each thread. Three faults
+  planted in a copy of the check were each caught: the limit taken as
+  excluded and the base taken as excluded (``agu_forms``), and the write
+  permission ignored (``agu_random``).
 * The testbenches were run in the project's simulator only. A Verilator
   build of ``tb_scalar`` did not finish within 400 seconds and was stopped,
   so the tests have not run under Verilator and the line and branch coverage

@@ -459,6 +459,28 @@ module tb_agu;
     idle(3);
   endtask
 
+  // Accesses on both sides of every edge of the first two regions of each thread
+  task automatic test_region_edges();
+    int forms[$] = '{MemLdv, MemStv, MemLdw, MemStw, MemLdh, MemSth, MemLdb, MemStb};
+    $display("test region edges: loads and stores across each region's base and limit");
+    for (int t = 0; t < Threads; t++) begin
+      for (int r = 0; r < 2; r++) begin
+        logic [31:0] edges[2];
+        edges[0] = regions[t][r].base;
+        edges[1] = regions[t][r].limit + 1;
+        foreach (edges[k]) begin
+          for (int delta = -4; delta <= 2; delta++) begin
+            foreach (forms[f]) begin
+              set_reg(t, 1'b0, 1, edges[k] + 32'(delta) - (forms[f] inside {MemLdv, MemStv} ? 32'd62 : 32'd0));
+              issue1(t, op_i(SlotM0, forms[f], $urandom_range(31), 1, 0));
+            end
+          end
+        end
+      end
+    end
+    idle(3);
+  endtask
+
   // Offset forms of every load and store, and the register operations
   task automatic test_forms();
     int forms[$] = '{
@@ -696,6 +718,7 @@ module tb_agu;
     rst_n = 1'b1;
     init_registers();
     if (test_name == "forms" || test_name == "all") test_forms();
+    if (test_name == "forms" || test_name == "all") test_region_edges();
     if (test_name == "modes" || test_name == "all") test_modes();
     if (test_name == "fft" || test_name == "all") test_fft();
     if (test_name == "bypass" || test_name == "all") test_bypass();
