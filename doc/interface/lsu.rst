@@ -21,6 +21,7 @@ Ports
    ``mloss_o[1:0]``      out    new load that did not complete in EX2
    ``mland_o[3:0]``      out    replayed load that claimed lane n in this cycle
    ``lane_o[3:0]``       out    lane write ports, valid three cycles after the grant
+   ``lane_next_o[3:0]``  out    tags that ``lane_o`` will carry in the next cycle
    ``lane_data_o[3:0]``  out    lane data (scalar loads extended in bits 31:0)
    ``credit_ret_o[t]``   out    credits returned to thread t in this cycle
    ``replay_empty_o[t]`` out    thread t holds no entry (registered)
