@@ -346,8 +346,10 @@ Known limits
   the replay counters' longest-wait tree. That tree now spans two cycles,
   and the counters are updated two cycles after the event. The unit then
   missed by 1,244.2 ps on the bank conflict flags of the performance
-  counters, so its timing is not closed. ``syn/units/README.rst`` gives the
-  figures.
+  counters. The flags are now merged in a tree, and the order search tests
+  byte offsets instead of shifted masks, but no synthesis run of the unit
+  has finished since, so its timing is not closed. ``syn/units/README.rst``
+  gives the figures.
 * An assertion bounds every replay at 64 cycles. This bound has not been
   derived, and the top-level case ``lsu_overload`` (three threads and both
   DMA streams on one bank) drives a replay past it, to 66 cycles, with
