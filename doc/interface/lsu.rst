@@ -253,9 +253,10 @@ Results
 The LSU testbench (``dv/unit/lsu/tb_lsu.sv``) drives M0 and M1 with random
 addresses from all four threads every cycle, both DMA streams at full rate and
 the host now and then. It checks every load and every DMA or host read against
-a per-thread program-order memory model. Replay waits are counted from the access's EX2 to
-the grant of its last line. The figures below come from the lines of
-``dv/tests/lsu.list``, which ``make test`` runs (5,000 cycles each).
+a per-thread program-order memory model. Replay waits are counted from the
+access's EX2 to the grant of its last line. The figures below come from the
+lines of ``dv/tests/lsu.list``, which ``make test`` runs (5,000 cycles
+each).
 
 .. table:: Replay targets in the LSU testbench
 
@@ -376,8 +377,8 @@ cycle after each grant.
 top 4 KB of each thread's span is read-only and other threads' spans are
 closed, and 3% of accesses get an odd address. The testbench applies the
 fault rules itself and kills a thread's bundle whenever an access faults, as
-the commit logic does, and kills 5% of the other bundles at random. ``lsu_reset`` resets the unit twice under traffic
-and checks that the replay buffers empty and the lanes, read returns and
+the commit logic does, and kills 5% of the other bundles at random.
+``lsu_reset`` resets the unit twice under traffic and checks that the replay buffers empty and the lanes, read returns and
 credit returns stay quiet in reset.
 
 Known limits
