@@ -1073,8 +1073,9 @@ The assumptions are that the proof starts in reset, that requests come from
 threads 0 and 1, that no thread sends more requests than it has free
 credits, and that a DMA stream or the host that loses a bank holds its
 request, line and direction until granted. Addresses, sizes, kinds, slots,
-guards, kills, protection regions, data and the agents' requests are
-otherwise free, and ``rst_ni`` is free after the first cycle.
+guards, kills, data and the agents' requests are otherwise free, and
+``rst_ni`` is free after the first cycle. The unit checks no protection, so
+the proofs have no regions.
 
 The proofs leave out the following.
 
