@@ -221,7 +221,9 @@ and M1 slots, which are ``rd_op_i[3]`` and ``rd_op_i[4]``.
    ``ex1_sa_i``         in     ``logic [8][32]``                          Ra of AMOV and MMOV
    ``ex1_sb_i``         in     ``logic [8][32]``                          Rb of AADD, data of scalar stores
    ``ex1_va_i``         in     ``logic [8][vec_bits]``                    data of vector stores
+   ``regions_i``        in     ``gj_region_t [threads][8]``               protection regions of every thread
    ``mreq_o``           out    ``gj_mreq_t [2]``                          memory request of each physical M slot in EX2
+   ``mfault_o``         out    ``gj_mfault_t [2]``                        fault of each request in EX2, from a register
    ``mreq_data_o``      out    ``logic [2][vec_bits]``                    store data of each request
    ==================== ====== ========================================== ====================================================
 
@@ -266,9 +268,25 @@ MMOV, AADDI and AADD never produce a request.
 
 The request is not gated by ``kill_i`` of its own EX2 cycle. The LSU must
 apply ``kill_i`` itself, to drop a killed access and return its credit,
-because the scheduler returns only the credits of bundles in RD and EX1. This
-also keeps the LSU's fault check, which feeds ``kill_i``, free of a
-combinational loop through the request.
+because the scheduler returns only the credits of bundles in RD and EX1.
+
+Protection check
+~~~~~~~~~~~~~~~~
+
+The unit checks every load and store in EX1, from the address it has just
+formed, and registers the outcome. ``mfault_o[slot]`` is valid in the
+request's EX2 cycle, so the control unit's commit decision starts from a
+register. A request with ``valid`` and ``exec`` set raises ``FaultMisalign``
+when a vector address is odd or a scalar address is not aligned to its size.
+Otherwise it raises ``FaultData`` unless its first and last byte addresses,
+each taken modulo the memory size, both lie in an enabled region of the
+thread that grants read (loads) or write (stores). A request with ``exec``
+low never faults, and a request killed in RD or EX1 reports nothing.
+
+The check reads ``regions_i`` in the access's EX1 cycle. A thread's own MTCR
+blocks its issue until it has passed EX2, so its later accesses always see
+the new region. A region written over APB applies to accesses that reach EX1
+after the write.
 
 .. table:: Fields of ``mreq_o``
 
@@ -319,7 +337,8 @@ the lines of ``dv/tests/scalar.list``.
                      stub ``cr_rdata_i``
    ``scalar_random`` 4,000 cycles of latency-honoring bundles from four threads with twin steering, random
                      guards, kills, lane and V2 writes
-   ``agu_forms``     offset addressing of every load and store form, AMOV, MMOV, AADDI, AADD, steering
+   ``agu_forms``     offset addressing of every load and store form, AMOV, MMOV, AADDI, AADD, steering,
+                     accesses across the edges of the protection regions
    ``agu_modes``     circular wrap in both directions with random buffers, length 0, linear and
                      bit-reversed steps of every post-update form
    ``agu_fft``       bit-reversed order for a 16-point and a 64-point FFT against the reversed index
@@ -335,6 +354,15 @@ Limits of these tests:
 * ``agu_random`` uses the linear and bit-reversed modes only, because random
   registers break the precondition of the circular mode. ``agu_modes`` covers
   the circular mode, including back-to-back steps.
+* Every AGU test gives each thread random protection regions (a read-write
+  region, a read-only region above it and six random small ones) and checks
+  ``mfault_o`` of every request against the fault rules. The random
+  addresses seldom fall exactly on a region's edge, so ``agu_forms`` also
+  loads and stores every size from four bytes below to two bytes above the
+  base and the end of the first two regions of each thread. Three faults
+  planted in a copy of the check were each caught: the limit taken as
+  excluded and the base taken as excluded (``agu_forms``), and the write
+  permission ignored (``agu_random``).
 * The testbenches were run in the project's simulator only. A Verilator
   build of ``tb_scalar`` did not finish within 400 seconds and was stopped,
   so the tests have not run under Verilator and the line and branch coverage

@@ -542,7 +542,6 @@ module gj_lsu_props
 
   localparam int unsigned Threads = Cfg.threads;
 
-  gj_mfault_t   [          1:0]                mfault;
   gj_mdest_t    [          1:0]                mloss;
   gj_mdest_t    [ReturnLanes-1:0]              mland;
   gj_lane_t     [ReturnLanes-1:0]              lane;
@@ -566,8 +565,6 @@ module gj_lsu_props
       .mreq_i        (mreq_i),
       .mreq_data_i   (mreq_data_i),
       .kill_i        (kill_i),
-      .regions_i     (regions_i),
-      .mfault_o      (mfault),
       .mloss_o       (mloss),
       .mland_o       (mland),
       .lane_o        (lane),
