@@ -157,23 +157,36 @@ module gj_cover_lsu
   cc_replay_store_then_load: cover property (@(posedge clk_i) disable iff (!rst_ni)
     store_then_load_replaying);
 
-  // Two loads to one register, the first lost
-  gj_mdest_t [1:0] lost_q;
-  logic            load_after_lost;
+  // Two loads to one register, the first lost. The younger load waits in
+  // issue until the lost one lands, so each thread's latest loss is held
+  // until a later load to the same register reaches EX2.
+  gj_mdest_t [Threads-1:0] lost_q;
+  logic                    load_after_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) lost_q <= '0;
-    else lost_q <= mloss_i;
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++)
+        if (live(mreq_i[slot]) && !mreq_i[slot].store)
+          for (int t = 0; t < Threads; t++)
+            if (lost_q[t].valid && mreq_i[slot].thread == lost_q[t].thread
+                && mreq_i[slot].vector == lost_q[t].vector
+                && mreq_i[slot].dest == lost_q[t].dest)
+              lost_q[t].valid <= 1'b0;
+      for (int slot = 0; slot < 2; slot++)
+        if (mloss_i[slot].valid) lost_q[mloss_i[slot].thread] <= mloss_i[slot];
+    end
   end
 
   always_comb begin
     load_after_lost = 1'b0;
     for (int slot = 0; slot < 2; slot++)
-      for (int earlier = 0; earlier < 2; earlier++)
-        if (live(mreq_i[slot]) && !mreq_i[slot].store && lost_q[earlier].valid
-            && mreq_i[slot].thread == lost_q[earlier].thread
-            && mreq_i[slot].vector == lost_q[earlier].vector
-            && mreq_i[slot].dest == lost_q[earlier].dest)
+      for (int t = 0; t < Threads; t++)
+        if (live(mreq_i[slot]) && !mreq_i[slot].store && lost_q[t].valid
+            && mreq_i[slot].thread == lost_q[t].thread
+            && mreq_i[slot].vector == lost_q[t].vector
+            && mreq_i[slot].dest == lost_q[t].dest)
           load_after_lost = 1'b1;
   end
 
