@@ -1109,6 +1109,9 @@ also loaded the machine, took 131 seconds (books), 244 to 411 (waits), 122
 (order), 616 (progress) and 152 (cover). The target of adding
 at most about two minutes to ``make formal`` on an idle machine was not
 measured, and the progress and waits tasks alone are likely to exceed it.
+A later run of ``make lint test elab formal mutants`` on a machine with a
+load average of about 25 to 45 proved all 30 tasks of ``make formal`` in
+548 seconds.
 
 .. table:: ``lsu`` tasks in ``make formal``
 

@@ -93,7 +93,7 @@ make lint test elab formal mutants
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Every test in `dv/tests/*.list` in the simulator, from random initial state with assertions on |
 | `make elab` | Elaboration by the synthesis tool, refusing latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, the arbiter, the thread scheduler, the semaphores and barrier, the scoreboard and the DMA's write bursts |
+| `make formal` | SymbiYosys proofs of the FIFO, the arbiter, the thread scheduler, the semaphores and barrier, the scoreboard, the DMA's bursts in flight with its idle and stop rules, and the load-store unit's credits, entries, order and progress |
 | `make mutants` | The 30-row mutant table of deliberate test bugs, each applied to a copy and run against its test |
 | `make coverage` | Verilator line, branch and cover point coverage (not in CI, see known issues) |
 | `make model` | Murphi models of the replay protocol (outside CI) |
@@ -108,9 +108,12 @@ in `tools/README.rst`. Lint waivers are in `rtl/common/lint_waivers.vlt` or
 inline, each with its reason.
 
 The block is far past 40,000 cells, so `make pnr` lays it out unit by unit
-from one config and one SDC (`syn/pnr/`): the host port, the scheduler and
-the AGU at full size, and the control unit and the front end at the small
-build's sizes. The other units are not laid out yet.
+from one config and one SDC (`syn/pnr/`, described in `syn/pnr/README.rst`):
+the host port, the scheduler, the AGU and the vector ALU at full size, and
+the control unit and the front end at the small build's sizes. The scalar
+unit, the DMA, decode and the load-store unit are past 40,000 cells even at
+the small sizes and are not laid out. The vector MAC and the vector register
+file have not been tried.
 
 ## Results
 
@@ -119,18 +122,19 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 158 of 160 pass; the known issues `kern_smt` and `top_lsu_overload` fail | `make test` |
+| Tests | all pass | 197 of 198 pass; the known issue `kern_smt` fails | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | 17 tasks proved in 425 s: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, DMA write bursts in flight, with their cover tasks | `make formal` |
-| Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
+| Formal proofs | proved | 30 tasks proved in 548 s: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
+| Mutants | 30 rows, at most two waived | 30 killed, none waived (29 by `make mutants`; row 37, drawn after it in place of a row whose line was gone, by `dv/mutants/run.sh DIR 37`) | `make mutants` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.6%, branch 99.0%, 308 of 308 cover points hit; 9 tests fail in Verilator only | `make coverage` (not in CI) |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 | `kern_replay` |
-| Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic) | `kern_replay`, `lsu_*` |
+| Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay`, `lsu_*`, `top_lsu_overload` |
 | Replays within 3 cycles | 99th percentile | 99.4% (top level), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.7% out (longest bursts); 98.2% in, 99.3% out with 64-beat bursts; 92.6% in, 59.1% out with 16-beat bursts | `kern_dma`, `dma_perf` |
 | Protocol models | no error within 5 minutes | pipeline model: no error, 210,753 states in 599 s run alone; message model: not finished within the limit on a loaded machine, see known issues | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | -1,437.8 ps, 401,333 µm² with the RAM macros; per unit below | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -544.8 ps, 401,016 µm² with the RAM macros; per unit below | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
 corner, with the port budgets in `syn/units/README.rst`, which also gives
@@ -138,50 +142,61 @@ the worst path of each run and the attempts made.
 
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
-| Front end | +13.1 ps | 32,086 | `make -f syn/units/units.mk UNIT=fetch` |
-| Issue stage (decode and scheduler) | +139.4 ps | 11,251 | `UNIT=issue` |
+| Issue stage (decode and scheduler) | +139.4 ps | 11,251 | `make -f syn/units/units.mk UNIT=issue` |
 | Vector register file | +89.4 ps | 59,154 | `UNIT=vrf` |
 | Vector ALU and Gold generator | +30.9 ps | 4,413 | `UNIT=valu` |
-| AGU | +33.8 ps | 2,507 | `UNIT=agu` |
 | Host port | +110.5 ps | 658 | `UNIT=host` |
 | Vector MAC | -14.4 ps | 48,424 | `UNIT=vmac` |
+| AGU with the protection check | -17.0 ps | 2,972 | `UNIT=agu` |
+| Control unit | -33.5 ps | 4,606 | `UNIT=ctrl` |
 | DMA | -131.4 ps | 11,754 | `UNIT=dma` |
-| Control unit | -141.7 ps | 4,635 | `UNIT=ctrl` |
-| Scalar unit | -262.9 ps | 11,213 | `UNIT=scalar` |
-| Load-store unit | -1,244.2 ps | 217,127 | `UNIT=lsu` |
+| Scalar unit | -158.3 ps | 11,201 | `UNIT=scalar` |
+| Front end | -190.4 ps | 31,913 | `UNIT=fetch` |
+| Load-store unit | -519.4 ps | 216,100 | `UNIT=lsu` |
+
+The issue stage, register file, vector ALU and host port figures are from
+runs before the latest changes elsewhere, which do not touch their RTL but
+for one new output of the vector ALU (`swb_next_o`, a copy of registered
+state).
 
 `make synth` also gives the worst setup slack of every unit's path group
-in the whole block, to the group's registers and from them. Many groups
-miss by far more than in their own unit runs. The paths that end in them
-start at the memory requests of the AGU and pass through the load-store
-unit's late outputs, and some paths inside units (the scalar ALU result,
-the AGU write-back data, the DMA row counters) are slower in the whole-block
-netlist than in the unit runs, which has not been explained.
+in the whole block, to the group's registers and from them. The run below
+measured the RTL before the last five-line change of the control unit's APB
+handling. Several groups are reached by paths from the load-store unit's
+entry pick through its credit return and from its return lanes, so they
+show the load-store unit's misses as well as their own.
 
 | Group | Slack to | Slack from | Group | Slack to | Slack from |
 |---|---|---|---|---|---|
-| `u_fetch` | -283.8 ps | -283.8 ps | `u_vmac` | -1,316.4 ps | -771.2 ps |
-| `u_dec` | -916.6 ps | -555.5 ps | `u_valu` | -1,304.0 ps | -871.6 ps |
-| `u_sched` | -1,138.2 ps | -415.4 ps | `u_lsu` | -1,437.8 ps | -1,071.5 ps |
-| `u_scalar` | -1,078.5 ps | -1,078.5 ps | `u_dma` | -887.5 ps | -887.5 ps |
-| `u_agu` | -893.1 ps | -1,437.8 ps | `u_host` | +145.5 ps | -147.1 ps |
-| `u_vrf` | -689.0 ps | -64.1 ps | `u_ctrl` | -875.0 ps | -520.2 ps |
-| `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +358.4 ps | |
+| `u_fetch` | +277.9 ps | +263.8 ps | `u_vmac` | -269.5 ps | -160.7 ps |
+| `u_dec` | -193.7 ps | -6.2 ps | `u_valu` | -166.9 ps | -91.0 ps |
+| `u_sched` | -245.9 ps | +227.5 ps | `u_lsu` | -544.8 ps | -544.8 ps |
+| `u_scalar` | -203.0 ps | -203.0 ps | `u_dma` | -162.5 ps | -366.6 ps |
+| `u_agu` | -126.4 ps | -201.6 ps | `u_host` | +60.5 ps | +183.8 ps |
+| `u_vrf` | +302.8 ps | -134.6 ps | `u_ctrl` | -23.3 ps | +340.4 ps |
+| `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +500.3 ps | |
 
 Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
-slow (WC) and fast (BC) corners. Area is standard cells without fill.
+slow (WC) and fast (BC) corners. Cells are standard cells after layout
+without fill, and area is their area. The AGU, control unit, front end and
+vector ALU were laid out on their RTL before the latest timing changes
+(protection check in the AGU, commit decision and APB copy in the control
+unit, the loop buffer's prefetch queue, the vector ALU's early write tags),
+and have not been laid out again since.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WC / BC | Hold WC / BC | Router DRC | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|
-| `host` | 8,566 | 926.5 | 56.9% | +448.8 / +692.0 ps | +42.8 / +19.9 ps | 0 | proved |
-| `sched` | 15,929 | 1,647.6 | 32.9% | +90.8 / +145.4 ps | +40.4 / +18.8 ps | 0 | proved |
-| `agu` | 29,083 | 3,453.3 | 55.4% | +246.1 / +665.1 ps | +49.5 / +17.9 ps | 0 | proved |
-| `ctrl_small` | 22,875 | 2,918.3 | 50.9% | +43.3 / +124.9 ps | +36.4 / +17.9 ps | 0 | proved |
-| `fetch_small` | 53,986 | 6,047.1 and 23,774 of macros | 43.2% | +102.6 / +153.0 ps | -78.4 / -41.0 ps | 0 | not proved |
+| `host` | 8,564 | 926.3 | 56.9% | +448.2 / +691.6 ps | +40.8 / +20.0 ps | 0 | proved, x as any value |
+| `sched` | 15,503 | 1,617.2 | 32.5% | +301.1 / +688.3 ps | +42.4 / +19.5 ps | 0 | proved |
+| `agu` | 28,851 | 3,457.2 | 55.1% | +176.2 / +629.5 ps | +51.6 / +17.8 ps | 0 | proved |
+| `ctrl_small` | 23,883 | 3,061.7 | 50.5% | +53.6 / +129.4 ps | +33.2 / +15.3 ps | 0 | proved, x as any value |
+| `fetch_small` | 53,975 | 6,011.4 and 23,774 of macros | 43.2% | +103.4 / +153.5 ps | +3.4 / -13.1 ps | 0 | proved, x as any value |
+| `valu` | 44,133 | 5,176.7 | 29.3% | +59.5 / +132.4 ps | +44.2 / +19.2 ps | 0 | proved |
 
 `make pnr-gate` synthesizes the whole small build (742,693 cells), runs the
 scalar case on it against the reference model, and starts it from unknown
-state to check that every control output is known after reset. It passes.
+state to check that every control output is known after reset. It passed on
+an earlier RTL and has not been run again since the timing changes.
 
 The issue-stall counter counts cycles in which a ready bundle was held back
 for lack of replay credits, the only way the memory system can stop issue.
@@ -196,41 +211,52 @@ test runner reads.
   under the required 1.6. The kernels' own slot mix bounds the ratio at about
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
-- `top_lsu_overload`: with three threads and both DMA streams hammering one
-  bank, a replay waits up to 66 cycles and the LSU's assertion of a 64-cycle
-  wait bound fires. Data and traces still match the model. The bound was
-  never derived from the arbitration order, so the assertion and the
-  specification both need a derived worst case.
 - The LSU's own random traffic (every thread on both slots every cycle)
   gives a 99th percentile replay wait of 4 to 5 cycles against 3, after two
   arbiter attempts on the pipelined unit, because a DMA stream at its
-  starvation bound takes a bank from a waiting replay.
+  starvation bound takes a bank from a waiting replay. A replay can also
+  lose one bank cycle after its EX2 when a killed access of another thread
+  holds the bank's pick (found by the progress proof, described in
+  `dv/formal/README.rst`); the replay bound counts it.
+- The replay bound of 154 cycles (81 in the small build) is derived in the
+  LSU chapter from proved per-cycle steps, and the simulator checks it with
+  an assertion. The direct proof of the bound at the proof's sizes did not
+  finish (`dv/formal/lsu_open.sby`, outside `make formal`).
 - DMA write bursts of 16 beats keep only 59% of beats busy. Longer bursts,
   set per channel, meet the target.
-- Timing at 400 MHz is not met. The load-store unit is pipelined (bank picks
-  a cycle ahead, registered bank inputs, a thread-local order search) but
-  still misses, as the table above gives. The vector MAC, the DMA, the
-  control unit and the scalar unit miss by 14 to 263 ps after the attempts
-  that `syn/units/README.rst` records.
-  In the whole block (`make synth`) every unit group but the host port and
-  the reset synchronizer misses, by up to 1.4 ns, as the table above gives.
-- `make coverage` gives no complete figure. Every unit testbench builds and
-  passes in Verilator except the issue testbench, whose build did not finish
-  within 30 minutes, and most top-level cases stop in Verilator on the
-  decoder's held-bundle assertion, which the simulator does not report and
-  which has not been explained. The 90% line and branch target and the cover
-  points (`dv/cover/`) are therefore unmeasured over the whole test list,
-  and coverage is not in CI.
-- The formal proofs do not cover the load-store unit. Of the DMA properties
-  only the count of write bursts in flight is proved; the burst limits, the
-  read-burst count, the idle rule and the stop after an error did not finish
-  within 50 minutes (`dv/formal/dma_open.sby`, outside `make formal`). Their
-  concurrent forms pass in the simulator.
+- Timing at 400 MHz is not met. The load-store unit misses by 519.4 ps alone
+  after one attempt on its new worst path (a DMA request through the
+  arbitration of new accesses into the next cycle's bank pick), and the
+  credit return is close behind it. The AGU, vector MAC, control unit, DMA
+  and scalar unit miss by 14 to 158 ps alone after two attempts each, and
+  the front end by 190.4 ps after one attempt on its new path, as
+  `syn/units/README.rst` records. In the whole block (`make synth`) every
+  group but the front end, the host port, the reset synchronizer and the
+  outputs misses, by up to 544.8 ps, after one attempt aimed at the groups.
+- `make coverage` is not in CI. Every testbench builds and runs in Verilator, and
+  the last full run measured 98.6% line and 99.0% branch coverage with every
+  cover point hit, but nine tests that pass in the simulator fail in
+  Verilator (`top_lsu_fault_kill`, the two `verif_*dma_error_cross` cases
+  and the six `verif_*soft_reset_*` cases), for reasons not yet found, and
+  the run took 44 minutes on a loaded machine, against about ten minutes
+  that CI can give it. `dv/coverage/README.rst` gives the details.
+- The formal proofs run at reduced sizes: the load-store unit at two threads
+  of two credits on two banks, the DMA with two active channels and
+  single-beat bursts, with some of its address and data signals left free.
+  What each proof leaves out is in the verification chapter.
 - `make pnr` fails on the front end at the small build's sizes, which misses
-  hold by 78.4 ps at the slow corner on the reset's removal check after one
-  attempt, and its routed netlist was not proved equal. The vector units,
-  the register file, the DMA, the scalar unit, decode and the load-store unit
-  are not laid out.
+  hold at the fast corner by 13.1 ps after two attempts, on a register's own
+  enable loop where the 50 ps of clock uncertainty exceeds the path delay.
+  The equivalence proofs of the host port, control unit and front end take
+  an x value of the RTL (such as the read past the end of a three-entry
+  queue) as any value. The scalar unit, DMA, decode and load-store unit are
+  past 40,000 cells even at the small sizes and are not laid out, and the
+  vector MAC and register file have not been tried.
+- `top_lsu_fault_kill` reaches its kill window once in 12 rounds, so a change
+  of arbitration or of the random stream can make it miss the window and
+  fail. `verif_kill_sweep` reaches the same window a counted number of times
+  and fails below its minimum.
 - `make model` ran past its five minutes on a loaded machine (472 s, of which
   186 s was the C compile). The pipeline model alone took 599 s. Neither was
-  timed on a quiet machine.
+  timed on a quiet machine, and the model was not run again after the
+  protection check moved from the load-store unit's EX2 to the AGU's EX1.
