@@ -387,18 +387,28 @@ module gj_lsu
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       logic  [Entries-1:0]              hit;
+      logic  [Entries-1:0]              contained;
       logic  [Entries-1:0]              store_hit;
       logic  [Entries-1:0]              youngest;
       logic  [Entries-1:0][Entries-1:0] local_older;
       int                               base;
       base = int'(new_thread[s]) * Entries;
       for (int i = 0; i < Entries; i++) begin
+        logic same_line;
+        logic next_line;
+        logic line_before;
+        same_line = new_span[s].line0 == line_q[base+i];
+        next_line = new_span[s].line0 == entry_span[base+i].line1;
+        line_before = new_span[s].line0 == entry_before[base+i];
         hit[i] = active[base+i] && overlap_at(
-            new_span[s].line0 == line_q[base+i],
-            new_span[s].line0 == entry_span[base+i].line1,
-            new_span[s].line0 == entry_before[base+i],
+            same_line, next_line, line_before,
             new_span[s].off, new_end[s], new_span[s].two,
             off_q[base+i], entry_end[base+i], entry_span[base+i].two
+        );
+        contained[i] = contains_at(
+            same_line, next_line, line_before, same_line,
+            off_q[base+i], entry_end[base+i], entry_span[base+i].two,
+            new_span[s].off, new_end[s], new_span[s].two
         );
         hazard[s][i] = hit[i] && (store_q[base+i] || mreq_i[s].store);
         store_hit[i] = hit[i] && store_q[base+i];
@@ -411,15 +421,7 @@ module gj_lsu
           if (store_hit[j] && local_older[j][i]) younger_hit = 1'b1;
         end
         youngest[i] = store_hit[i] && !younger_hit;
-        fwd_hot[s][i] = youngest[i] && !mreq_i[s].store
-                        && contains_at(
-                            new_span[s].line0 == line_q[base+i],
-                            new_span[s].line0 == entry_span[base+i].line1,
-                            new_span[s].line0 == entry_before[base+i],
-                            new_span[s].line0 == line_q[base+i],
-                            off_q[base+i], entry_end[base+i], entry_span[base+i].two,
-                            new_span[s].off, new_end[s], new_span[s].two
-                        );
+        fwd_hot[s][i] = youngest[i] && !mreq_i[s].store && contained[i];
       end
       entry_fwd[s] = |fwd_hot[s];
       entry_behind[s] = |hazard[s] && !entry_fwd[s];
