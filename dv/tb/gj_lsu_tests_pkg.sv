@@ -18,6 +18,13 @@ package gj_lsu_tests_pkg;
   localparam int unsigned DmaLine = 2048;
   localparam int unsigned TopLine = 4095;
   localparam int unsigned HotBank = 3;
+  localparam int unsigned QuietBank = 7;
+
+  // Kill windows, and the fault rounds that reach the grant window by construction
+  localparam string KillGrantWindow = "older store granted in the kill cycle";
+  localparam string KillWaitWindow = "older store waits while the thread is killed";
+  localparam int unsigned FaultBuiltRounds = 8;
+  localparam int unsigned FaultRounds = 16;
 
   // Testbench services beyond the system ones
   virtual class gj_lsu_probe;
@@ -109,11 +116,13 @@ package gj_lsu_tests_pkg;
     int unsigned                    latency_min = 4;
     int unsigned                    latency_max = 12;
     bit                             expect_replays = 1'b1;
+    int unsigned                    issue_share [MaxThreads];
 
     function new(string name);
       this.name = name;
       run = new();
       foreach (own_regions[t]) own_regions[t] = 1'b0;
+      foreach (issue_share[t]) issue_share[t] = 0;
     endfunction
 
     function void window(string kind, int unsigned thread, logic [15:0] anchor_pc,
@@ -384,6 +393,12 @@ package gj_lsu_tests_pkg;
   endfunction
 
   // An older access waits in its entry while a younger bundle of the thread faults
+  //
+  // The first FaultBuiltRounds rounds place the older store's grant in the kill cycle by
+  // construction. Thread 0 alone uses the hot bank and goes first at issue, so its bundles reach
+  // EX2 in consecutive cycles, and the bank serves its accesses one a cycle in age order. Pairs
+  // of stores ahead of the older bundle queue on the bank until the faulting bundle's EX2. The
+  // other rounds leave the hot bank to other threads and the DMA, where the grant moves.
   function automatic gj_lsu_case fault_case(gj_cfg_t cfg, int unsigned round, int unsigned seed);
     gj_lsu_case  lc = new($sformatf("lsu_fault_kill round %0d", round));
     gj_program   prog = new(code_base(0));
@@ -391,15 +406,18 @@ package gj_lsu_tests_pkg;
     logic [31:0] guard_lo = 3 * cfg.dmem_bytes / 4;
     int unsigned shape = round % 4;
     int unsigned gap = (round / 4) % 2;
-    int unsigned banks[$] = '{HotBank};
+    bit          built = round < FaultBuiltRounds;
+    int unsigned banks[$] = '{built ? QuietBank : HotBank};
+    int unsigned pairs;
     int unsigned older;
     logic [31:0] store_at;
     int unsigned store_bytes;
-    bit          has_store = 1'b1;
+    bit          has_store = shape != 1;
     int unsigned spacing;
 
     thread_init(cfg, prog, HotBank, line_addr(cfg, SeedLine));
     set_areg(prog, 7, guard_lo);
+    set_areg(prog, 6, line_addr(cfg, HotLine + HotBank + 48));
 
     // Warm up with traffic on the bank
     for (int unsigned b = 0; b < 4 + round % 3; b++)
@@ -410,6 +428,19 @@ package gj_lsu_tests_pkg;
         }
     ));
 
+    // Queue pairs of stores on the bank, so that the older store is granted as many cycles
+    // after its EX2 as there are bundles from it to the faulting one. Each pair's M1 store loses
+    // to its M0 store and every access waits for all older ones. In shape 3 the older bundle's
+    // own load goes first, so one pair fewer is needed.
+    if (built) begin
+      nops(prog, 8);
+      pairs = shape == 3 ? gap : gap + 1;
+      if (pairs > 1)
+      void'(prog.bundle('{m_mem(MemStv, 2, 6, 0, SlotM0), m_mem(MemStv, 6, 2, 0, SlotM1)}));
+      if (pairs > 0)
+      void'(prog.bundle('{m_mem(MemStv, 0, 4, 0, SlotM0), m_mem(MemStv, 1, 5, 0, SlotM1)}));
+    end
+
     // The older bundle, then the faulting one, then what must never run
     case (shape)
       0: begin
@@ -418,7 +449,6 @@ package gj_lsu_tests_pkg;
         older = prog.bundle('{m_mem(MemStv, 3, 0, 0, SlotM0), s_movi(21, 5)});
       end
       1: begin
-        has_store = 1'b0;
         store_at = 0;
         store_bytes = 0;
         older = prog.bundle(
@@ -485,21 +515,25 @@ package gj_lsu_tests_pkg;
     // registered at the end of EX2 and kill gates only their write enable, so the hazard is a
     // replay granted in the kill cycle, whose bank write lands one cycle after it.
     if (has_store) begin
-      lc.window("older store waits while the thread is killed", 0, 16'(older), 16'(older),
-                line_of(cfg, store_at),
+      lc.window(KillWaitWindow, 0, 16'(older), 16'(older), line_of(cfg, store_at),
                 line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)), 1, 1000, -1, 1'b1);
-      lc.window("older store granted in the kill cycle", 0, 16'(older), 16'(older),
-                line_of(cfg, store_at),
+      lc.window(KillGrantWindow, 0, 16'(older), 16'(older), line_of(cfg, store_at),
                 line_mask(cfg, store_at, store_bytes, line_of(cfg, store_at)), 1, 1, -1, 1'b1);
     end
 
-    // Leave the bank lightly loaded in the later rounds, so that the older store's replay can
-    // win its bank in the cycle right after its EX2 or the cycle after that
-    if (round < 8) spacing = round % 3 == 0 ? 0 : 1 + round % 3;
-    else spacing = 1 + (round / 2) % 4;
-    add_hammers(cfg, lc, banks, 40, seed + round, spacing);
-    if (round % 2) add_dma(cfg, lc, HotBank);
-    lc.start_delay = 20 + 7 * round;
+    // Built rounds keep light hammers and a one-line DMA stream on the quiet bank, and thread 0
+    // takes a full issue share so that their bundles never delay its own. Traffic rounds put
+    // full or light hammers and the DMA on the hot bank.
+    if (built) begin
+      add_hammers(cfg, lc, banks, 40, seed + round, 1 + round % 3);
+      if (round % 2) add_dma(cfg, lc, QuietBank, 1);
+      lc.issue_share[0] = 255;
+    end else begin
+      spacing = round % 3 == 0 ? 0 : 1 + round % 3;
+      add_hammers(cfg, lc, banks, 40, seed + round, spacing);
+      if (round % 2) add_dma(cfg, lc, HotBank);
+    end
+    lc.start_delay = 20 + 7 * (round % 8);
     return lc;
   endfunction
 
@@ -1018,6 +1052,9 @@ package gj_lsu_tests_pkg;
     load_run(env, lc.run);
     foreach (lc.own_regions[t])
       if (lc.own_regions[t] && t < cfg.threads) write_regions(env, t, lc.regions[t]);
+    foreach (lc.issue_share[t])
+      if (lc.issue_share[t] != 0 && t < cfg.threads)
+        reg_wr(env, treg(t, RegIssueShare), 32'(lc.issue_share[t]));
     reg_wr(env, RegPerfCtrl, 32'h1);
     if (dma_on) probe.memory_pace(lc.latency_min, lc.latency_max);
     if (lc.dma_in) dma_go(env, 0, 1'b0, lc.dma_in_local, lc.dma_in_row);
@@ -1081,7 +1118,9 @@ package gj_lsu_tests_pkg;
       env.fail("no access replayed, so the case missed its conflicts");
     measure_windows(env, probe, lc, stats);
 
-    // Leave the regions as reset left them
+    // Leave the regions and issue shares as reset left them
+    foreach (lc.issue_share[t])
+      if (lc.issue_share[t] != 0 && t < cfg.threads) reg_wr(env, treg(t, RegIssueShare), 32'h0);
     foreach (lc.own_regions[t])
       if (lc.own_regions[t] && t < cfg.threads) begin
         gj_region_t open[NumRegions];
@@ -1231,10 +1270,22 @@ package gj_lsu_tests_pkg;
                      store_load_case(cfg, seed, name, 1'b1, 1'b1, 0, 7'h0f, 64, 0, 0, 1), stats);
       end
       "lsu_fault_kill": begin
-        stats.need("older store waits while the thread is killed");
-        stats.need("older store granted in the kill cycle");
-        for (int unsigned round = 0; round < 16; round++)
-          run_lsu_case(env, probe, fault_case(cfg, round, seed), stats);
+        int unsigned built = 0;
+        stats.need(KillWaitWindow);
+        stats.need(KillGrantWindow);
+        for (int unsigned round = 0; round < FaultRounds; round++) begin
+          gj_lsu_case  lc = fault_case(cfg, round, seed);
+          int unsigned earlier_hits = stats.hits[KillGrantWindow];
+          run_lsu_case(env, probe, lc, stats);
+          if (round < FaultBuiltRounds && lc.windows.size() != 0) begin
+            built++;
+            if (stats.hits[KillGrantWindow] == earlier_hits)
+              env.fail($sformatf("round %0d missed the kill cycle that it was built to hit",
+                                 round));
+          end
+        end
+        $display("lsu: grant in the kill cycle in %0d of %0d rounds, %0d built to hit",
+                 stats.hits[KillGrantWindow], FaultRounds, built);
       end
       "lsu_split": begin
         stats.need("split store with a younger overlapping store waiting");
