@@ -15,8 +15,9 @@ import time
 from pathlib import Path
 
 TARGET = 90.0
-RUN_TIMEOUT = 900
+RUN_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
+CONTROL_FILE = Path("dv/coverage/testbench.vlt")
 COVER_LIST = Path("dv/cover/cover.f")
 COVER_CHECK = Path("dv/cover/check.py")
 EXCLUSIONS = Path("dv/coverage/exclusions.txt")
@@ -177,21 +178,39 @@ def build_runtime(build):
     return objects
 
 
-def build_bench(bench, cover_options, runtime):
+def largest_first(bench):
+    # Name the objects of a split build as goals, largest source first, so that the longest
+    # compile starts at once and the rest fill the other jobs around it
+    classes = bench["dir"] / f"V{bench['top']}_classes.mk"
+    text = classes.read_text() if classes.exists() else ""
+    if not re.search(r"^VM_PARALLEL_BUILDS = 1", text, re.M):
+        return []
+    names = []
+    for block in re.findall(r"^VM_(?:CLASSES|SUPPORT)_(?:FAST|SLOW) \+= \\\n((?:  \S+ \\\n)*)",
+                            text, re.M):
+        names += re.findall(r"^  (\S+) \\$", block, re.M)
+    sources = [bench["dir"] / f"{name}.cpp" for name in names]
+    sources = sorted((source for source in sources if source.exists()),
+                     key=lambda source: -source.stat().st_size)
+    return [f"{source.stem}.o" for source in sources] + ["sim"] if sources else []
+
+
+def build_bench(bench, cover_options, runtime, compile_jobs):
     # Verilate and compile in two steps, so that the shared runtime objects can be put in
     # between, newer than the makefile that Verilator writes
     options = ["--main", "--exe"] + [option for option in COMPILE_OPTIONS if option != "--binary"]
-    verilate = ["verilator", *options, *bench["defines"], *cover_options, "-f", bench["list"],
-                "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
-    compile_command = ["make", "-C", str(bench["dir"]), "-f", f"V{bench['top']}.mk", "-j", "2",
-                       *MAKE_FLAGS.split()]
+    verilate = ["verilator", *options, str(CONTROL_FILE), *bench["defines"], *cover_options,
+                "-f", bench["list"], "--top-module", bench["top"], "-Mdir", str(bench["dir"]),
+                "-o", "sim"]
+    compile_command = ["make", "-C", str(bench["dir"]), "-f", f"V{bench['top']}.mk",
+                       "-j", str(compile_jobs), *MAKE_FLAGS.split()]
     command = verilate + ["&&"] + compile_command
     # Reuse a build whose command and sources have not changed since
     binary = bench["dir"] / "sim"
     record = bench["dir"] / "command.txt"
     lists = {bench["list"], *cover_options[1:]}
     inputs = [source for name in sorted(lists) for source in list_sources(name, lists)]
-    inputs += sorted(lists)
+    inputs += sorted(lists) + [str(CONTROL_FILE)]
     if (binary.exists() and record.exists() and record.read_text() == " ".join(command)
             and all(Path(name).stat().st_mtime < binary.stat().st_mtime for name in inputs)):
         bench["built"] = True
@@ -201,17 +220,21 @@ def build_bench(bench, cover_options, runtime):
     start = time.time()
     record.unlink(missing_ok=True)
     status = run_logged(verilate, bench["log"], BUILD_TIMEOUT)
+    bench["verilate_seconds"] = time.time() - start
     if status == 0:
         for item in runtime:
             for shared in (item, item.with_suffix(".d")):
                 if shared.exists():
                     shutil.copy(shared, bench["dir"] / shared.name)
-        status = run_logged(compile_command, bench["log"], BUILD_TIMEOUT, "a")
+        status = run_logged(compile_command + largest_first(bench), bench["log"],
+                            BUILD_TIMEOUT, "a")
     bench["built"] = status == 0
     seconds = time.time() - start
+    bench["compile_seconds"] = seconds - bench["verilate_seconds"]
     if bench["built"]:
         record.write_text(" ".join(command))
-        say(f"built {bench['top']} in {seconds:.0f} s")
+        say(f"built {bench['top']} in {seconds:.0f} s ({bench['verilate_seconds']:.0f} s "
+            f"Verilator, {bench['compile_seconds']:.0f} s C++ with {compile_jobs} jobs)")
     else:
         say(f"FAIL  {bench['top']} does not build ({status}, log {bench['log']})")
 
@@ -234,6 +257,33 @@ def run_test(test, bench, build):
     test["log_file"] = log_file
 
 
+def report_times(benches, tests, path):
+    # Print and keep where the time went, per build and per test, slowest first
+    lines = [f"{'build':44} {'verilate':>9} {'compile':>8} {'tests':>6} {'test s':>7} {'longest':>8}"]
+    for bench in sorted(benches, key=lambda item: -item.get("verilate_seconds", 0)
+                        - item.get("compile_seconds", 0)):
+        ran = [test.get("seconds", 0) for test in bench["tests"]]
+        name = f"{bench['top']} {' '.join(bench['defines'])}".strip()
+        lines.append(f"{name:44} {bench.get('verilate_seconds', 0):9.0f} "
+                     f"{bench.get('compile_seconds', 0):8.0f} {len(ran):6} {sum(ran):7.0f} "
+                     f"{max(ran, default=0):8.0f}")
+    lines.append("")
+    lines.append(f"{'test':44} {'seconds':>9}")
+    for test in sorted(tests, key=lambda item: -item.get("seconds", 0)):
+        lines.append(f"{test['name']:44} {test.get('seconds', 0):9.0f}")
+    build_total = sum(bench.get("verilate_seconds", 0) + bench.get("compile_seconds", 0)
+                      for bench in benches)
+    test_total = sum(test.get("seconds", 0) for test in tests)
+    lines.append("")
+    lines.append(f"builds {build_total:.0f} s, tests {test_total:.0f} s, summed over jobs")
+    path.write_text("\n".join(lines) + "\n")
+    shown = min(len(benches), 10) + 1
+    for line in lines[:shown] + lines[len(benches) + 2:len(benches) + 3 + min(len(tests), 10)]:
+        say(line)
+    say(lines[-1])
+    say(f"every build and test time in {path}")
+
+
 def report_points(lines, build, name):
     dat_file = build / f"{name}.dat"
     dat_file.write_text("# SystemC::Coverage-3\n" + "\n".join(lines) + "\n",
@@ -246,6 +296,7 @@ def main():
     listings = [Path(name) for name in sys.argv[2:]] or sorted(Path("dv/tests").glob("*.list"))
     partial = len(sys.argv) > 2
     jobs = int(os.environ.get("GJ_TEST_JOBS", max(1, (os.cpu_count() or 2) - 1)))
+
     build.mkdir(parents=True, exist_ok=True)
     known = read_known_issues()
     exclusions = read_exclusions()
@@ -299,7 +350,10 @@ def main():
             + ("" if test["passed"] else f" status {test['status']}, log {test['log_file']}"))
 
     def build_and_queue(bench):
-        build_bench(bench, cover_options, runtime)
+        # The two largest builds start together and hold the longest compiles, so they get
+        # half the jobs each, and every other build two
+        compile_jobs = max(2, jobs // 2) if order.index(bench) < 2 else 2
+        build_bench(bench, cover_options, runtime, compile_jobs)
         if bench["built"]:
             for test in bench["tests"]:
                 work.put((0, next(count), run_and_say, (test, bench)))
@@ -331,6 +385,7 @@ def main():
     if errors:
         raise errors[0]
     say(f"coverage: builds and runs took {time.time() - started:.0f} s")
+    report_times(order, tests, build / "times.txt")
 
     # Sort the verdicts
     failures = []
@@ -414,7 +469,7 @@ def main():
             if not any(re.search(r"\balways", source.read_text()) for source in sources):
                 rows.append((unit, "none", "none"))
                 continue
-            rows.append((unit, None, None))
+            rows.append((unit, "absent" if partial else None, None))
             continue
         figures = report_points(lines, build, f"unit_{unit}")
         rows.append((unit, figures["line"], figures["branch"]))
@@ -440,6 +495,9 @@ def main():
         if line == "none":
             say(f"{scope:12} {'no procedural code':>41}")
             continue
+        if line == "absent":
+            say(f"{scope:12} {'not in these lists':>41}")
+            continue
         line_text = f"{percent(*line):5.1f}% ({line[0]}/{line[1]})"
         branch_text = f"{percent(*branch):5.1f}% ({branch[0]}/{branch[1]})"
         say(f"{scope:12} {line_text:>20} {branch_text:>20}")
@@ -454,6 +512,10 @@ def main():
         say(f"cover points: {COVER_CHECK} {merged_all}")
         cover_failed = subprocess.run([sys.executable, str(COVER_CHECK),
                                        str(merged_all)]).returncode != 0
+        # Most points lie outside the testbenches of a partial run, so only a full run fails
+        if partial and cover_failed:
+            say("note: cover points are checked in a full run only")
+            cover_failed = False
 
     if below:
         say(f"below the {TARGET:.0f}% target or without a figure: {' '.join(below)}")
@@ -462,7 +524,10 @@ def main():
     if cover_failed:
         say("cover points: at least one is unhit or unreadable")
     passed = sum(1 for test in tests if test.get("passed"))
-    say(f"{passed} passed, {len(failures)} failed, {time.time() - started:.0f} s in all")
+    known_failed = sum(1 for test in tests if not test.get("passed") and test["name"] in known)
+    failed = sum(1 for test in tests if not test.get("passed") and test["name"] not in known)
+    say(f"coverage: {time.time() - started:.0f} s in all, {known_failed} known issues failed")
+    say(f"coverage: {passed} passed, {failed} failed")
     return 1 if below or failures or cover_failed else 0
 
 
