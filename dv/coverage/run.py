@@ -17,7 +17,6 @@ from pathlib import Path
 TARGET = 90.0
 RUN_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
-CONTROL_FILE = Path("dv/coverage/testbench.vlt")
 COVER_LIST = Path("dv/cover/cover.f")
 COVER_CHECK = Path("dv/cover/check.py")
 EXCLUSIONS = Path("dv/coverage/exclusions.txt")
@@ -199,9 +198,8 @@ def build_bench(bench, cover_options, runtime, compile_jobs):
     # Verilate and compile in two steps, so that the shared runtime objects can be put in
     # between, newer than the makefile that Verilator writes
     options = ["--main", "--exe"] + [option for option in COMPILE_OPTIONS if option != "--binary"]
-    verilate = ["verilator", *options, str(CONTROL_FILE), *bench["defines"], *cover_options,
-                "-f", bench["list"], "--top-module", bench["top"], "-Mdir", str(bench["dir"]),
-                "-o", "sim"]
+    verilate = ["verilator", *options, *bench["defines"], *cover_options, "-f", bench["list"],
+                "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
     compile_command = ["make", "-C", str(bench["dir"]), "-f", f"V{bench['top']}.mk",
                        "-j", str(compile_jobs), *MAKE_FLAGS.split()]
     command = verilate + ["&&"] + compile_command
@@ -210,7 +208,7 @@ def build_bench(bench, cover_options, runtime, compile_jobs):
     record = bench["dir"] / "command.txt"
     lists = {bench["list"], *cover_options[1:]}
     inputs = [source for name in sorted(lists) for source in list_sources(name, lists)]
-    inputs += sorted(lists) + [str(CONTROL_FILE)]
+    inputs += sorted(lists)
     if (binary.exists() and record.exists() and record.read_text() == " ".join(command)
             and all(Path(name).stat().st_mtime < binary.stat().st_mtime for name in inputs)):
         bench["built"] = True
