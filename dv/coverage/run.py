@@ -200,8 +200,12 @@ def build_bench(bench, cover_options, runtime, compile_jobs):
     options = ["--main", "--exe"] + [option for option in COMPILE_OPTIONS if option != "--binary"]
     verilate = ["verilator", *options, *bench["defines"], *cover_options, "-f", bench["list"],
                 "--top-module", bench["top"], "-Mdir", str(bench["dir"]), "-o", "sim"]
-    compile_command = ["make", "-C", str(bench["dir"]), "-f", f"V{bench['top']}.mk",
-                       "-j", str(compile_jobs), *MAKE_FLAGS.split()]
+
+    def make_command(jobs):
+        return ["make", "-C", str(bench["dir"]), "-f", f"V{bench['top']}.mk", "-j", str(jobs),
+                *MAKE_FLAGS.split()]
+
+    compile_command = make_command(compile_jobs)
     command = verilate + ["&&"] + compile_command
     # Reuse a build whose command and sources have not changed since
     binary = bench["dir"] / "sim"
@@ -226,6 +230,13 @@ def build_bench(bench, cover_options, runtime, compile_jobs):
                     shutil.copy(shared, bench["dir"] / shared.name)
         status = run_logged(compile_command + largest_first(bench), bench["log"],
                             BUILD_TIMEOUT, "a")
+
+        # Compile once more on one job when the compiler was killed, as the out-of-memory
+        # killer does on a busy machine. The objects already made are kept.
+        if status != 0 and "Killed signal terminated program" in bench["log"].read_text(
+                errors="replace"):
+            say(f"note: the compiler of {bench['top']} was killed, compiling again on one job")
+            status = run_logged(make_command(1), bench["log"], BUILD_TIMEOUT, "a")
     bench["built"] = status == 0
     seconds = time.time() - start
     bench["compile_seconds"] = seconds - bench["verilate_seconds"]
