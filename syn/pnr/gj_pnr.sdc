@@ -27,7 +27,7 @@ proc ports_of {patterns} {
 # Kill and release follow the commit decision, the memory reports and grants follow bank
 # arbitration, and host requests are formed in the cycle they arrive. Ports that are also
 # ports of the block (AXI, APB, interrupts) take the block's own budget, which is as late.
-set late_ports [ports_of {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i* *gnt_i* pm_req_i* pm_wdata_i* host_* axi_req_i* axi_rsp_i* apb_req_i* irq_i*}]
+set late_ports [ports_of {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i* *gnt_i* pm_req_i* pm_wdata_i* host_*_i* axi_req_i* axi_rsp_i* apb_req_i* irq_i*}]
 set block_outputs [ports_of {axi_req_o* axi_rsp_o* apb_rsp_o* event_o*}]
 
 # Set maximum and minimum delays on every input
