@@ -305,7 +305,6 @@ def main():
     listings = [Path(name) for name in sys.argv[2:]] or sorted(Path("dv/tests").glob("*.list"))
     partial = len(sys.argv) > 2
     jobs = int(os.environ.get("GJ_TEST_JOBS", max(1, (os.cpu_count() or 2) - 1)))
-
     build.mkdir(parents=True, exist_ok=True)
     known = read_known_issues()
     exclusions = read_exclusions()
