@@ -85,6 +85,8 @@ module gj_dsp
   logic           [            1:0][    VecBits-1:0] mac_wdata;
   gj_vwb_t        [            1:0]                  alu_wb;
   gj_vwb_t        [            1:0]                  alu_bypass;
+  gj_vwb_t        [            1:0]                  alu_wb_next;
+  gj_vwb_t        [            1:0]                  mac_wb_next;
   logic           [            1:0][    VecBits-1:0] alu_wdata;
   gj_lane_t       [ReturnLanes-1:0]                  lane;
   gj_lane_t       [ReturnLanes-1:0]                  lane_next;
@@ -244,24 +246,27 @@ module gj_dsp
   gj_vrf #(
       .Cfg(Cfg)
   ) u_vrf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .rd_op_i     (rd_op),
-      .ex1_va_o    (ex1_va),
-      .ex1_vb_o    (ex1_vb),
-      .mac_wb_i    (mac_wb),
-      .mac_wdata_i (mac_wdata),
-      .alu_wb_i    (alu_wb),
-      .alu_bypass_i(alu_bypass),
-      .alu_wdata_i (alu_wdata),
-      .lane_i      (lane),
-      .lane_data_i (lane_data),
-      .dbg_thread_i(dbg_thread),
-      .dbg_index_i (dbg_index),
-      .dbg_word_i  (dbg_word),
-      .dbg_we_i    (dbg_vector_we),
-      .dbg_wdata_i (dbg_wdata),
-      .dbg_rdata_o (dbg_vector_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .rd_op_i      (rd_op),
+      .ex1_va_o     (ex1_va),
+      .ex1_vb_o     (ex1_vb),
+      .mac_wb_i     (mac_wb),
+      .mac_wb_next_i(mac_wb_next),
+      .mac_wdata_i  (mac_wdata),
+      .alu_wb_i     (alu_wb),
+      .alu_bypass_i (alu_bypass),
+      .alu_wb_next_i(alu_wb_next),
+      .alu_wdata_i  (alu_wdata),
+      .lane_i       (lane),
+      .lane_next_i  (lane_next),
+      .lane_data_i  (lane_data),
+      .dbg_thread_i (dbg_thread),
+      .dbg_index_i  (dbg_index),
+      .dbg_word_i   (dbg_word),
+      .dbg_we_i     (dbg_vector_we),
+      .dbg_wdata_i  (dbg_wdata),
+      .dbg_rdata_o  (dbg_vector_rdata)
   );
 
   // Vector MAC slots V0 and V1
@@ -277,6 +282,7 @@ module gj_dsp
       .ex1_va_i    (ex1_va),
       .ex1_vb_i    (ex1_vb),
       .wb_o        (mac_wb),
+      .wb_next_o   (mac_wb_next),
       .wdata_o     (mac_wdata),
       .crw_i       (crw),
       .sat_o       (sat_flag),
@@ -302,6 +308,7 @@ module gj_dsp
       .ex1_vb_i   (ex1_vb),
       .wb_o       (alu_wb),
       .wb_bypass_o(alu_bypass),
+      .wb_next_o  (alu_wb_next),
       .wdata_o    (alu_wdata),
       .swb_o      (v2_swb),
       .swb_next_o (v2_next),

@@ -87,6 +87,33 @@ therefore gates only the register write enables. The register write takes its
 data with the same early selects, and a latency-1 V2 write has the lowest
 priority, so a killed one never replaces a committed write of the same cycle.
 
+The EX1 bypass is decided one cycle early. In RD every read port compares its
+thread and register with the writes that the eight ports will carry in the
+next cycle and registers one select bit per port. In EX1 the port then only
+selects, as an AND-OR, either its registered read or the data of the selected
+write port. Only one port can match a live reader, because two writes of one
+register meet only when the kill of their thread drops one of them, and that
+kill drops the reader too. The writes of the next cycle come from registers in
+their units:
+
+.. table:: Writes of the next cycle
+
+   ================= ================================== ============================================
+   Write port        Announced on                       Valid bit one cycle ahead
+   ================= ================================== ============================================
+   ``mac_wb[s]``     ``mac_wb_next[s]`` (``gj_vmac``)   a VRD of slot s in EX3
+   ``alu_wb[0]``     ``alu_wb_next[0]`` (``gj_valu``)   a latency-1 operation in EX1 whose guard is
+                                                        true, before the kill
+   ``alu_wb[1]``     ``alu_wb_next[1]`` (``gj_valu``)   a VSHUF or VROT in EX2, before the kill
+   ``lane[k]``       ``lane_next[k]`` (load-store unit) ``lane_next[k]`` with ``vector`` set
+   ================= ================================== ============================================
+
+Each announcement must equal its write port in the next cycle. Only a V2 write
+that the kill of its thread drops in between may differ, because its reader is
+dropped with it. Assertions compare every registered select with a match of
+the write ports in the EX1 cycle. The guard of ``alu_wb_next[0]`` arrives late
+in the cycle, and it only reaches the select registers.
+
 The scalar result of V2 (``swb_o``) is announced one cycle ahead on
 ``swb_next_o``, with its thread, register and valid bit before the commit
 decision of the cycle, so the scalar unit can decode its bypass select in RD.

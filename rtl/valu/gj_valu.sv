@@ -21,6 +21,7 @@ module gj_valu
     /* verilator lint_on UNUSEDSIGNAL */
     output gj_vwb_t [         1:0]              wb_o,
     output gj_vwb_t [         1:0]              wb_bypass_o,
+    output gj_vwb_t [         1:0]              wb_next_o,
     output logic    [         1:0][VecBits-1:0] wdata_o,
     output gj_swb_t                             swb_o,
     output gj_lane_t                            swb_next_o,
@@ -347,6 +348,20 @@ module gj_valu
   // latency-1 write from its register and leave the late kill to the register write alone.
   assign wb_bypass_o[0] = '{valid: wb0_valid_q, thread: wb0_thread_q, idx: wb0_idx_q};
   assign wb_bypass_o[1] = wb_o[1];
+
+  // Give both vector writes of the next cycle to the register file's bypass select, before the
+  // kill. The latency-1 write carries the guard, so that its valid bit is late.
+  assign wb_next_o[0] = '{
+          valid: ex1_valid_q && ex1_guard_i[Slot] && is_lat1(ex1_q.opc),
+          thread: ex1_q.thread,
+          idx: ex1_q.d[3:0]
+      };
+  assign wb_next_o[1] = '{
+          valid: ex2_valid_q && ex2_q.kind == Lat2Permute,
+          thread: ex2_q.thread,
+          idx: ex2_q.d[3:0]
+      };
+
   assign swb_o = '{
           valid: lat2_scalar_q,
           thread: lat2_thread_q,

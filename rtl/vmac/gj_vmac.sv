@@ -20,6 +20,7 @@ module gj_vmac
     input  gj_crw_t                               crw_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output gj_vwb_t [           1:0]              wb_o,
+    output gj_vwb_t [           1:0]              wb_next_o,
     output logic    [           1:0][VecBits-1:0] wdata_o,
     output logic    [   Threads-1:0]              sat_o,
     // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
@@ -76,6 +77,7 @@ module gj_vmac
         .acc_wdata_o  (wr_data[s]),
         .sat_o        (slot_sat[s]),
         .wb_o         (wb_o[s]),
+        .wb_next_o    (wb_next_o[s]),
         .wdata_o      (wdata_o[s])
     );
 

@@ -30,6 +30,7 @@ module gj_vmac_slot
     output logic    [     Lanes-1:0][AccBits-1:0] acc_wdata_o,
     output logic                                  sat_o,
     output gj_vwb_t                               wb_o,
+    output gj_vwb_t                               wb_next_o,
     output logic    [   VecBits-1:0]              wdata_o
 );
 
@@ -419,6 +420,13 @@ module gj_vmac_slot
   assign sat_o = ex4_valid_q && |ex4_sat_q;
   assign wb_o = '{valid: ex4_valid_q, thread: ex4_thread_q, idx: ex4_vd_q};
   assign wdata_o = ex4_data_q;
+
+  // Give the VRD write of the next cycle to the register file's bypass select
+  assign wb_next_o = '{
+          valid: ex3_valid_q && ex3_q.kind == KindRead,
+          thread: ex3_q.thread,
+          idx: ex3_q.vd
+      };
 
 `ifndef SYNTHESIS
   a_thread_range :

@@ -16,13 +16,16 @@ module gj_vrf
     output logic     [   NumSlots-1:0][VecBits-1:0] ex1_va_o,
     output logic     [   NumSlots-1:0][VecBits-1:0] ex1_vb_o,
     input  gj_vwb_t  [            1:0]              mac_wb_i,
+    input  gj_vwb_t  [            1:0]              mac_wb_next_i,
     input  logic     [            1:0][VecBits-1:0] mac_wdata_i,
     input  gj_vwb_t  [            1:0]              alu_wb_i,
     input  gj_vwb_t  [            1:0]              alu_bypass_i,
+    input  gj_vwb_t  [            1:0]              alu_wb_next_i,
     input  logic     [            1:0][VecBits-1:0] alu_wdata_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Scalar load lanes carry a 5-bit index, of which the vector file uses four bits
     input  gj_lane_t [ReturnLanes-1:0]              lane_i,
+    input  gj_lane_t [ReturnLanes-1:0]              lane_next_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [ReturnLanes-1:0][VecBits-1:0] lane_data_i,
     // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
@@ -38,6 +41,8 @@ module gj_vrf
 );
 
   localparam int unsigned Ports = 4 + ReturnLanes;
+  localparam int unsigned V2Lat1 = 2;
+  localparam int unsigned V2Lat2 = 3;
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
   localparam int unsigned Words = VecBits / 32;
   localparam int unsigned WordBits = $clog2(Words);
@@ -78,6 +83,23 @@ module gj_vrf
           idx: lane_i[k].idx[3:0]
       };
       trace_vdata[4+k] = lane_data_i[k];
+    end
+  end
+
+  // Write ports of the next cycle, in the same order
+  gj_vwb_t [Ports-1:0] next_vwb;
+
+  always_comb begin
+    next_vwb[0] = mac_wb_next_i[0];
+    next_vwb[1] = mac_wb_next_i[1];
+    next_vwb[2] = alu_wb_next_i[0];
+    next_vwb[3] = alu_wb_next_i[1];
+    for (int k = 0; k < ReturnLanes; k++) begin
+      next_vwb[4+k] = '{
+          valid: lane_next_i[k].valid && lane_next_i[k].vector,
+          thread: lane_next_i[k].thread,
+          idx: lane_next_i[k].idx[3:0]
+      };
     end
   end
 
@@ -164,11 +186,13 @@ module gj_vrf
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     for (genvar b = 0; b < 2; b++) begin : g_src
       if ((b == 0) ? VaSlots[s] : VbSlots[s]) begin : g_port
-        reg_ref_t rd_ref;
-        vec_t     rd_data;
-        reg_ref_t ex1_ref_q;
-        vec_t     ex1_data_q;
-        vec_t     ex1_data;
+        reg_ref_t         rd_ref;
+        vec_t             rd_data;
+        logic [Ports-1:0] rd_early;
+        vec_t             ex1_data_q;
+        logic [Ports-1:0] ex1_early_q;
+        logic             ex1_keep_q;
+        vec_t             ex1_data;
 
         assign rd_ref = '{
                 thread: rd_op_i[s].thread,
@@ -186,21 +210,66 @@ module gj_vrf
           end
         end
 
-        always_ff @(posedge clk_i) begin
-          ex1_ref_q  <= rd_ref;
-          ex1_data_q <= rd_data;
-        end
-
-        // Apply the EX1 bypass
+        // Match the writes of the next cycle in RD, so that EX1 only selects data
         always_comb begin
-          ex1_data = ex1_data_q;
           for (int p = 0; p < Ports; p++) begin
-            if (bypass_vwb[p].valid && bypass_vwb[p].thread == ex1_ref_q.thread
-                && bypass_vwb[p].idx == ex1_ref_q.idx) begin
-              ex1_data = trace_vdata[p];
-            end
+            rd_early[p] = next_vwb[p].valid && next_vwb[p].thread == rd_ref.thread
+                && next_vwb[p].idx == rd_ref.idx;
           end
         end
+
+        always_ff @(posedge clk_i) begin
+          ex1_data_q  <= rd_data;
+          ex1_early_q <= rd_early;
+          ex1_keep_q  <= rd_early == '0;
+        end
+
+        // Select the EX1 data with an AND-OR
+        // Only one port can match a live reader. Two writes of one register meet only when one
+        // of them is killed, and that kill also drops every reader of its thread.
+        always_comb begin
+          ex1_data = ex1_keep_q ? ex1_data_q : '0;
+          for (int p = 0; p < Ports; p++) begin
+            ex1_data |= ex1_early_q[p] ? trace_vdata[p] : '0;
+          end
+        end
+
+`ifndef SYNTHESIS
+        // Check the early selects against a match of this cycle's write ports
+        reg_ref_t         ex1_ref_q;
+        logic [Ports-1:0] ex1_match;
+
+        always_ff @(posedge clk_i) begin
+          ex1_ref_q <= rd_ref;
+        end
+
+        always_comb begin
+          for (int p = 0; p < Ports; p++) begin
+            ex1_match[p] = bypass_vwb[p].valid && bypass_vwb[p].thread == ex1_ref_q.thread
+                && bypass_vwb[p].idx == ex1_ref_q.idx;
+          end
+        end
+
+        for (genvar p = 0; p < Ports; p++) begin : g_check
+          if (p == V2Lat1 || p == V2Lat2) begin : g_v2
+            // A kill in RD drops a V2 write after its early match, and the reader with it
+            a_early_select :
+            assert property (@(posedge clk_i) disable iff (!rst_ni)
+                ex1_early_q[p] |-> ex1_match[p] || !bypass_vwb[p].valid)
+            else $error("early bypass select of port %0d without its write", p);
+
+            a_early_found :
+            assert property (@(posedge clk_i) disable iff (!rst_ni)
+                ex1_match[p] |-> ex1_early_q[p])
+            else $error("early bypass select misses the write of port %0d", p);
+          end else begin : g_exact
+            a_early_select :
+            assert property (@(posedge clk_i) disable iff (!rst_ni)
+                ex1_early_q[p] == ex1_match[p])
+            else $error("early bypass select of port %0d differs from the write match", p);
+          end
+        end
+`endif
 
         if (b == 0) begin : g_a
           assign ex1_va_o[s] = ex1_data;

@@ -11,10 +11,12 @@ set output_budget 0.3
 set hold_input 0.05
 
 # Operations in RD, debug requests, the MAC write ports, the V2 bypass ports and the load lanes come from registers
-set early_ports [get_ports {rd_op_i* dbg_*_i* mac_wb_i* mac_wdata_i* alu_bypass_i* alu_wdata_i* lane_i* lane_data_i*}]
+# The MAC and lane writes of the next cycle are decoded from registers in their units
+set early_ports [get_ports {rd_op_i* dbg_*_i* mac_wb_i* mac_wb_next_i* mac_wdata_i* alu_bypass_i* alu_wdata_i* lane_i* lane_next_i* lane_data_i*}]
 
-# The latency-1 V2 write is gated by the commit decision of its own cycle
-set late_ports [get_ports {alu_wb_i*}]
+# The latency-1 V2 write is gated by the commit decision of its own cycle, and the V2 writes of
+# the next cycle carry the guard of the V2 operation in EX1
+set late_ports [get_ports {alu_wb_i* alu_wb_next_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports

@@ -45,6 +45,7 @@ module tb_vector;
   logic     [   NumSlots-1:0][VecBits-1:0] ex1_va;
   logic     [   NumSlots-1:0][VecBits-1:0] ex1_vb;
   gj_lane_t [ReturnLanes-1:0]              lane;
+  gj_lane_t [ReturnLanes-1:0]              lane_next;
   logic     [ReturnLanes-1:0][VecBits-1:0] lane_data;
   gj_crw_t                                 crw;
   gj_vwb_t  [            1:0]              mac_wb;
@@ -76,6 +77,7 @@ module tb_vector;
       .ex1_va_o   (ex1_va),
       .ex1_vb_o   (ex1_vb),
       .lane_i     (lane),
+      .lane_next_i(lane_next),
       .lane_data_i(lane_data),
       .crw_i      (crw),
       .mac_wb_o   (mac_wb),
@@ -822,6 +824,7 @@ module tb_vector;
     crw = drv_crw[w];
     lane = drv_lane[w];
     lane_data = drv_lane_data[w];
+    lane_next = drv_lane[(now+1)%Window];
     drv_op[w] = '0;
     drv_guard[w] = '0;
     drv_sa[w] = '0;
@@ -1452,6 +1455,7 @@ module tb_vector;
     ex1_sb = '0;
     crw = '0;
     lane = '0;
+    lane_next = '0;
     lane_data = '0;
     dbg_thread = '0;
     dbg_index = '0;
