@@ -16,6 +16,12 @@ set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inp
 # Kill and the control register writes follow the commit decision
 set late_ports [get_ports {kill_i* crw_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+
+# The vector operands pass the register file's EX1 select, whose output budget in vrf.sdc
+# gives the same figure
+set operand_input 0.4
+set_input_delay -max [expr {$operand_input * $clock_period}] -clock clk_i \
+    [get_ports {ex1_va_i* ex1_vb_i*}]
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
 # Outputs leave the receiving unit the rest of the period

@@ -10,14 +10,20 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Operations, operands, guards and control writes come from registers or the short EX1 bypass
-set early_ports [get_ports {rd_op_i* ex1_guard_i* ex1_sb_i* ex1_va_i* ex1_vb_i* crw_i*}]
+# Operations, guards, control writes and the scalar operand come from registers or the scalar unit's EX1 bypass
+set early_ports [get_ports {rd_op_i* ex1_guard_i* ex1_sb_i* crw_i*}]
+
+# The vector operands pass the register file's EX1 select, whose output budget in vrf.sdc
+# gives the same figure
+set operand_input 0.4
+set operand_ports [get_ports {ex1_va_i* ex1_vb_i*}]
 
 # Kill follows the commit decision
 set late_ports [get_ports {kill_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+set_input_delay -max [expr {$operand_input * $clock_period}] -clock clk_i $operand_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
 # Outputs leave the receiving unit the rest of the period

@@ -26,6 +26,14 @@ set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inpu
 set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
 set_output_delay -min 0 -clock clk_i [all_outputs]
 
+# The EX1 operands must leave the register file by the operand budget, which the vector units
+# take as the input delay of their operand ports. The write data arrive with the early budget,
+# drive every read port, the write-through and the register inputs, and then pass one AND-OR of
+# the registered selects, which takes about 400 ps.
+set operand_budget 0.4
+set_output_delay -max [expr {(1.0 - $operand_budget) * $clock_period}] -clock clk_i \
+    [get_ports {ex1_va_o* ex1_vb_o*}]
+
 set_load 5 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 
