@@ -179,9 +179,10 @@ Latency-1 operations are computed in EX1 and held in the ``alu_wb[0]``
 register during EX2. Latency-2 operations use both EX1 and EX2. The shuffle
 network computes one source lane index per output lane in EX1 (the low bits
 of ``Vb[i]`` for VSHUF, ``i + imm8`` for VROT, ``imm8`` for VEXT) and selects
-the lanes in EX2. The maximum tree reduces groups of eight lanes in EX1 and
-finishes in EX2. A lane replaces the running maximum only when it is strictly
-greater, so VRARGMAX returns the lowest lane that holds the maximum.
+the lanes in EX2. The maximum is taken of each pair of lanes in EX1, and EX2
+compares the pair winners with each other in one level. A lane replaces the
+running maximum only when it is strictly greater, so VRARGMAX returns the
+lowest lane that holds the maximum.
 
 Gold code generator
 -------------------

@@ -33,7 +33,9 @@ module gj_valu
   localparam int unsigned Lanes = VecBits / 16;
   localparam int unsigned IdxBits = $clog2(Lanes);
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
-  localparam int unsigned Ex1Levels = 2;
+  // Take one comparator level of the maximum in EX1, because the operands leave the register
+  // file's bypass select late in the cycle
+  localparam int unsigned Ex1Levels = 1;
   localparam int unsigned Leaves = Lanes >> Ex1Levels;
 
   typedef logic signed [15:0] lane_t;
