@@ -278,6 +278,8 @@ module gj_ctrl
   logic       [   NumIrqs-1:0]                                 irq_edge;
   logic       [          63:0]                                 cycle_q;
   logic       [          31:0]                                 dma_beats_q;
+  logic       [           1:0]                                 dma_beat_q;
+  logic                                                        cycle_carry_q;
   logic       [          31:0]                                 issue_stall_q;
   logic                                                        perf_clear_q;
 
@@ -805,21 +807,33 @@ module gj_ctrl
 
   assign any_credit_stall = |sched_perf_i.credit_stall;
 
+  // Register the beat strobes before counting them. They follow the bus handshake at the
+  // block's inputs, too late for a 32-bit add, so a beat is counted one cycle after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dma_beat_q <= '0;
+    else dma_beat_q <= dma_beat_i;
+  end
+
+  // Count cycles in two halves. The carry into the upper half is set in the cycle in which
+  // the lower half is all ones, so the 64-bit value stays exact without a 64-bit carry chain.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q       <= '0;
+      cycle_carry_q <= 1'b0;
       dma_beats_q   <= '0;
       issue_stall_q <= '0;
       perf_clear_q  <= 1'b0;
     end else begin
       perf_clear_q <= write && address == AddrPerfCtrl && setup_wdata_q[0];
+      cycle_carry_q <= !perf_clear_q && cycle_q[31:0] == 32'hffff_fffe;
       if (perf_clear_q) begin
         cycle_q       <= '0;
         dma_beats_q   <= '0;
         issue_stall_q <= '0;
       end else begin
-        cycle_q       <= cycle_q + 64'd1;
-        dma_beats_q   <= dma_beats_q + 32'(dma_beat_i[0]) + 32'(dma_beat_i[1]);
+        cycle_q[31:0] <= cycle_q[31:0] + 32'd1;
+        cycle_q[63:32] <= cycle_q[63:32] + 32'(cycle_carry_q);
+        dma_beats_q   <= dma_beats_q + 32'(dma_beat_q[0]) + 32'(dma_beat_q[1]);
         issue_stall_q <= issue_stall_q + 32'(any_credit_stall);
       end
     end
@@ -1014,6 +1028,10 @@ module gj_ctrl
   end
 
 `ifndef SYNTHESIS
+  // Cycle counter carry
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cycle_carry_q == (cycle_q[31:0] == 32'hffff_ffff));
+
   // APB handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_i.penable |-> apb_req_i.psel);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
