@@ -13,9 +13,10 @@ set hold_input 0.05
 # Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
-# Memory faults and replay state follow bank arbitration in EX2, and the bus ports come from
-# outside the block
-set late_ports [get_ports {mfault_i* replay_empty_i* apb_req_i* irq_i*}]
+# The bus ports come from outside the block, and the DMA's beat strobes follow the bus
+# handshake at the block's inputs. The memory fault (an AND of AGU registers) and the replay
+# state (an LSU register) take the early budget.
+set late_ports [get_ports {dma_beat_i* apb_req_i* irq_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
