@@ -231,8 +231,10 @@ module gj_dma_chan
   assign run_bytes = page_first ? to_page : to_max;
   assign next_page_sys = {cur_sys_q[DmaAddrBits-1:12] + (DmaAddrBits - 12)'(1), 12'b0};
   assign next_max_sys = {cur_sys_q[DmaAddrBits-1:OffBits], OffBits'(0)} + DmaAddrBits'(max_bytes);
-  assign load_offer = state_q == StRun && !stop && rows_left_q != '0 &&
-      (!offer_valid_o || offer_take_i);
+  // Load an offer only into an empty offer register. The take follows the pick over every
+  // channel and would otherwise enable the whole walker. The cycle this costs falls in the
+  // idle cycle between two requests of a direction.
+  assign load_offer = state_q == StRun && !stop && rows_left_q != '0 && !offer_valid_o;
 
   // Channel state
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -55,6 +55,10 @@ module gj_dma_tx
   logic      [           8:0]               read_line_q;
   logic      [           1:0]               inflight_q;
   logic                                     read_fire;
+  logic                                     read_next;
+  logic                                     read_load;
+  logic                                     req_valid_q;
+  logic      [  LineBits-1:0]               req_line_q;
 
   // Line data queue
   logic      [     Depth-1:0][DataBits-1:0] line_q;
@@ -102,11 +106,20 @@ module gj_dma_tx
   end
 
   // Read the lines ahead of the assembler
-  assign rd_req_o.valid = job_read_q != job_wr_q &&
-      (PtrBits + 1)'(line_count_q) + (PtrBits + 1)'(inflight_q) < (PtrBits + 1)'(Depth);
+  // The bank request leaves a register, because the load-store unit arbitrates with it in the
+  // same cycle. The waiting request holds a place in the line queue, like a granted one.
+  assign read_next = job_read_q != job_wr_q && (PtrBits + 1)'(line_count_q) +
+      (PtrBits + 1)'(inflight_q) + (PtrBits + 1)'(req_valid_q) < (PtrBits + 1)'(Depth);
+  assign read_load = read_next && (!req_valid_q || rd_gnt_i);
+  assign read_fire = req_valid_q && rd_gnt_i;
+
+  assign rd_req_o.valid = req_valid_q;
   assign rd_req_o.write = 1'b0;
-  assign rd_req_o.line = job_first_q[read_job] + LineBits'(read_line_q);
-  assign read_fire = rd_req_o.valid && rd_gnt_i;
+  assign rd_req_o.line = req_line_q;
+
+  always_ff @(posedge clk_i) begin
+    if (read_load) req_line_q <= job_first_q[read_job] + LineBits'(read_line_q);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,9 +128,11 @@ module gj_dma_tx
       job_asm_q   <= '0;
       read_line_q <= '0;
       inflight_q  <= '0;
+      req_valid_q <= 1'b0;
     end else begin
       if (push_i) job_wr_q <= job_wr_q + 1'b1;
-      if (read_fire) begin
+      if (!req_valid_q || rd_gnt_i) req_valid_q <= read_next;
+      if (read_load) begin
         if (read_line_q + 9'd1 == job_lines_q[read_job]) begin
           read_line_q <= '0;
           job_read_q  <= job_read_q + 1'b1;
