@@ -697,8 +697,8 @@ runs them.
    (``kern_replay``)
    Replay wait, longest    5 cycles                       12                met
    Replay wait, short bin  1,079 of 1,086 (99.36%)        99% within 3      met
-   DMA busy, inbound       100.0% over 3,585 cycles       90%               met
-   DMA busy, outbound      99.7% over 3,594 cycles        90%               met
+   DMA busy, inbound       100.0% over 3,582 cycles       90%               met
+   DMA busy, outbound      99.6% over 3,597 cycles        90%               met
    ======================= ============================== ================= ======
 
 .. table:: Operations per cycle of each kernel alone, measured by ``make test`` (``kern_smt``)

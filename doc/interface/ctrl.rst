@@ -51,6 +51,11 @@ Address          Name             Access Contents
 
 The LSU counts the replay figures and sets the bounds of the wait bins. The unit only maps them into the register space.
 
+DMA_BEATS counts a beat one cycle after it crosses the bus, because the unit
+registers the DMA's beat strobes before the count. A PERF_CTRL clear
+therefore drops a beat taken in the cycle before the clear and counts one
+taken in the cycle of the clear.
+
 Thread registers
 ----------------
 

@@ -137,7 +137,10 @@ beats, whichever comes first. The first beat of a burst may start inside a
 bus word, and its WSTRB (outbound) or its unused bytes (inbound) cover only the
 row. The AXI ID is the channel number. Up to 16 read bursts and 8 write bursts
 are in flight over all channels. Among channels that have a burst ready, the
-AR and AW channels each take them in round-robin order, one burst per cycle.
+AR and AW channels each take them in round-robin order. A burst is taken
+only into an empty address register, so each direction takes at most one
+burst every second cycle. A channel prepares its next burst in the cycle
+after its last one was taken.
 
 Inbound data is rotated by 32-bit words into line alignment and written
 straight to its line as the R beats arrive, with no reorder buffer. A beat
@@ -150,7 +153,9 @@ Outbound data is read line by line in AW order, up to 8 lines ahead of the W
 channel, rotated the other way and sent with WSTRB covering the row bytes.
 A burst reads one line more than it has beats when the offsets differ.
 
-Both bank streams hold a request unchanged until it is granted.
+Both bank streams hold a request unchanged until it is granted. The outbound
+stream's request leaves a register, so a line read is requested no earlier
+than the second cycle after its AW burst was taken.
 
 End of a transfer
 -----------------
@@ -203,9 +208,9 @@ last.
    ======== =============== ======== ========
    Build    Longest burst   R busy   W busy
    ======== =============== ======== ========
-   large    16 beats        94.0%    57.0%
-   large    64 beats        100.0%   99.2%
-   small    16 beats        93.8%    63.0%
+   large    16 beats        92.6%    57.7%
+   large    64 beats        100.0%   99.1%
+   small    16 beats        93.6%    61.7%
    small    128 beats       100.0%   100.0%
    ======== =============== ======== ========
 
