@@ -1261,6 +1261,38 @@ an estimate from process times. ``make formal`` as a whole was not run
 again, because no other job changed and the loaded machine would not have
 given a figure for an idle one.
 
+The DMA's offer reload and registered outbound request, and the control
+unit's registered beat count and split cycle counter, changed both jobs
+again. Their tasks were then run through ``dv/formal/run.sh --one``, two or
+three at a time, while the machine carried a load average of 70 to 135.
+Every task passed. Two ran past the limit of 1,800 seconds in their first
+run (``dma`` read_places, ``ctrl`` large) and passed when run again with a
+limit of 4,800 seconds, so under that load the default limit of ``make
+formal`` would have failed them. ``make formal`` as a whole was not run.
+
+.. table:: DMA and control unit tasks after the timing changes
+
+   ============================= ====== ============== ================
+   Task                          Result Wall clock (s) Process time (s)
+   ============================= ====== ============== ================
+   ``dma`` walker                PASS   165            10
+   ``dma`` writes                PASS   209            14
+   ``dma`` slots                 PASS   173            10
+   ``dma`` read_books            PASS   690            48
+   ``dma`` read_links_low        PASS   762            67
+   ``dma`` read_links_high       PASS   664            67
+   ``dma`` read_places           PASS   1,215          213
+   ``dma`` limits                PASS   513            17
+   ``dma`` channels              PASS   554            24
+   ``dma`` cover                 PASS   763            49
+   ``ctrl`` small                PASS   889            73
+   ``ctrl`` small_cover          PASS   258            17
+   ``ctrl`` large                PASS   1,964          181
+   ============================= ====== ============== ================
+
+The process time of ``read_places`` grew from 82 to 213 seconds, and the
+cause was not looked into.
+
 Read error stop
 ~~~~~~~~~~~~~~~
 
