@@ -232,21 +232,6 @@ module gj_scalar
     end
   end
 
-  // Destinations of the V2 write and the lanes one cycle ahead, V2 first as in the port order
-  localparam int unsigned NumEarly = 1 + ReturnLanes;
-
-  gj_lane_t [NumEarly-1:0]       early_dest;
-  logic     [NumEarly-1:0][31:0] early_data;
-
-  always_comb begin
-    early_dest[0] = v2_next_i;
-    early_data[0] = v2_swb_i.data;
-    for (int k = 0; k < ReturnLanes; k++) begin
-      early_dest[1+k] = lane_next_i[k];
-      early_data[1+k] = lane_data_i[k][31:0];
-    end
-  end
-
   // Operand service for every slot
   logic   [NumSlots-1:0]       ex1_valid_q;
   gj_op_t [NumSlots-1:0]       ex1_op_q;
@@ -254,17 +239,56 @@ module gj_scalar
   logic   [NumSlots-1:0][31:0] ex1_sb_q;
   logic   [NumSlots-1:0]       ex1_pred_q;
 
+  // Destinations of the bypassed write ports one cycle ahead, in the port order
+  localparam int unsigned NumBypass = SwbDebug;
+
+  logic     [           1:0][ThreadBits-1:0] mul_next_thread;
+  logic     [           1:0][           4:0] mul_next_idx;
+  logic     [           4:0]                 ctl_next_idx;
+  gj_lane_t [NumBypass-1:0]                  next_dest;
+
+  always_comb begin
+    next_dest = '0;
+    next_dest[SwbS0Alu] = '{valid: 1'b1, thread: ex1_op_q[SlotScalar0].thread, vector: 1'b0,
+                            idx: ex1_op_q[SlotScalar0].d};
+    next_dest[SwbS1Alu] = '{valid: 1'b1, thread: ex1_op_q[SlotScalar1].thread, vector: 1'b0,
+                            idx: ex1_op_q[SlotScalar1].d};
+    next_dest[SwbS0Mul] = '{valid: 1'b1, thread: mul_next_thread[0], vector: 1'b0,
+                            idx: mul_next_idx[0]};
+    next_dest[SwbS1Mul] = '{valid: 1'b1, thread: mul_next_thread[1], vector: 1'b0,
+                            idx: mul_next_idx[1]};
+    next_dest[SwbCtl] = '{valid: 1'b1, thread: ex1_op_q[SlotControl].thread, vector: 1'b0,
+                          idx: ctl_next_idx};
+    next_dest[SwbV2] = v2_next_i;
+    for (int k = 0; k < ReturnLanes; k++) begin
+      next_dest[SwbLane+k] = lane_next_i[k];
+    end
+  end
+
+  // Only the V2 write and the lanes are valid a cycle ahead, the unit's own ports take their
+  // valid bit from the port itself in EX1
+  logic [NumBypass-1:0] early_valid;
+
+  always_comb begin
+    early_valid = '0;
+    early_valid[SwbV2+:1+ReturnLanes] = '1;
+  end
+
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
-    gj_op_t                 op;
-    logic   [ThreadSel-1:0] thread;
-    logic   [         31:0] rd_sa;
-    logic   [         31:0] rd_sb;
-    logic                   rd_pred;
-    logic                   ex1_pred;
-    logic   [ NumEarly-1:0] rd_early_sa;
-    logic   [ NumEarly-1:0] rd_early_sb;
-    logic   [ NumEarly-1:0] ex1_early_sa_q;
-    logic   [ NumEarly-1:0] ex1_early_sb_q;
+    gj_op_t                  op;
+    logic   [ ThreadSel-1:0] thread;
+    logic   [          31:0] rd_sa;
+    logic   [          31:0] rd_sb;
+    logic                    rd_pred;
+    logic                    ex1_pred;
+    logic   [NumBypass-1:0] rd_match_sa;
+    logic   [NumBypass-1:0] rd_match_sb;
+    logic   [NumBypass-1:0] ex1_match_sa_q;
+    logic   [NumBypass-1:0] ex1_match_sb_q;
+    logic   [NumBypass-1:0] select_sa;
+    logic   [NumBypass-1:0] select_sb;
+    logic   [          31:0] bypass_sa;
+    logic   [          31:0] bypass_sb;
 
     assign op     = rd_op_i[s];
     assign thread = op.thread[ThreadSel-1:0];
@@ -296,15 +320,15 @@ module gj_scalar
       end
     end
 
-    // Match the V2 write and the lanes of the next cycle in RD. Their ports are inputs that
-    // reach EX1 late, so EX1 only selects their data. A V2 write that a kill drops still
-    // matches, which is harmless because the same kill drops this reader.
+    // Match every bypassed port of the next cycle in RD, so that EX1 only selects data. A V2
+    // write that a kill drops still matches, which is harmless because the same kill drops
+    // this reader.
     always_comb begin
-      for (int e = 0; e < NumEarly; e++) begin
-        rd_early_sa[e] = early_dest[e].valid && !early_dest[e].vector
-                      && early_dest[e].thread == op.thread && early_dest[e].idx == op.sa;
-        rd_early_sb[e] = early_dest[e].valid && !early_dest[e].vector
-                      && early_dest[e].thread == op.thread && early_dest[e].idx == op.sb;
+      for (int p = 0; p < NumBypass; p++) begin
+        rd_match_sa[p] = next_dest[p].valid && !next_dest[p].vector
+                      && next_dest[p].thread == op.thread && next_dest[p].idx == op.sa;
+        rd_match_sb[p] = next_dest[p].valid && !next_dest[p].vector
+                      && next_dest[p].thread == op.thread && next_dest[p].idx == op.sb;
       end
     end
 
@@ -313,8 +337,23 @@ module gj_scalar
       ex1_sa_q[s]    <= rd_sa;
       ex1_sb_q[s]    <= rd_sb;
       ex1_pred_q[s]  <= rd_pred;
-      ex1_early_sa_q <= rd_early_sa;
-      ex1_early_sb_q <= rd_early_sb;
+      ex1_match_sa_q <= rd_match_sa;
+      ex1_match_sb_q <= rd_match_sb;
+    end
+
+    // Select the bypass as an AND-OR of the ports. Two ports meet on one register only when
+    // one of them is killed, and the kill then drops this reader as well.
+    always_comb begin
+      for (int p = 0; p < NumBypass; p++) begin
+        select_sa[p] = ex1_match_sa_q[p] && (early_valid[p] || swb_port[p].valid);
+        select_sb[p] = ex1_match_sb_q[p] && (early_valid[p] || swb_port[p].valid);
+      end
+      bypass_sa = '0;
+      bypass_sb = '0;
+      for (int p = 0; p < NumBypass; p++) begin
+        if (select_sa[p]) bypass_sa = bypass_sa | swb_port[p].data;
+        if (select_sb[p]) bypass_sb = bypass_sb | swb_port[p].data;
+      end
     end
 
     // Complete in EX1 from the write ports
@@ -322,16 +361,8 @@ module gj_scalar
       ex1_sa_o[s] = ex1_sa_q[s];
       ex1_sb_o[s] = ex1_sb_q[s];
       ex1_pred    = ex1_pred_q[s];
-      for (int p = 0; p < SwbV2; p++) begin
-        if (swb_port[p].valid && swb_port[p].thread == ex1_op_q[s].thread) begin
-          if (swb_port[p].idx == ex1_op_q[s].sa) ex1_sa_o[s] = swb_port[p].data;
-          if (swb_port[p].idx == ex1_op_q[s].sb) ex1_sb_o[s] = swb_port[p].data;
-        end
-      end
-      for (int e = 0; e < NumEarly; e++) begin
-        if (ex1_early_sa_q[e]) ex1_sa_o[s] = early_data[e];
-        if (ex1_early_sb_q[e]) ex1_sb_o[s] = early_data[e];
-      end
+      if (|select_sa) ex1_sa_o[s] = bypass_sa;
+      if (|select_sb) ex1_sb_o[s] = bypass_sb;
       for (int p = 0; p < PwbDebug; p++) begin
         if (pwb_port[p].valid && pwb_port[p].thread == ex1_op_q[s].thread &&
             pwb_port[p].idx == ex1_op_q[s].gpred && ex1_op_q[s].gpred != '0) begin
@@ -407,7 +438,9 @@ module gj_scalar
         .kill_i  (kill_i),
         .alu_wb_o(alu_wb[k]),
         .pwb_o   (cmp_wb[k]),
-        .mul_wb_o(mul_wb[k])
+        .mul_wb_o(mul_wb[k]),
+        .mul_next_thread_o(mul_next_thread[k]),
+        .mul_next_idx_o(mul_next_idx[k])
     );
   end
 
@@ -433,6 +466,7 @@ module gj_scalar
       .cr_rd_num_o   (cr_rd_num_o),
       .cr_rdata_i    (cr_rdata_i),
       .swb_o         (ctl_swb),
+      .swb_next_idx_o(ctl_next_idx),
       .pwb_o         (ctl_pwb),
       .ctl_o         (ctl_o)
   );
@@ -473,6 +507,18 @@ module gj_scalar
                    v2_next_i.valid && !kill[v2_next_i.thread] |=> v2_swb_i.valid);
   for (genvar k = 0; k < ReturnLanes; k++) begin : g_lane_next
     assert property (@(posedge clk_i) disable iff (!rst_ni) lane_i[k] == $past(lane_next_i[k]));
+  end
+
+  // The matches of the unit's own ports made in RD equal the full compare in EX1
+  for (genvar s = 0; s < NumSlots; s++) begin : g_match_sva
+    for (genvar p = 0; p < SwbV2; p++) begin : g_port
+      assert property (@(posedge clk_i) disable iff (!rst_ni) swb_port[p].valid |->
+                       g_slot[s].ex1_match_sa_q[p] == (swb_port[p].thread == ex1_op_q[s].thread
+                       && swb_port[p].idx == ex1_op_q[s].sa));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) swb_port[p].valid |->
+                       g_slot[s].ex1_match_sb_q[p] == (swb_port[p].thread == ex1_op_q[s].thread
+                       && swb_port[p].idx == ex1_op_q[s].sb));
+    end
   end
 
   // A debug write meets no pipeline write or read of its thread, which is halted

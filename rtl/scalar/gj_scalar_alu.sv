@@ -18,7 +18,9 @@ module gj_scalar_alu
     input  logic    [Cfg.threads-1:0] kill_i,
     output gj_swb_t                   alu_wb_o,
     output gj_pwb_t                   pwb_o,
-    output gj_swb_t                   mul_wb_o
+    output gj_swb_t                   mul_wb_o,
+    output logic    [ ThreadBits-1:0] mul_next_thread_o,
+    output logic    [            4:0] mul_next_idx_o
 );
 
   logic    [MaxThreads-1:0] kill;
@@ -57,10 +59,56 @@ module gj_scalar_alu
   assign operand_b = use_imm ? imm8 : sb_i;
   assign shift = operand_b[4:0];
 
-  // Share one comparator
+  // Share one adder between add, subtract and the compares
+  logic        subtract;
+  logic [31:0] addend;
+  logic        carry;
+  logic [31:0] total;
+
+  assign subtract = !(opcode inside {SopAdd, SopAddi});
+  assign addend = subtract ? ~operand_b : operand_b;
+
+  // Build the carries as a Kogge-Stone tree. The levels are kept, because synthesis otherwise
+  // folds the tree into a ripple chain wherever its own estimate shows time to spare.
+  localparam int unsigned Levels = 5;
+
+  logic [31:0] generated;
+  logic [31:0] propagated;
+  (* keep *) logic [Levels:0][31:0] group_generate;
+  (* keep *) logic [Levels-1:0][31:0] group_propagate;
+
+  assign generated = sa_i & addend;
+  assign propagated = sa_i ^ addend;
+  assign group_generate[0] = {generated[31:1], generated[0] | (propagated[0] & subtract)};
+  assign group_propagate[0] = propagated;
+
+  for (genvar level = 0; level < Levels; level++) begin : g_level
+    localparam int unsigned Span = 1 << level;
+
+    for (genvar i = 0; i < 32; i++) begin : g_bit
+      if (i >= Span) begin : g_merge
+        assign group_generate[level+1][i] = group_generate[level][i]
+            | (group_propagate[level][i] & group_generate[level][i-Span]);
+      end else begin : g_pass
+        assign group_generate[level+1][i] = group_generate[level][i];
+      end
+
+      if (level + 1 < Levels && i >= Span) begin : g_span
+        assign group_propagate[level+1][i] = group_propagate[level][i]
+            & group_propagate[level][i-Span];
+      end else if (level + 1 < Levels) begin : g_low
+        assign group_propagate[level+1][i] = group_propagate[level][i];
+      end
+    end
+  end
+
+  assign total = propagated ^ {group_generate[Levels][30:0], subtract};
+  assign carry = group_generate[Levels][31];
+
+  // Derive the compares from the difference
   assign equal = sa_i == operand_b;
-  assign less = $signed(sa_i) < $signed(operand_b);
-  assign less_unsigned = sa_i < operand_b;
+  assign less = (sa_i[31] != operand_b[31]) ? sa_i[31] : total[31];
+  assign less_unsigned = !carry;
 
   // Select the result
   always_comb begin
@@ -70,8 +118,7 @@ module gj_scalar_alu
     pred_data = 1'b0;
     is_mul = 1'b0;
     unique case (opcode)
-      SopAdd, SopAddi: result = sa_i + operand_b;
-      SopSub: result = sa_i - operand_b;
+      SopAdd, SopAddi, SopSub: result = total;
       SopAnd, SopAndi: result = sa_i & operand_b;
       SopOr, SopOri: result = sa_i | operand_b;
       SopXor, SopXori: result = sa_i ^ operand_b;
@@ -223,6 +270,9 @@ module gj_scalar_alu
       mul_wb_data_q   <= mul_high_q ? product[63:32] : product[31:0];
     end
   end
+
+  assign mul_next_thread_o = mul_thread_q;
+  assign mul_next_idx_o = mul_dest_q;
 
   assign mul_wb_o = '{
           valid: mul_wb_valid_q,

@@ -23,6 +23,7 @@ module gj_scalar_ctl
     output logic    [            7:0] cr_rd_num_o,
     input  logic    [           31:0] cr_rdata_i,
     output gj_swb_t                   swb_o,
+    output logic    [            4:0] swb_next_idx_o,
     output gj_pwb_t                   pwb_o,
     output gj_ctl_t                   ctl_o
 );
@@ -195,6 +196,7 @@ module gj_scalar_ctl
   end
 
   assign swb_o = '{valid: reg_valid_q, thread: thread_q, idx: reg_idx_q, data: reg_data_q};
+  assign swb_next_idx_o = reg_idx;
   assign pwb_o = '{valid: pred_valid_q, thread: thread_q, idx: pred_idx_q, data: pred_data_q};
 
   // Present the outcome in EX2
