@@ -199,6 +199,8 @@ module gj_agu
         .a_i        (ex1_op_q.a[2:0]),
         .imm_i      ({ex1_op_q.b, ex1_op_q.c}),
         .pc_i       (ex1_op_q.pc),
+        .rd_opc_i   (op.opc),
+        .rd_imm_i   ({op.b, op.c}),
         .guard_i    (ex1_guard_i[Slot]),
         .areg_i     (ex1_areg),
         .mreg_i     (ex1_mreg),

@@ -15,6 +15,8 @@ module gj_agu_addr
     input  logic     [             2:0] a_i,
     input  logic     [             7:0] imm_i,
     input  logic     [      PcBits-1:0] pc_i,
+    input  logic     [             5:0] rd_opc_i,
+    input  logic     [             7:0] rd_imm_i,
     input  logic                        guard_i,
     input  logic     [            31:0] areg_i,
     input  logic     [            31:0] mreg_i,
@@ -46,62 +48,110 @@ module gj_agu_addr
   assign mode   = gj_amode_e'(imm_i[1:0]);
   assign imm8   = {{24{imm_i[7]}}, imm_i};
 
-  // Classify the operation
+  // Classify an operation
+  typedef struct packed {
+    logic       is_mem;
+    logic       is_post;
+    logic       store;
+    logic       vector;
+    logic [1:0] size;
+    logic       sign;
+    logic [1:0] scale;
+  } access_t;
+
+  function automatic access_t classify(gj_memop_e op);
+    access_t access;
+    access = '{is_mem: 1'b1, is_post: 1'b0, store: 1'b0, vector: 1'b0, size: 2'd2, sign: 1'b0,
+               scale: 2'd0};
+    unique case (op)
+      MemLdv, MemStv, MemLdvp, MemStvp: begin
+        access.vector = 1'b1;
+        access.size   = 2'd1;
+        access.scale  = 2'd1;
+      end
+      MemLdw, MemStw, MemLdwp, MemStwp: access.scale = 2'd2;
+      MemLdh, MemSth, MemLdhp, MemSthp: begin
+        access.size  = 2'd1;
+        access.sign  = 1'b1;
+        access.scale = 2'd1;
+      end
+      MemLdhu, MemLdhup: begin
+        access.size  = 2'd1;
+        access.scale = 2'd1;
+      end
+      MemLdb, MemStb, MemLdbp, MemStbp: begin
+        access.size = 2'd0;
+        access.sign = 1'b1;
+      end
+      MemLdbu, MemLdbup: access.size = 2'd0;
+      default: access.is_mem = 1'b0;
+    endcase
+    unique case (op)
+      MemStv, MemStvp, MemStw, MemSth, MemStb, MemStwp, MemSthp, MemStbp: access.store = 1'b1;
+      default: ;
+    endcase
+    unique case (op)
+      MemLdvp, MemStvp, MemLdwp, MemLdhp, MemLdhup, MemLdbp, MemLdbup, MemStwp, MemSthp, MemStbp:
+      access.is_post = 1'b1;
+      default: ;
+    endcase
+    access.sign = access.sign && !access.store;
+    return access;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The scale is applied in RD, and there only the offsets are formed
+  access_t    access;
+  access_t    rd_access;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       is_mem;
   logic       is_post;
   logic       store;
   logic       vector;
   logic [1:0] size;
   logic       sign;
-  logic [1:0] scale;
+
+  assign access  = classify(opcode);
+  assign is_mem  = access.is_mem;
+  assign is_post = access.is_post;
+  assign store   = access.store;
+  assign vector  = access.vector;
+  assign size    = access.size;
+  assign sign    = access.sign;
+
+  // Form the offsets of the first and last byte in RD
+  localparam int unsigned AddrBits = $clog2(Cfg.dmem_bytes);
+  localparam int unsigned VecBytes = Cfg.vec_bits / 8;
+
+  logic    [       31:0] rd_offset;
+  logic    [AddrBits-1:0] rd_span;
+  logic    [       31:0] offset_q;
+  logic    [AddrBits-1:0] last_offset_q;
+
+  assign rd_access = classify(gj_memop_e'(rd_opc_i));
+  assign rd_offset = rd_access.is_post ? 32'd0 : {{24{rd_imm_i[7]}}, rd_imm_i} << rd_access.scale;
 
   always_comb begin
-    is_mem  = 1'b1;
-    is_post = 1'b0;
-    store   = 1'b0;
-    vector  = 1'b0;
-    size    = 2'd2;
-    sign    = 1'b0;
-    scale   = 2'd0;
-    unique case (opcode)
-      MemLdv, MemStv, MemLdvp, MemStvp: begin
-        vector = 1'b1;
-        size   = 2'd1;
-        scale  = 2'd1;
-      end
-      MemLdw, MemStw, MemLdwp, MemStwp: scale = 2'd2;
-      MemLdh, MemSth, MemLdhp, MemSthp: begin
-        size  = 2'd1;
-        sign  = 1'b1;
-        scale = 2'd1;
-      end
-      MemLdhu, MemLdhup: begin
-        size  = 2'd1;
-        scale = 2'd1;
-      end
-      MemLdb, MemStb, MemLdbp, MemStbp: begin
-        size = 2'd0;
-        sign = 1'b1;
-      end
-      MemLdbu, MemLdbup: size = 2'd0;
-      default: is_mem = 1'b0;
-    endcase
-    unique case (opcode)
-      MemStv, MemStvp, MemStw, MemSth, MemStb, MemStwp, MemSthp, MemStbp: store = 1'b1;
-      default: ;
-    endcase
-    unique case (opcode)
-      MemLdvp, MemStvp, MemLdwp, MemLdhp, MemLdhup, MemLdbp, MemLdbup, MemStwp, MemSthp, MemStbp:
-      is_post = 1'b1;
-      default: ;
-    endcase
-    sign = sign && !store;
+    if (rd_access.vector) begin
+      rd_span = AddrBits'(VecBytes - 1);
+    end else begin
+      unique case (rd_access.size)
+        2'd0: rd_span = AddrBits'(0);
+        2'd1: rd_span = AddrBits'(1);
+        default: rd_span = AddrBits'(3);
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    offset_q      <= rd_offset;
+    last_offset_q <= rd_offset[AddrBits-1:0] + rd_span;
   end
 
   // Effective address
   logic [31:0] address;
 
-  assign address = is_post ? areg_i : areg_i + (imm8 << scale);
+  assign address = areg_i + offset_q;
 
   // Linear step
   logic [31:0] step;
@@ -163,6 +213,15 @@ module gj_agu_addr
     end
   end
 
+  // Add Rb for AADD, which arrives late from the scalar unit's bypass
+  logic [31:0] register_sum;
+
+  gj_agu_add u_register_add (
+      .a_i  (areg_i),
+      .b_i  (sb_i),
+      .sum_o(register_sum)
+  );
+
   // Register write of this slot
   logic        writes;
   logic [ 4:0] write_idx;
@@ -187,7 +246,7 @@ module gj_agu_addr
           write_data = sa_i;
         end
         MemAaddi: write_data = areg_i + imm8;
-        MemAadd:  write_data = areg_i + sb_i;
+        MemAadd:  write_data = register_sum;
         default:  writes = 1'b0;
       endcase
     end
@@ -264,14 +323,16 @@ module gj_agu_addr
   gj_agu_prot #(
       .Cfg(Cfg)
   ) u_prot (
-      .thread_i (thread_i),
-      .store_i  (store),
-      .vector_i (vector),
-      .size_i   (size),
-      .addr_i   (address[$clog2(Cfg.dmem_bytes)-1:0]),
-      .regions_i(regions_i),
-      .fault_o  (fault),
-      .cause_o  (cause)
+      .thread_i      (thread_i),
+      .store_i       (store),
+      .vector_i      (vector),
+      .size_i        (size),
+      .base_i        (areg_i[AddrBits-1:0]),
+      .first_offset_i(offset_q[AddrBits-1:0]),
+      .last_offset_i (last_offset_q),
+      .regions_i     (regions_i),
+      .fault_o       (fault),
+      .cause_o       (cause)
   );
 
   always_ff @(posedge clk_i) begin
@@ -289,6 +350,40 @@ module gj_agu_addr
   end
 
 `ifndef SYNTHESIS
+  // The check gives the fault of a plain range check on the address as formed
+  gj_region_t [NumRegions-1:0] plain_regions;
+  logic       [  AddrBits-1:0] plain_first;
+  logic       [  AddrBits-1:0] plain_last;
+  logic                        plain_first_ok;
+  logic                        plain_last_ok;
+  logic                        plain_misaligned;
+  logic                        plain_fault;
+  gj_fault_e                   plain_cause;
+
+  always_comb begin
+    plain_regions  = regions_i[thread_i];
+    plain_first    = address[AddrBits-1:0];
+    plain_last     = plain_first + (vector ? AddrBits'(VecBytes - 1) : (size == 2'd0) ? AddrBits'(0)
+                                    : (size == 2'd1) ? AddrBits'(1) : AddrBits'(3));
+    plain_misaligned = (vector || size == 2'd1) ? plain_first[0]
+                     : (size == 2'd0) ? 1'b0 : |plain_first[1:0];
+    plain_first_ok = 1'b0;
+    plain_last_ok  = 1'b0;
+    for (int r = 0; r < NumRegions; r++) begin
+      if (plain_regions[r].enable && (store ? plain_regions[r].write : plain_regions[r].read)) begin
+        if (32'(plain_first) >= plain_regions[r].base && 32'(plain_first) <= plain_regions[r].limit)
+          plain_first_ok = 1'b1;
+        if (32'(plain_last) >= plain_regions[r].base && 32'(plain_last) <= plain_regions[r].limit)
+          plain_last_ok = 1'b1;
+      end
+    end
+    plain_fault = plain_misaligned || !(plain_first_ok && plain_last_ok);
+    plain_cause = plain_misaligned ? FaultMisalign : plain_fault ? FaultData : FaultNone;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && is_mem |->
+                   fault == plain_fault && cause == plain_cause);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_o.valid |-> mreq_o.size != 2'd3);
   assert property (@(posedge clk_i) disable iff (!rst_ni) awb_valid_q |-> awb_idx_q < 5'd16);
 `endif

@@ -9,23 +9,27 @@ module gj_agu_prot
     input  logic                                              store_i,
     input  logic                                              vector_i,
     input  logic       [                 1:0]                 size_i,
-    input  logic       [$clog2(Cfg.dmem_bytes)-1:0]           addr_i,
+    input  logic       [$clog2(Cfg.dmem_bytes)-1:0]           base_i,
+    input  logic       [$clog2(Cfg.dmem_bytes)-1:0]           first_offset_i,
+    input  logic       [$clog2(Cfg.dmem_bytes)-1:0]           last_offset_i,
     input  gj_region_t [     Cfg.threads-1:0][NumRegions-1:0] regions_i,
     output logic                                              fault_o,
     output gj_fault_e                                         cause_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
-  localparam int unsigned VecBytes = Cfg.vec_bits / 8;
   localparam int unsigned AddrBits = $clog2(Cfg.dmem_bytes);
+  localparam int unsigned Wide = AddrBits + 2;
 
-  logic       [  AddrBits-1:0] first_byte;
-  logic       [  AddrBits-1:0] last_byte;
-  logic       [  AddrBits-1:0] span_minus_one;
-  logic                        misaligned;
-  logic                        first_ok;
-  logic                        last_ok;
+  // Carry bits of three rows, one place up and without the top one
+  function automatic logic [Wide-2:0] majority(logic [Wide-2:0] x, logic [Wide-2:0] y,
+                                               logic [Wide-2:0] z);
+    return (x & y) | (x & z) | (y & z);
+  endfunction
+
   gj_region_t [NumRegions-1:0] thread_regions;
+  logic       [           1:0] first_low;
+  logic                        misaligned;
 
   // Pick the thread's regions
   always_comb begin
@@ -37,46 +41,121 @@ module gj_agu_prot
     end
   end
 
-  // Size and alignment
+  // Alignment from the low bits of the first byte
+  assign first_low = base_i[1:0] + first_offset_i[1:0];
+
   always_comb begin
-    span_minus_one = '0;
     misaligned = 1'b0;
     if (vector_i) begin
-      span_minus_one = AddrBits'(VecBytes - 1);
-      misaligned = addr_i[0];
+      misaligned = first_low[0];
     end else begin
       unique case (size_i)
-        2'd0: span_minus_one = AddrBits'(0);
-        2'd1: begin
-          span_minus_one = AddrBits'(1);
-          misaligned = addr_i[0];
-        end
-        default: begin
-          span_minus_one = AddrBits'(3);
-          misaligned = |addr_i[1:0];
-        end
+        2'd0: misaligned = 1'b0;
+        2'd1: misaligned = first_low[0];
+        default: misaligned = |first_low[1:0];
       endcase
     end
   end
 
-  // First and last byte, modulo the memory size
-  assign first_byte = addr_i;
-  assign last_byte  = first_byte + span_minus_one;
+  // Compare the first and last byte, each the base plus an offset modulo the memory size,
+  // with the bounds of every region. Each compare adds base, offset and the negated bound in
+  // one row of full adders and needs only the carry of the sum that follows, so no address is
+  // formed first. The carry out of base plus offset tells whether the byte wrapped.
+  logic [1:0][AddrBits-1:0] offset;
+  logic [1:0]               wrapped;
+  logic [1:0]               byte_ok;
 
-  // Look the two bytes up in the enabled regions
-  always_comb begin
-    first_ok = 1'b0;
-    last_ok  = 1'b0;
-    for (int r = 0; r < NumRegions; r++) begin
-      if (thread_regions[r].enable && (store_i ? thread_regions[r].write : thread_regions[r].read)) begin
-        if (32'(first_byte) >= thread_regions[r].base && 32'(first_byte) <= thread_regions[r].limit) begin
-          first_ok = 1'b1;
-        end
-        if (32'(last_byte) >= thread_regions[r].base && 32'(last_byte) <= thread_regions[r].limit) begin
-          last_ok = 1'b1;
-        end
-      end
+  assign offset[0] = first_offset_i;
+  assign offset[1] = last_offset_i;
+
+  for (genvar b = 0; b < 2; b++) begin : g_byte
+    logic [      Wide-1:0] base_wide;
+    logic [      Wide-1:0] offset_wide;
+    logic [      Wide-1:0] base_inverse;
+    logic [      Wide-1:0] offset_inverse;
+    logic [NumRegions-1:0] above_base;
+    logic [NumRegions-1:0] below_limit;
+    logic [NumRegions-1:0] granted;
+
+    assign base_wide      = Wide'(base_i);
+    assign offset_wide    = Wide'(offset[b]);
+    assign base_inverse   = ~base_wide;
+    assign offset_inverse = ~offset_wide;
+
+    gj_agu_carry #(
+        .Width(AddrBits)
+    ) u_wrap (
+        .a_i    (base_i),
+        .b_i    (offset[b]),
+        .carry_i(1'b0),
+        .carry_o(wrapped[b])
+    );
+
+    for (genvar r = 0; r < NumRegions; r++) begin : g_region
+      logic [Wide-1:0] lower_bound;
+      logic [Wide-1:0] upper_bound;
+      logic [Wide-1:0] low_sum;
+      logic [Wide-1:0] low_carry;
+      logic [Wide-1:0] high_sum;
+      logic [Wide-1:0] high_carry;
+      logic [     1:0] low_top;
+      logic [     1:0] high_top;
+      logic            low_into_top;
+      logic            high_into_top;
+      logic            base_out;
+      logic            limit_out;
+
+      // Bounds above the memory never match a byte, or always do
+      assign base_out  = |thread_regions[r].base[31:AddrBits];
+      assign limit_out = |thread_regions[r].limit[31:AddrBits];
+
+      assign lower_bound = ~Wide'(thread_regions[r].base[AddrBits-1:0]);
+      assign upper_bound = Wide'(thread_regions[r].limit[AddrBits-1:0]);
+
+      // Add base, offset and minus the region base, plus one from the carry in
+      assign low_sum = base_wide ^ offset_wide ^ lower_bound;
+      assign low_carry = {
+        majority(base_wide[Wide-2:0], offset_wide[Wide-2:0], lower_bound[Wide-2:0]), 1'b0
+      };
+
+      // Add the region limit, minus the base and minus the offset, plus one from the free low
+      // carry bit and one from the carry in
+      assign high_sum = upper_bound ^ base_inverse ^ offset_inverse;
+      assign high_carry = {
+        majority(upper_bound[Wide-2:0], base_inverse[Wide-2:0], offset_inverse[Wide-2:0]), 1'b1
+      };
+
+      gj_agu_carry #(
+          .Width(AddrBits)
+      ) u_low (
+          .a_i    (low_sum[AddrBits-1:0]),
+          .b_i    (low_carry[AddrBits-1:0]),
+          .carry_i(1'b1),
+          .carry_o(low_into_top)
+      );
+
+      gj_agu_carry #(
+          .Width(AddrBits)
+      ) u_high (
+          .a_i    (high_sum[AddrBits-1:0]),
+          .b_i    (high_carry[AddrBits-1:0]),
+          .carry_i(1'b1),
+          .carry_o(high_into_top)
+      );
+
+      // Finish the two top bits of each difference
+      assign low_top = low_sum[Wide-1:AddrBits] + low_carry[Wide-1:AddrBits] + 2'(low_into_top);
+      assign high_top = high_sum[Wide-1:AddrBits] + high_carry[Wide-1:AddrBits]
+          + 2'(high_into_top);
+
+      // A wrapped byte lies one memory size below the sum, so its tests move by that much
+      assign above_base[r] = !base_out && !low_top[1] && (!wrapped[b] || low_top[0]);
+      assign below_limit[r] = limit_out || !high_top[1] || (wrapped[b] && high_top[0]);
+      assign granted[r] = thread_regions[r].enable
+          && (store_i ? thread_regions[r].write : thread_regions[r].read);
     end
+
+    assign byte_ok[b] = |(granted & above_base & below_limit);
   end
 
   // Misalignment comes first
@@ -84,7 +163,7 @@ module gj_agu_prot
     fault_o = 1'b1;
     cause_o = FaultMisalign;
     if (!misaligned) begin
-      fault_o = !(first_ok && last_ok);
+      fault_o = !(&byte_ok);
       cause_o = fault_o ? FaultData : FaultNone;
     end
   end
