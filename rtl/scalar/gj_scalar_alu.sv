@@ -68,42 +68,15 @@ module gj_scalar_alu
   assign subtract = !(opcode inside {SopAdd, SopAddi});
   assign addend = subtract ? ~operand_b : operand_b;
 
-  // Build the carries as a Kogge-Stone tree. The levels are kept, because synthesis otherwise
-  // folds the tree into a ripple chain wherever its own estimate shows time to spare.
-  localparam int unsigned Levels = 5;
-
-  logic [31:0] generated;
-  logic [31:0] propagated;
-  (* keep *) logic [Levels:0][31:0] group_generate;
-  (* keep *) logic [Levels-1:0][31:0] group_propagate;
-
-  assign generated = sa_i & addend;
-  assign propagated = sa_i ^ addend;
-  assign group_generate[0] = {generated[31:1], generated[0] | (propagated[0] & subtract)};
-  assign group_propagate[0] = propagated;
-
-  for (genvar level = 0; level < Levels; level++) begin : g_level
-    localparam int unsigned Span = 1 << level;
-
-    for (genvar i = 0; i < 32; i++) begin : g_bit
-      if (i >= Span) begin : g_merge
-        assign group_generate[level+1][i] = group_generate[level][i]
-            | (group_propagate[level][i] & group_generate[level][i-Span]);
-      end else begin : g_pass
-        assign group_generate[level+1][i] = group_generate[level][i];
-      end
-
-      if (level + 1 < Levels && i >= Span) begin : g_span
-        assign group_propagate[level+1][i] = group_propagate[level][i]
-            & group_propagate[level][i-Span];
-      end else if (level + 1 < Levels) begin : g_low
-        assign group_propagate[level+1][i] = group_propagate[level][i];
-      end
-    end
-  end
-
-  assign total = propagated ^ {group_generate[Levels][30:0], subtract};
-  assign carry = group_generate[Levels][31];
+  gj_scalar_add #(
+      .Width(32)
+  ) u_add (
+      .a_i    (sa_i),
+      .b_i    (addend),
+      .carry_i(subtract),
+      .sum_o  (total),
+      .carry_o(carry)
+  );
 
   // Derive the compares from the difference
   assign equal = sa_i == operand_b;
@@ -195,26 +168,13 @@ module gj_scalar_alu
   assign alu_wb_o = '{valid: alu_valid_q, thread: thread_q, idx: dest_q, data: result_q};
   assign pwb_o = '{valid: pred_valid_q, thread: thread_q, idx: dest_q[2:0], data: pred_data_q};
 
-  // Form byte partial products in EX1, signed in the top byte only. Bytes rather than
-  // halves keep the operand bypass and the products within one cycle.
-  logic signed [3:0][8:0] a_byte;
-  logic signed [3:0][8:0] b_byte;
-
-  for (genvar i = 0; i < 4; i++) begin : g_byte
-    if (i == 3) begin : g_top
-      assign a_byte[i] = {sa_i[31], sa_i[31:24]};
-      assign b_byte[i] = {sb_i[31], sb_i[31:24]};
-    end else begin : g_low
-      assign a_byte[i] = {1'b0, sa_i[8*i+:8]};
-      assign b_byte[i] = {1'b0, sb_i[8*i+:8]};
-    end
-  end
-
-  logic                           mul_valid_q;
-  logic                           mul_high_q;
-  logic        [ThreadBits-1:0]   mul_thread_q;
-  logic        [           4:0]   mul_dest_q;
-  logic signed [3:0][3:0][17:0]   pp_q;
+  // Hold the multiply's operands into EX2, which forms the whole product
+  logic                  mul_valid_q;
+  logic                  mul_high_q;
+  logic [ThreadBits-1:0] mul_thread_q;
+  logic [           4:0] mul_dest_q;
+  logic [          31:0] mul_a_q;
+  logic [          31:0] mul_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,25 +189,73 @@ module gj_scalar_alu
       mul_high_q   <= opcode == SopMulh;
       mul_thread_q <= thread_i;
       mul_dest_q   <= d_i;
-      for (int i = 0; i < 4; i++) begin
-        for (int j = 0; j < 4; j++) begin
-          pp_q[i][j] <= $signed(a_byte[i]) * $signed(b_byte[j]);
-        end
-      end
+      mul_a_q      <= sa_i;
+      mul_b_q      <= sb_i;
     end
   end
 
-  // Sum partial products in EX2
-  logic signed [63:0] product;
+  // Lay out the signed product as rows of bit products in the Baugh-Wooley form. A bit product
+  // with exactly one sign bit enters inverted, and one constant row adds 2^32 + 2^63 to make up
+  // for the inversions.
+  localparam int unsigned Rows = 33;
+
+  logic [Rows-1:0][63:0] product_rows;
+  logic [     1:0][63:0] product_pair;
+  logic [          63:0] product;
 
   always_comb begin
-    product = '0;
-    for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < 4; j++) begin
-        product += 64'($signed(pp_q[i][j])) <<< (8 * (i + j));
+    product_rows = '0;
+    for (int j = 0; j < 32; j++) begin
+      for (int i = 0; i < 32; i++) begin
+        product_rows[j][i+j] = (mul_a_q[i] & mul_b_q[j]) ^ ((i == 31) != (j == 31));
       end
     end
+    product_rows[Rows-1] = (64'd1 << 32) | (64'd1 << 63);
   end
+
+  // Reduce three rows to two at a time
+  always_comb begin
+    logic [Rows-1:0][63:0] rows;
+    logic [Rows-1:0][63:0] next_rows;
+    int count;
+    int next_count;
+    rows = product_rows;
+    count = Rows;
+    for (int level = 0; level < 10; level++) begin
+      next_rows = '0;
+      next_count = 0;
+      for (int r = 0; r < Rows; r += 3) begin
+        if (r + 2 < count) begin
+          next_rows[next_count] = rows[r] ^ rows[r+1] ^ rows[r+2];
+          next_rows[next_count+1] = ((rows[r] & rows[r+1]) | (rows[r] & rows[r+2])
+                                     | (rows[r+1] & rows[r+2])) << 1;
+          next_count = next_count + 2;
+        end else if (r < count) begin
+          next_rows[next_count] = rows[r];
+          if (r + 1 < count) next_rows[next_count+1] = rows[r+1];
+          next_count = next_count + count - r;
+        end
+      end
+      if (count > 2) begin
+        rows = next_rows;
+        count = next_count;
+      end
+    end
+    product_pair = {rows[1], rows[0]};
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The product has no carry out
+  gj_scalar_add #(
+      .Width(64)
+  ) u_product_add (
+      .a_i    (product_pair[0]),
+      .b_i    (product_pair[1]),
+      .carry_i(1'b0),
+      .sum_o  (product),
+      .carry_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Drop a multiply killed in EX2
   logic                  mul_wb_valid_q;
@@ -282,6 +290,10 @@ module gj_scalar_alu
       };
 
 `ifndef SYNTHESIS
+  // The carry-save product equals the plain product
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mul_valid_q |->
+                   product == 64'($signed(mul_a_q) * $signed(mul_b_q)));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(alu_valid_q && pred_valid_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) mul_wb_valid_q |-> $past(mul_valid_q));
 `endif
