@@ -53,15 +53,18 @@ predicate and is 0 for an empty slot or one whose thread was killed in RD.
 For the C slot the unit also reads the predicates named by ``a[2:0]`` and
 ``b[2:0]`` in the same way, for the predicate logic operations.
 
-The EX1 bypass of the V2 port and the four lanes is decided one cycle early.
-In RD the unit compares the operation's sources with ``v2_next_i`` and
-``lane_next_i``, which give the thread, register and valid bit that
-``v2_swb_i`` and ``lane_i`` will carry in the next cycle, and registers the
-match. In EX1 it then only selects the data of these ports, because they
-arrive from other units late in the cycle. ``lane_next_i`` must equal the
-next cycle's ``lane_i``. ``v2_next_i`` is taken before the commit decision,
-so it may name a write that the kill of its thread then drops, and assertions
-check both.
+The EX1 bypass is decided one cycle early. In RD the unit compares the
+operation's sources with the thread and register that every bypassed port
+will carry in the next cycle, and registers the match. For the V2 port and
+the lanes these come from ``v2_next_i`` and ``lane_next_i``. For the unit's
+own ports they are the destination of the operation in EX1 of S0, S1 and the
+C slot and that of the multiply in EX2. In EX1 the unit only selects the
+data, as an AND-OR of the ports whose match is set, qualified by the port's
+valid bit for its own ports. Two ports meet on one register only when one of
+them is killed, and that kill drops the reader too. ``lane_next_i`` must
+equal the next cycle's ``lane_i``. ``v2_next_i`` is taken before the commit
+decision, so it may name a write that the kill of its thread then drops, and
+assertions check both and the matches of the unit's own ports.
 
 The EX1 outputs are not gated by ``kill_i`` of the EX1 cycle. The operands of
 an operation that is killed in its EX1 cycle can carry the value of a killed
@@ -90,10 +93,9 @@ Write ports
    3            P    debug access                     as driven        none
    ============ ==== ================================ ================ =====================
 
-An operation whose guard is false uses no write port. The multiply forms four
-17 by 17 bit partial products in EX1 and adds them in EX2, so its port is
-valid in the cycle after EX2 and is already gated by the kill of its EX2
-cycle. A kill in that later cycle belongs to a younger bundle and leaves the
+An operation whose guard is false uses no write port. The multiply registers
+its operands in EX1 and forms the whole product in EX2, so its port is valid
+in the cycle after EX2 and is already gated by the kill of its EX2 cycle. A kill in that later cycle belongs to a younger bundle and leaves the
 multiply result alone.
 
 The debug ports (index 10 of the scalar file, 3 of the predicate file and 2
@@ -273,8 +275,10 @@ because the scheduler returns only the credits of bundles in RD and EX1.
 Protection check
 ~~~~~~~~~~~~~~~~
 
-The unit checks every load and store in EX1, from the address it has just
-formed, and registers the outcome. ``mfault_o[slot]`` is valid in the
+The unit checks every load and store in EX1 and registers the outcome. RD
+forms the offsets of the first and last byte from the operation, and EX1
+compares base plus offset with each region bound without forming the address
+first. ``mfault_o[slot]`` is valid in the
 request's EX2 cycle, so the control unit's commit decision starts from a
 register. A request with ``valid`` and ``exec`` set raises ``FaultMisalign``
 when a vector address is odd or a scalar address is not aligned to its size.
@@ -360,13 +364,15 @@ Limits of these tests:
   addresses seldom fall exactly on a region's edge, so ``agu_forms`` also
   loads and stores every size from four bytes below to two bytes above the
   base and the end of the first two regions of each thread. Three faults
-  planted in a copy of the check were each caught: the limit taken as
-  excluded and the base taken as excluded (``agu_forms``), and the write
-  permission ignored (``agu_random``).
+  planted in a copy of the earlier check were each caught: the limit taken
+  as excluded and the base taken as excluded (``agu_forms``), and the write
+  permission ignored (``agu_random``). The current check is compared in
+  every cycle with a plain range check by an assertion, and a fault planted
+  in a copy of it (the wrap ignored at the limit) failed ``agu_forms`` and
+  ``agu_random``.
 * The testbenches were run in the project's simulator only. A Verilator
   build of ``tb_scalar`` did not finish within 400 seconds and was stopped,
   so the tests have not run under Verilator and the line and branch coverage
   of these units is not measured yet.
-* Neither unit has been synthesized or timed. The EX1 paths of the
-  multiplier (bypass, then a 17 by 17 bit product) and of the circular mode
-  are the ones to watch at 400 MHz.
+* The timing of both units is recorded with their unit runs in
+  ``syn/units/README.rst``.
