@@ -265,8 +265,8 @@ module gj_scalar
     end
   end
 
-  // Only the V2 write and the lanes are valid a cycle ahead, the unit's own ports take their
-  // valid bit from the port itself in EX1
+  // Take the valid bit of the unit's own ports from the port in EX1, because only the V2 write
+  // and the lanes give it a cycle ahead
   logic [NumBypass-1:0] early_valid;
 
   always_comb begin
@@ -281,12 +281,12 @@ module gj_scalar
     logic   [          31:0] rd_sb;
     logic                    rd_pred;
     logic                    ex1_pred;
-    logic   [NumBypass-1:0] rd_match_sa;
-    logic   [NumBypass-1:0] rd_match_sb;
-    logic   [NumBypass-1:0] ex1_match_sa_q;
-    logic   [NumBypass-1:0] ex1_match_sb_q;
-    logic   [NumBypass-1:0] select_sa;
-    logic   [NumBypass-1:0] select_sb;
+    logic   [ NumBypass-1:0] rd_match_sa;
+    logic   [ NumBypass-1:0] rd_match_sb;
+    logic   [ NumBypass-1:0] ex1_match_sa_q;
+    logic   [ NumBypass-1:0] ex1_match_sb_q;
+    logic   [ NumBypass-1:0] select_sa;
+    logic   [ NumBypass-1:0] select_sb;
     logic   [          31:0] bypass_sa;
     logic   [          31:0] bypass_sb;
 
