@@ -57,10 +57,9 @@ module gj_agu_prot
     end
   end
 
-  // Compare the first and last byte, each the base plus an offset modulo the memory size,
-  // with the bounds of every region. Each compare adds base, offset and the negated bound in
-  // one row of full adders and needs only the carry of the sum that follows, so no address is
-  // formed first. The carry out of base plus offset tells whether the byte wrapped.
+  // Compare base plus offset with every region bound without forming the address. One row of
+  // full adders takes base, offset and the negated bound, and only the carry into the two top
+  // bits of their sum is built.
   logic [1:0][AddrBits-1:0] offset;
   logic [1:0]               wrapped;
   logic [1:0]               byte_ok;
@@ -77,11 +76,13 @@ module gj_agu_prot
     logic [NumRegions-1:0] below_limit;
     logic [NumRegions-1:0] granted;
 
+    // Widen base and offset by two bits
     assign base_wide      = Wide'(base_i);
     assign offset_wide    = Wide'(offset[b]);
     assign base_inverse   = ~base_wide;
     assign offset_inverse = ~offset_wide;
 
+    // Note whether the byte wraps at the end of the memory
     gj_agu_carry #(
         .Width(AddrBits)
     ) u_wrap (
