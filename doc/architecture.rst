@@ -50,7 +50,7 @@ one bundle a cycle, so a thread holds at most one bundle in each stage.
    RD     p+1   operand read from the register files
    EX1    p+2   bypass, guard, ALU, address generation, protection check, branch
                 resolution
-   EX2    p+3   commit point, bank arbitration, multiply stage 2
+   EX2    p+3   commit point, bank arbitration, multiply
    EX3    p+4   bank access, forwarded store data read, MAC accumulate
    EX4    p+5   bank read data, load merge and alignment, readout saturation
    ====== ===== ==================================================================
