@@ -235,10 +235,11 @@ Verification
 
 The unit testbench ``dv/unit/vector/tb_vector.sv`` connects the three units as
 the top does. It issues operations on V0, V1, V2, M0 and M1 and load-lane
-writes from a schedule that honors the declared latencies, and it compares
-every write port, its cycle, the M-slot operands in EX1, the sticky flags and
-``gold`` in the landing cycle of every Gold operation with a reference written
-from the instruction set. The reference steps the Gold state by the
+writes from a schedule that honors the declared latencies, and it gives the
+lane tags one cycle ahead on ``lane_next`` as the load-store unit does. It
+compares every write port, its cycle, the M-slot operands in EX1, the sticky
+flags and ``gold`` in the landing cycle of every Gold operation with a
+reference written from the instruction set. The reference steps the Gold state by the
 recurrences of the instruction set. Gold words come from
 py3gpp, through ``dv/unit/vector/gold_ref.py``, which the testbench runs at
 start-up and which writes its files into ``build/``. The directed parts cover
@@ -266,6 +267,6 @@ saturation, argmax ties, kill or guard) was never exercised.
 
 The testbench does not cover VSPLAT, VRMAX or VEXT in directed form, only in
 the random part, and it does not issue an operation in the same bundle as the
-producer of one of its sources. Of the three units only ``gj_vmac`` has a
-synthesis target of its own (``make -f syn/units/units.mk UNIT=vmac``). The
-other two are first timed by ``make synth`` on the whole block.
+producer of one of its sources. Each of the three units has a synthesis
+target of its own (``make -f syn/units/units.mk UNIT=vrf``, ``vmac`` or
+``valu``).
