@@ -200,10 +200,12 @@ thread's own last issue and the LSU's loss reports.
 * A destination is ready when the pending write to it lands strictly before
   the bundle's own write, and no load to it is unresolved or waiting on a
   replay.
-* A load sets its destination unresolved at issue. ``mloss`` in its EX2
+* A load sets its destination unresolved at issue. A loss in its EX2
   cycle turns it into waiting on a replay. Otherwise it resolves and counts
-  down normally. ``mland`` in the replay's grant cycle g sets the landing to
-  cycle g+3.
+  down normally. A replay granted in cycle g sets the landing to cycle g+3.
+  The LSU sends both reports (``mloss``, ``mland``) from registers a cycle
+  after the event, and the scoreboard applies each as of the cycle it
+  describes.
 
 The unresolved flag closes the case where a younger write to a load's
 destination issues before the load's bank outcome is known and the load
@@ -236,7 +238,8 @@ issues by cycle c + ``wait_bound`` + the number of threads.
 
 Replay credits: a thread holds 16 credits (8 replay entries and 8 holding
 entries). A bundle takes one per memory operation at issue and issues only if
-it holds enough. The LSU returns them through ``credit_ret``. When ``kill[t]``
+it holds enough. The LSU returns them through ``credit_ret``, those of a
+freed entry one cycle after it is freed. When ``kill[t]``
 is asserted, the scheduler returns the credits of the thread's bundles in RD
 and EX1 itself, because they never reach the LSU.
 

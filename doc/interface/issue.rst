@@ -23,8 +23,8 @@ Ports
    ``is_info_o``        out    ``gj_binfo_t [T]``               record of the IS bundle
    ``is_ready_o``       out    ``logic [T]``                    IS bundle valid with every operand ready, from registers only
    ``issue_i``          in     ``logic [T]``                    the IS bundle leaves IS this cycle (``take_o``)
-   ``mloss_i``          in     ``gj_mdest_t [2]``               new loads that lost in EX2, registered here
-   ``mland_i``          in     ``gj_mdest_t [4]``               replayed loads granted a lane this cycle
+   ``mloss_i``          in     ``gj_mdest_t [2]``               new loads that lost in the last cycle's EX2
+   ``mland_i``          in     ``gj_mdest_t [4]``               replayed loads granted a lane in the last cycle
    ==================== ====== ================================ ==========================================================
 
 .. table:: Ports of ``gj_sched``
@@ -40,7 +40,7 @@ Ports
    ``redirect_i``       in     ``gj_redirect_t [T]``            clears the control block, no issue in that cycle
    ``ctl_release_i``    in     ``logic [T]``                    clears the control block
    ``kill_i``           in     ``logic [T]``                    no issue in that cycle, refunds credits of RD and EX1
-   ``credit_ret_i``     in     ``logic [T][4]``                 credits returned by the LSU this cycle
+   ``credit_ret_i``     in     ``logic [T][4]``                 credits returned by the LSU this cycle (freed entries a cycle late)
    ``share_i``          in     ``logic [T][8]``                 minimum bundles per 256-cycle window
    ``wait_bound_i``     in     ``logic [T][8]``                 cycles of waiting before the thread goes to the top
    ``rd_op_o``          out    ``gj_op_t [8]``                  registered operations in RD on physical slots
@@ -141,9 +141,12 @@ cycle q of the check, the IS bundle is ready when every item below holds.
                                                     pending write is not a load issued in q-3 or later
    ================================================ ==================================================
 
-``mloss_i`` in a load's EX2 cycle (p+3) marks its destination as waiting for
-a replay from the next cycle on. ``mland_i`` in grant cycle g clears the mark
-and sets the landing to g+3, so a consumer can issue in g+1. Latency-honoring
+The LSU reports a loss and a landing from registers, one cycle after the
+event. ``mloss_i`` in p+4 reports a load that lost in its EX2 cycle (p+3).
+The destination counts as waiting for a replay from p+4 on, so the report
+already holds back the bundle checked in p+4. ``mland_i`` in g+1 reports a
+replay granted in cycle g. It clears the mark and counts as R = 2 in g+1, so
+the landing stays at g+3 and a consumer can issue in g+1. Latency-honoring
 code therefore never waits, and a consumer of a lost load issues exactly one
 cycle after its replay's grant. MFCR of GOLDX1 or GOLDX2 reads the Gold state
 in EX1 through the Gold generator's bypass, so it follows the rule for a source

@@ -18,12 +18,12 @@ Ports
    ``mreq_i[1:0]``       in     memory requests in EX2 by physical slot
    ``mreq_data_i[1:0]``  in     store data (vector: whole width, scalar: bits 31:0)
    ``kill_i[t]``         in     thread t's bundle in EX2 faulted, same cycle
-   ``mloss_o[1:0]``      out    new load that did not complete in EX2
-   ``mland_o[3:0]``      out    replayed load that claimed lane n in this cycle
+   ``mloss_o[1:0]``      out    new load that did not complete in the last cycle's EX2 (registered)
+   ``mland_o[3:0]``      out    replayed load that claimed lane n in the last cycle (registered)
    ``lane_o[3:0]``       out    lane write ports, valid three cycles after the grant
    ``lane_next_o[3:0]``  out    tags that ``lane_o`` will carry in the next cycle
    ``lane_data_o[3:0]``  out    lane data (scalar loads extended in bits 31:0)
-   ``credit_ret_o[t]``   out    credits returned to thread t in this cycle
+   ``credit_ret_o[t]``   out    credits returned to thread t in this cycle, see Credits
    ``replay_empty_o[t]`` out    thread t holds no entry (registered)
    ``dma_wr_*``          in/out DMA inbound line write, granted in the request cycle
    ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant, from the macros
@@ -70,6 +70,11 @@ take the entry in g+2 at the earliest, so its writes land after that read.
 Note that ``kill_i`` reaches only the write enable of the registered bank
 inputs, the entry allocation and the lane and loss reports. A killed new
 access still reads its banks in g+1.
+
+The loss and landing reports (``mloss_o``, ``mland_o``) are registered, so
+they reach the scoreboard in g+1 for a loss in EX2 or a lane claimed in g.
+The scoreboard applies a report in the cycle it arrives as if it had come a
+cycle earlier, and a consumer of a replayed load still issues in g+1.
 
 Bank arbitration
 ----------------
@@ -156,12 +161,16 @@ taken again in g+1 at the earliest, so its data still holds in g+1.
 Credits
 -------
 
-``credit_ret_o[t]`` counts, for the current cycle, every new access of
-thread t that leaves EX2 without an entry (completed, forwarded, killed or
-``exec`` low) and every entry of thread t that is freed. The count is formed
-for both values of ``kill_i[t]``, which selects one of them at the end. Because a thread
-holds as many credits as it has entries, a losing access always finds a free
-entry. An assertion checks this.
+``credit_ret_o[t]`` counts every new access of thread t that leaves EX2
+without an entry in the current cycle (completed, forwarded, killed or
+``exec`` low), and every entry of thread t that was freed in the cycle
+before. The freed entries are counted into a register, so the scheduler's
+credit count does not wait for the grants and lane claims of the cycle. An
+entry's credit therefore comes back one cycle after the entry is free, and
+the entry can be taken again before that. The count of the new accesses is
+formed for both values of ``kill_i[t]``, which selects one of them at the
+end. Because a thread never holds more credits than it has free entries, a
+losing access always finds a free entry. An assertion checks this.
 
 Replay bound
 ------------

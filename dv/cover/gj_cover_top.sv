@@ -132,6 +132,6 @@ bind gj_dsp gj_cover_top #(
     .ctl_i         (ctl),
     .redirect_i    (redirect),
     .mfault_i      (mfault),
-    .mloss_i       (mloss),
+    .mloss_i       (u_lsu.loss_now),
     .replay_empty_i(replay_empty)
 );

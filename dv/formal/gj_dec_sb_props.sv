@@ -23,7 +23,7 @@ module gj_dec_sb_props #(
 );
 
   localparam logic [2:0] LoadLat = 3'd4;
-  localparam logic [2:0] LossRemain = 3'd3;
+  localparam logic [2:0] LossRemain = 3'd2;
   localparam logic [2:0] ReadRemain = 3'd2;
   localparam logic [2:0] LateRemain = 3'd4;
   localparam logic [2:0] GrantRemain = 3'd2;
@@ -73,7 +73,9 @@ module gj_dec_sb_props #(
     logic [Trackers-1:0][Trackers-1:0] older_q;
 
     logic [Trackers-1:0]               lands;
-    logic [Trackers-1:0]               in_ex2;
+    logic [Trackers-1:0]               after_ex2;
+    logic [Trackers-1:0]               lost_now;
+    logic [Trackers-1:0][2:0]          remain_now;
     logic [Trackers-1:0]               src_bad;
     logic [Trackers-1:0]               late_bad;
     logic [Trackers-1:0]               dst_bad;
@@ -92,17 +94,22 @@ module gj_dec_sb_props #(
       assume property (@(posedge clk_i) !rst_ni || !dst_i[r] || !dst_load_i[r]);
     end
 
-    // Loss only in a load's EX2 cycle, landing only for a replaying load
-    assume property (@(posedge clk_i) !rst_ni || !loss_i[r] || |in_ex2);
+    // Loss reported only in the cycle after a load's EX2, landing only for a replaying load
+    assume property (@(posedge clk_i) !rst_ni || !loss_i[r] || |after_ex2);
     assume property (@(posedge clk_i) !rst_ni || !land_i[r] || (|(valid_q & lost_q) && !loss_i[r]));
 
     for (genvar k = 0; k < Trackers; k++) begin : g_track
       assign lands[k]    = valid_q[k] && !lost_q[k] && remain_q[k] == '0;
-      assign in_ex2[k]   = valid_q[k] && load_q[k] && !lost_q[k] && remain_q[k] == LossRemain;
-      assign src_bad[k]  = valid_q[k] && (lost_q[k] || remain_q[k] > ReadRemain);
-      assign late_bad[k] = valid_q[k] && (lost_q[k] || remain_q[k] > LateRemain);
-      assign dst_bad[k]  = valid_q[k] && (lost_q[k] || remain_q[k] > dst_lat_i[r] + 3'd1 ||
-                           (load_q[k] && remain_q[k] > ReadRemain));
+      assign after_ex2[k] = valid_q[k] && load_q[k] && !lost_q[k] && remain_q[k] == LossRemain;
+
+      // A report describes the cycle before it, so it applies at once
+      assign lost_now[k] = (lost_q[k] && !land_i[r]) || (loss_i[r] && after_ex2[k]);
+      assign remain_now[k] = land_i[r] && lost_q[k] ? GrantRemain : remain_q[k];
+
+      assign src_bad[k]  = valid_q[k] && (lost_now[k] || remain_now[k] > ReadRemain);
+      assign late_bad[k] = valid_q[k] && (lost_now[k] || remain_now[k] > LateRemain);
+      assign dst_bad[k]  = valid_q[k] && (lost_now[k] || remain_now[k] > dst_lat_i[r] + 3'd1 ||
+                           (load_q[k] && remain_now[k] > ReadRemain));
     end
 
     // Lowest free tracker takes a new write, a landing one included
@@ -130,10 +137,10 @@ module gj_dec_sb_props #(
           end else if (valid_q[k] && !lost_q[k]) begin
             remain_q[k] <= remain_q[k] - 3'd1;
           end
-          if (loss_i[r] && in_ex2[k]) lost_q[k] <= 1'b1;
+          if (loss_i[r] && after_ex2[k]) lost_q[k] <= 1'b1;
           if (land_i[r] && valid_q[k] && lost_q[k]) begin
             lost_q[k]   <= 1'b0;
-            remain_q[k] <= GrantRemain;
+            remain_q[k] <= GrantRemain - 3'd1;
           end
           older_q[k] <= older_q[k] & ~lands;
           if (alloc && free_slot[k]) begin

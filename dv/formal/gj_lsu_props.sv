@@ -112,6 +112,7 @@ module gj_lsu_check
 
   // Ghost books: credits, live entries, lines left, program order and waits
   logic [   Threads-1:0][CreditBits-1:0] free_q;
+  logic [   Threads-1:0][CreditBits-1:0] owed_q;
   logic [AllEntries-1:0]                 live_q;
   logic [AllEntries-1:0]                 open_q;
   logic [AllEntries-1:0]                 todo0_q;
@@ -121,11 +122,14 @@ module gj_lsu_check
 
   logic [   Threads-1:0][CreditBits-1:0] arrivals;
   logic [   Threads-1:0][CreditBits-1:0] held;
+  logic [   Threads-1:0][CreditBits-1:0] freed;
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       arrivals[t] = '0;
       held[t] = '0;
+      freed[t] = '0;
+      for (int i = 0; i < Entries; i++) freed[t] += CreditBits'(free_now_i[t*Entries+i]);
       for (int s = 0; s < 2; s++) begin
         if (mreq_i[s].valid && 32'(mreq_i[s].thread) == t) arrivals[t] += 1'b1;
       end
@@ -136,6 +140,7 @@ module gj_lsu_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < Threads; t++) free_q[t] <= CreditBits'(Entries);
+      owed_q   <= '0;
       live_q   <= '0;
       open_q   <= '0;
       todo0_q  <= '0;
@@ -146,6 +151,9 @@ module gj_lsu_check
       for (int t = 0; t < Threads; t++) begin
         free_q[t] <= free_q[t] - arrivals[t] + CreditBits'(credit_ret_i[t]);
       end
+
+      // Credits of freed entries are owed for one cycle
+      owed_q <= freed;
 
       // Retire lines, finished accesses and freed entries
       for (int e = 0; e < AllEntries; e++) begin
@@ -179,11 +187,14 @@ module gj_lsu_check
     end
   end
 
-  // Credits: free credits and held entries make up each thread's credits
+  // Credits: free credits, held entries and credits owed for entries freed in the last cycle
+  // make up each thread's credits
   logic [Threads-1:0] credit_ok;
 
   always_comb begin
-    for (int t = 0; t < Threads; t++) credit_ok[t] = free_q[t] + held[t] == CreditBits'(Entries);
+    for (int t = 0; t < Threads; t++) begin
+      credit_ok[t] = free_q[t] + held[t] + owed_q[t] == CreditBits'(Entries);
+    end
   end
 
   // Ownership: an entry is taken only when free and freed only once, after its lines
@@ -460,7 +471,8 @@ module gj_lsu_check
 `else
   for (genvar t = 0; t < Threads; t++) begin : g_credit
     credits: assert property (@(posedge clk_i) disable iff (!rst_ni) credit_ok[t])
-    else $error("thread %0d: %0d free credits and %0d entries", t, free_q[t], held[t]);
+    else $error("thread %0d: %0d free credits, %0d entries and %0d owed", t, free_q[t], held[t],
+                owed_q[t]);
   end
   alloc_once: assert property (@(posedge clk_i) disable iff (!rst_ni) |alloc_i |-> alloc_ok)
   else $error("an entry was taken while live");

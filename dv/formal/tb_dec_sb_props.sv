@@ -93,10 +93,7 @@ module tb_dec_sb_props;
         pending = $urandom_range(0, 3) != 0;
       end
 
-      // Let readiness settle on the new bundle before deciding
-      #1 issue = pending && u_props.ready && $urandom_range(0, 4) != 0;
-
-      // Lose loads in their EX2 cycle and land replays later
+      // Report losses of loads one cycle after EX2 and land replays later
       loss = '0;
       land = '0;
       for (int r = 0; r < LoadRegs; r++) begin
@@ -105,18 +102,21 @@ module tb_dec_sb_props;
       for (int r = 0; r < LoadRegs; r++) begin
         if (!land[r] && $urandom_range(0, 2) == 0) begin
           for (int k = 0; k < Trackers; k++) begin
-            if (tracker_in_ex2(r, k)) loss[r] = 1'b1;
+            if (tracker_after_ex2(r, k)) loss[r] = 1'b1;
           end
         end
       end
+
+      // Let readiness settle on the new bundle and the reports before deciding
+      #1 issue = pending && u_props.ready && $urandom_range(0, 4) != 0;
     end
   end
 
-  function automatic logic tracker_in_ex2(int r, int k);
+  function automatic logic tracker_after_ex2(int r, int k);
     unique case (r)
-      0: return u_props.g_reg[0].in_ex2[k];
-      1: return u_props.g_reg[1].in_ex2[k];
-      default: return u_props.g_reg[2].in_ex2[k];
+      0: return u_props.g_reg[0].after_ex2[k];
+      1: return u_props.g_reg[1].after_ex2[k];
+      default: return u_props.g_reg[2].after_ex2[k];
     endcase
   endfunction
 

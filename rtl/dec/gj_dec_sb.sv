@@ -32,6 +32,9 @@ module gj_dec_sb #(
   logic [SbRegs-1:0]      dst_ok;
 
   // Update entries
+  // The load-store unit reports a loss and a landing one cycle after the EX2 or grant cycle
+  // they describe. A report therefore counts as if it had arrived a cycle earlier: a landed
+  // register is one cycle nearer its landing, and the checks below see both reports at once.
   for (genvar r = 0; r < SbRegs; r++) begin : g_entry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -43,7 +46,7 @@ module gj_dec_sb #(
           remain_q[r] <= dst_lat_i[r] + 3'd1;
           load_q[r]   <= dst_load_i[r];
         end else if (land_i[r]) begin
-          remain_q[r] <= LandAfterGrant;
+          remain_q[r] <= LandAfterGrant - 3'd1;
         end else if (remain_q[r] != '0) begin
           remain_q[r] <= remain_q[r] - 3'd1;
         end
@@ -57,10 +60,14 @@ module gj_dec_sb #(
     end
 
     // Check operands of the IS bundle
-    assign src_ok[r] = !src_i[r] || (remain_q[r] <= ReadEx1 && !replay_q[r]);
-    assign late_ok[r] = !src_late_i[r] || (remain_q[r] <= ReadEx3 && !replay_q[r]);
-    assign dst_ok[r]  = !dst_i[r] ||
-        (remain_q[r] <= dst_lat_i[r] + 3'd1 && !replay_q[r] &&
+    // A landing report stands for a count of LandAfterGrant, which every read accepts and
+    // every write of latency 1 or more follows.
+    assign src_ok[r] = !src_i[r] || land_i[r] ||
+        (remain_q[r] <= ReadEx1 && !replay_q[r] && !loss_i[r]);
+    assign late_ok[r] = !src_late_i[r] || land_i[r] ||
+        (remain_q[r] <= ReadEx3 && !replay_q[r] && !loss_i[r]);
+    assign dst_ok[r] = !dst_i[r] || (land_i[r] && dst_lat_i[r] != '0) ||
+        (remain_q[r] <= dst_lat_i[r] + 3'd1 && !replay_q[r] && !loss_i[r] &&
          !(load_q[r] && remain_q[r] > LoadResolved));
   end
 
@@ -69,10 +76,10 @@ module gj_dec_sb #(
 `ifndef SYNTHESIS
   for (genvar r = 0; r < SbRegs; r++) begin : g_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        loss_i[r] |-> load_q[r] && remain_q[r] == LoadResolved + 3'd1 && !replay_q[r]);
+        loss_i[r] |-> load_q[r] && remain_q[r] == LoadResolved && !replay_q[r] && !land_i[r]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) land_i[r] |-> replay_q[r]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        issue_i && dst_i[r] |-> !replay_q[r] && !land_i[r]);
+        issue_i && dst_i[r] |-> (!replay_q[r] || land_i[r]) && !loss_i[r]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) remain_q[r] <= 3'd5);
   end
 `endif

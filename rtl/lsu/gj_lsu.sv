@@ -224,6 +224,7 @@ module gj_lsu
   logic   [NumBanks-1:0]                 pick_both_q;
   logic   [NumBanks-1:0]                 pick_fresh_q;
   logic   [NumBanks-1:0]                 pick_slot_q;
+  logic   [NumBanks-1:0]                 pick_store_q;
 
   // Entry that waits only for a lane, chosen the same way
   logic                                  hold_valid_q;
@@ -280,7 +281,7 @@ module gj_lsu
     for (int b = 0; b < NumBanks; b++) begin
       pick_live[b] = pick_valid_q[b] && !(pick_fresh_q[b] && killed_q[pick_slot_q[b]]);
       replay_bank[b] = pick_live[b] && !forced_bank[b];
-      pick_store[b] = store_q[pick_entry_q[b]];
+      pick_store[b] = pick_store_q[b];
     end
     for (int b = 0; b < NumBanks; b++) begin
       int up;
@@ -659,10 +660,11 @@ module gj_lsu
 
   // Lanes claimed this cycle
   lane_ctl_t [ReturnLanes-1:0] claim;
+  gj_mdest_t [ReturnLanes-1:0] land_now;
 
   always_comb begin
-    claim   = '0;
-    mland_o = '0;
+    claim    = '0;
+    land_now = '0;
     for (int l = 0; l < ReturnLanes; l++) begin
       for (int i = 0; i < Claimers; i++) begin
         entry_t e;
@@ -685,10 +687,10 @@ module gj_lsu
           claim[l].mask1 = entry_span[e].mask1;
           claim[l].from_entry = 1'b1;
           claim[l].entry = e;
-          mland_o[l].valid = 1'b1;
-          mland_o[l].thread = ThreadBits'(e / Entries);
-          mland_o[l].vector = vector_q[e];
-          mland_o[l].dest = dest_q[e];
+          land_now[l].valid = 1'b1;
+          land_now[l].thread = ThreadBits'(e / Entries);
+          land_now[l].vector = vector_q[e];
+          land_now[l].dest = dest_q[e];
         end
       end
       for (int s = 0; s < 2; s++) begin
@@ -714,12 +716,27 @@ module gj_lsu
   end
 
   // Loss reports
+  gj_mdest_t [1:0] loss_now;
+
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      mloss_o[s].valid  = new_req[s] && !mreq_i[s].store && !killed[s] && !new_lane_ok[s];
-      mloss_o[s].thread = new_thread[s];
-      mloss_o[s].vector = mreq_i[s].vector;
-      mloss_o[s].dest   = mreq_i[s].dest;
+      loss_now[s].valid  = new_req[s] && !mreq_i[s].store && !killed[s] && !new_lane_ok[s];
+      loss_now[s].thread = new_thread[s];
+      loss_now[s].vector = mreq_i[s].vector;
+      loss_now[s].dest   = mreq_i[s].dest;
+    end
+  end
+
+  // Report losses and landings from registers
+  // Both reach the scoreboard one cycle after the EX2 or grant that they describe, and the
+  // scoreboard counts that cycle in, so no load lands later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mloss_o <= '0;
+      mland_o <= '0;
+    end else begin
+      mloss_o <= loss_now;
+      mland_o <= land_now;
     end
   end
 
@@ -767,6 +784,7 @@ module gj_lsu
   logic   [NumBanks-1:0]                 pick_both_d;
   logic   [NumBanks-1:0]                 pick_fresh_d;
   logic   [NumBanks-1:0]                 pick_slot_d;
+  logic   [NumBanks-1:0]                 pick_store_d;
 
   always_comb begin
     ready_req = '0;
@@ -787,6 +805,7 @@ module gj_lsu
       pick_entry_d[b] = entry_of(ready_sel[b]);
       pick_line1_d[b] = !(|(ready_sel[b] & pend0_next & ready_line0_bank(b)));
       pick_both_d[b] = |(ready_sel[b] & pend0_next & pend1_next);
+      pick_store_d[b] = |(ready_sel[b] & store_q);
       pick_fresh_d[b] = 1'b0;
       pick_slot_d[b] = 1'b0;
       for (int k = 0; k < 2; k++) begin
@@ -803,6 +822,7 @@ module gj_lsu
             pick_entry_d[b] = alloc_entry[s];
             pick_line1_d[b] = !want0;
             pick_both_d[b] = fresh_pend0[s] && fresh_pend1[s];
+            pick_store_d[b] = mreq_i[s].store;
             pick_fresh_d[b] = 1'b1;
             pick_slot_d[b] = 1'(s);
           end
@@ -858,6 +878,7 @@ module gj_lsu
       pick_both_q <= '0;
       pick_fresh_q <= '0;
       pick_slot_q <= '0;
+      pick_store_q <= '0;
       hold_valid_q <= 1'b0;
       hold_hot_q <= '0;
       hold_entry_q <= '0;
@@ -872,6 +893,7 @@ module gj_lsu
       pick_both_q <= pick_both_d;
       pick_fresh_q <= pick_fresh_d;
       pick_slot_q <= pick_slot_d;
+      pick_store_q <= pick_store_d;
       hold_valid_q <= hold_valid_d;
       hold_hot_q <= hold_hot_d;
       hold_entry_q <= entry_of(hold_hot_d);
@@ -1071,15 +1093,27 @@ module gj_lsu
   );
 
   // Credits back to the scheduler
-  // Both counts are formed before the late kill, which only selects one of them.
+  // Entries freed in a cycle return their credits in the next one from a register, which keeps
+  // the grants and lane claims out of the scheduler's credit count. Both counts are formed
+  // before the late kill, which only selects one of them.
+  logic [Threads-1:0][3:0] freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      for (int t = 0; t < Threads; t++) begin
+        freed_q[t] <= 4'($countones(free_now[t*Entries+:Entries]));
+      end
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      logic [3:0] freed;
       logic [3:0] live_count;
       logic [3:0] killed_count;
-      freed = 4'($countones(free_now[t*Entries+:Entries]));
-      live_count = freed;
-      killed_count = freed;
+      live_count = freed_q[t];
+      killed_count = freed_q[t];
       for (int s = 0; s < 2; s++) begin
         if (mreq_i[s].valid && new_thread[s] == ThreadBits'(t)) begin
           killed_count = killed_count + 1'b1;
@@ -1208,6 +1242,12 @@ module gj_lsu
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       pick_valid_q[b] |-> $onehot(pick_hot_q[b]) && pick_hot_q[b][pick_entry_q[b]])
     else $error("bank %0d pick is not one entry", b);
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_store_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_live[b] |-> pick_store_q[b] == store_q[pick_entry_q[b]])
+    else $error("bank %0d pick carries the wrong store flag", b);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -11,10 +11,12 @@ set output_budget 0.3
 set hold_input 0.05
 
 # Aligned bundles, redirects and the share settings come straight from registers
-set early_ports [get_ports {bundle_i* redirect_i* share_i* wait_bound_i*}]
+# The load-store unit reports losses and landings from registers, a cycle after the event
+set early_ports [get_ports {bundle_i* redirect_i* share_i* wait_bound_i* mloss_i* mland_i*}]
 
-# Kill, release and run follow the commit decision, and the memory reports follow bank arbitration
-set late_ports [get_ports {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i*}]
+# Kill and release follow the commit decision. The credit return adds the new accesses that
+# finish in bank arbitration to a registered count, and the kill picks one of two sums.
+set late_ports [get_ports {kill_i* ctl_release_i* credit_ret_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports

@@ -348,7 +348,7 @@ module tb_lsu;
     end
   endtask
 
-  // Check what the design reported in the EX2 cycle
+  // Check what the design reported for the EX2 cycle
   task automatic check_ex2();
     for (int s = 0; s < 2; s++) begin
       if (mloss[s].valid) begin
@@ -518,13 +518,15 @@ module tb_lsu;
     end
     agents_request();
     #2;
-    check_ex2();
     check_writes();
     check_lanes();
     agents_cycle();
     for (int t = 0; t < Threads; t++) returned[t] = credit_ret[t];
     @(posedge clk);
     #1;
+
+    // Losses and landings of this cycle leave registers after the edge
+    check_ex2();
     agents_release();
 
     // Credits come back at the edge
@@ -1047,30 +1049,32 @@ module tb_lsu;
       mark_counts();
       drive(m0, m1, kill_m1 ? Threads'(2) : Threads'(1));
       ex2 = cycle;
-      expect_counts($sformatf("case %0d EX2", i), 0, m0_lives ? 0 : 1, 2, 0);
-      expect_counts($sformatf("case %0d EX2", i), 1, kill_m1 ? 1 : 0, 2, 0);
+
+      // Credits of entries come back the cycle after they are freed, here the two stores
+      expect_counts($sformatf("case %0d EX2", i), 0, m0_lives ? 1 : 2, 2, 0);
+      expect_counts($sformatf("case %0d EX2", i), 1, kill_m1 ? 2 : 1, 2, 0);
       if (m0_lives && !lost[0][m0_dest]) fail($sformatf("case %0d: live M0 load found a lane", i));
       if (!kill_m1 && !lost[1][m1_dest]) fail($sformatf("case %0d: live M1 load found a lane", i));
 
       // Check the cycle after EX2, when the held load claims its lane
       mark_counts();
       idle(1);
-      expect_counts($sformatf("case %0d EX2+1", i), 0, 2, m0_lives ? 1 : 0, 0);
-      expect_counts($sformatf("case %0d EX2+1", i), 1, 3, kill_m1 ? 0 : 1, 0);
+      expect_counts($sformatf("case %0d EX2+1", i), 0, 0, m0_lives ? 1 : 0, 0);
+      expect_counts($sformatf("case %0d EX2+1", i), 1, 0, kill_m1 ? 0 : 1, 0);
       if (!kill_m1 && land_cycle[1][m1_dest] != ex2 + 1)
         fail($sformatf("case %0d: held M1 load did not land in cycle %0d", i, ex2 + 1));
 
       // Check the drain of the load entries
       mark_counts();
       idle(1);
-      expect_counts($sformatf("case %0d EX2+2", i), 0, m0_lives ? 1 : 0, 0, 0);
-      expect_counts($sformatf("case %0d EX2+2", i), 1, kill_m1 ? 0 : 1, 0, 0);
+      expect_counts($sformatf("case %0d EX2+2", i), 0, 2, 0, 0);
+      expect_counts($sformatf("case %0d EX2+2", i), 1, 3, 0, 0);
 
       // Check the lane returns three cycles after each grant
       mark_counts();
       idle(1);
-      expect_counts($sformatf("case %0d EX2+3", i), 0, 0, 0, 2);
-      expect_counts($sformatf("case %0d EX2+3", i), 1, 0, 0, 2);
+      expect_counts($sformatf("case %0d EX2+3", i), 0, m0_lives ? 1 : 0, 0, 2);
+      expect_counts($sformatf("case %0d EX2+3", i), 1, kill_m1 ? 0 : 1, 0, 2);
       mark_counts();
       idle(1);
       expect_counts($sformatf("case %0d EX2+4", i), 0, 0, 0, m0_lives ? 1 : 0);

@@ -90,6 +90,8 @@ module tb_issue_core
   logic           [    Threads-1:0]               kill;
   gj_mdest_t      [            1:0]               mloss;
   gj_mdest_t      [ReturnLanes-1:0]               mland;
+  gj_mdest_t      [            1:0]               mloss_report;
+  gj_mdest_t      [ReturnLanes-1:0]               mland_report;
   logic           [    Threads-1:0]               run;
   logic           [    Threads-1:0]               ctl_release;
   logic           [    Threads-1:0][         3:0] credit_ret;
@@ -113,8 +115,8 @@ module tb_issue_core
       .bundle_ready_o(bundle_ready),
       .redirect_i    (redirect),
       .kill_i        (kill),
-      .mloss_i       (mloss),
-      .mland_i       (mland),
+      .mloss_i       (mloss_report),
+      .mland_i       (mland_report),
       .run_i         (run),
       .ctl_release_i (ctl_release),
       .credit_ret_i  (credit_ret),
@@ -365,6 +367,10 @@ module tb_issue_core
       kill[t] = 1'b0;
       ctl_release[t] = 1'b0;
     end
+
+    // Report last cycle's losses and landings, as the load-store unit does from its registers
+    mloss_report = mloss;
+    mland_report = mland;
     mloss = '0;
     mland = '0;
 
@@ -822,6 +828,8 @@ module tb_issue_core
     kill = '0;
     mloss = '0;
     mland = '0;
+    mloss_report = '0;
+    mland_report = '0;
     run = '0;
     ctl_release = '0;
     credit_ret = '0;
