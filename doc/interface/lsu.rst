@@ -108,9 +108,11 @@ them. This keeps ``kill_i`` and the ordering checks out of the arbitration
 path. The cost is an unused bank cycle, which the other requesters of that
 bank see as a loss.
 
-The host's starvation bound is taken from the host line of the previous
-cycle, which the host holds while it loses, so that the late host request
-does not reach the thread grants.
+Every starvation bound is taken from the requester's lost count and its line
+of the previous cycle. A requester that loses holds its request and line
+until it is granted, and an assertion checks this, so the forced bank is the
+one the requester asks for. The DMA and host requests therefore reach only
+their own grants, not the thread grants and the picks.
 
 Return lanes
 ------------

@@ -290,9 +290,9 @@ module gj_lsu
       down = (b + NumBanks - 1) % NumBanks;
       if (pick_line1_q[b]) begin
         mate_gnt[b] = replay_bank[down] && !pick_line1_q[down]
-                      && pick_entry_q[down] == pick_entry_q[b];
+                      && |(pick_hot_q[down] & pick_hot_q[b]);
       end else begin
-        mate_gnt[b] = replay_bank[up] && pick_line1_q[up] && pick_entry_q[up] == pick_entry_q[b];
+        mate_gnt[b] = replay_bank[up] && pick_line1_q[up] && |(pick_hot_q[up] & pick_hot_q[b]);
       end
       complete[b] = replay_bank[b] && (!pick_both_q[b] || mate_gnt[b]);
       lead[b] = !pick_line1_q[b] || !pick_both_q[b];
@@ -303,6 +303,7 @@ module gj_lsu
   // Lanes go to replayed loads first, oldest first
   logic   [Claimers-1:0]                claim_req;
   entry_t [Claimers-1:0]                claim_entry;
+  logic   [Claimers-1:0][AllEntries-1:0] claim_hot;
   logic   [Claimers-1:0][Claimers-1:0]  claim_older;
   logic   [Claimers-1:0][ LaneBits:0]   claim_rank;
   logic   [Claimers-1:0]                claim_ok;
@@ -312,14 +313,23 @@ module gj_lsu
     for (int b = 0; b < NumBanks; b++) begin
       claim_req[b] = lead[b] && complete[b] && !pick_store[b];
       claim_entry[b] = pick_entry_q[b];
+      claim_hot[b] = pick_hot_q[b];
     end
     claim_req[NumBanks] = hold_live;
     claim_entry[NumBanks] = hold_entry_q;
+    claim_hot[NumBanks] = hold_hot_q;
+
+    // Read the age bits through the one-hot picks
+    // The encoded entry numbers also drive the bank data selects, and their buffer trees made
+    // them arrive late at the lane ranks.
     for (int i = 0; i < Claimers; i++) begin
       logic [AllEntries-1:0] row;
-      row = older_q[claim_entry[i]];
+      row = '0;
+      for (int e = 0; e < AllEntries; e++) begin
+        if (claim_hot[i][e]) row = row | older_q[e];
+      end
       for (int j = 0; j < Claimers; j++) begin
-        claim_older[i][j] = j != i && row[claim_entry[j]];
+        claim_older[i][j] = j != i && |(row & claim_hot[j]);
       end
     end
     for (int i = 0; i < Claimers; i++) begin

@@ -51,21 +51,24 @@ module gj_lsu_agents
   assign host_bank = host_req_i.line[BankBits-1:0];
 
   // Starving DMA streams and host go first
-  // The host's force comes from its line of the last cycle, because a losing requester holds
-  // its request and the late host port must not reach the thread grants.
+  // Every force comes from the requester's lost count and its line of the last cycle. A losing
+  // requester holds its request and line until granted (asserted below), so these equal the
+  // current ones, and the request ports do not reach the thread grants and picks.
+  bank_t wr_held_bank_q;
+  bank_t rd_held_bank_q;
   bank_t host_held_bank_q;
 
-  assign force_wr = dma_wr_req_i.valid && dma_wr_lost_q >= 4'(DmaBound);
-  assign force_rd = dma_rd_req_i.valid && dma_rd_lost_q >= 4'(DmaBound)
-                    && !(force_wr && wr_bank == rd_bank);
+  assign force_wr = dma_wr_lost_q >= 4'(DmaBound);
+  assign force_rd = dma_rd_lost_q >= 4'(DmaBound)
+                    && !(force_wr && wr_held_bank_q == rd_held_bank_q);
   assign force_host = host_lost_q >= 4'(HostBound)
-                      && !(force_wr && wr_bank == host_held_bank_q)
-                      && !(force_rd && rd_bank == host_held_bank_q);
+                      && !(force_wr && wr_held_bank_q == host_held_bank_q)
+                      && !(force_rd && rd_held_bank_q == host_held_bank_q);
 
   always_comb begin
     forced_bank = '0;
-    if (force_wr) forced_bank[wr_bank] = 1'b1;
-    if (force_rd) forced_bank[rd_bank] = 1'b1;
+    if (force_wr) forced_bank[wr_held_bank_q] = 1'b1;
+    if (force_rd) forced_bank[rd_held_bank_q] = 1'b1;
     if (force_host) forced_bank[host_held_bank_q] = 1'b1;
   end
 
@@ -116,6 +119,8 @@ module gj_lsu_agents
   end
 
   always_ff @(posedge clk_i) begin
+    wr_held_bank_q <= wr_bank;
+    rd_held_bank_q <= rd_bank;
     host_held_bank_q <= host_bank;
     if (rd_gnt) dma_rd_bank_q <= rd_bank;
     if (host_gnt) host_rd_bank_q <= host_bank;
