@@ -944,7 +944,8 @@ The scoreboard model keeps every write in flight in a tracker of its own
 with its landing cycle, where the RTL keeps only the latest write per
 register. A write of latency L issued in cycle p lands at the end of cycle
 ``p + 2 + L``. A load lost in its EX2 cycle lands three cycles after its
-replay grant (``mland``).
+replay grant. Both reports arrive a cycle after their event, and the model
+applies each in the cycle it arrives as of the cycle before.
 
 Assumptions
 ~~~~~~~~~~~
@@ -966,8 +967,8 @@ The assumptions are the interface rules of each module and nothing else.
   Interrupts, faults and the replay-empty flags are free.
 * ``gj_dec_sb``: only a ready bundle issues, latencies are 1 to 4 with loads
   at 4, loads target the first register and late reads the second, a loss
-  comes only in a load's EX2 cycle and a landing report only for a load
-  waiting on a replay.
+  report comes only in the cycle after a load's EX2 cycle and a landing
+  report only for a load waiting on a replay.
 * ``gj_dma``: register writes and MTCR reach channels 0 and 1 only, every
   CTRL write sets MAX_LEN to 0, so every burst is one beat, R beats carry
   RLAST, and R and B responses come only for an ID with a burst
@@ -1031,9 +1032,10 @@ assumes a group whose proof assumes that task's own group.
    ========= ==================================================================
    Task      Property
    ========= ==================================================================
-   books     for every thread, free credits and held entries add up to the
-             thread's credits (2 here, 16 at full size), with the free
-             credits counted from the requests and ``credit_ret_o``
+   books     for every thread, free credits, held entries and the entries
+             freed in the last cycle add up to the thread's credits (2 here,
+             16 at full size), with the free credits counted from the
+             requests and ``credit_ret_o``
    books     an entry is taken only while free and only from its own
              thread's entries, and two entries taken in one cycle differ
    books     an entry is freed only while live, after its last line, and a
