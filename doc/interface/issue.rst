@@ -21,7 +21,7 @@ Ports
    ``kill_i``           in     ``logic [T]``                    not used, a killed write simply lets its entry count out
    ``is_ops_o``         out    ``gj_op_t [T][8]``               decoded IS bundle on its encoded slots
    ``is_info_o``        out    ``gj_binfo_t [T]``               record of the IS bundle
-   ``is_ready_o``       out    ``logic [T]``                    IS bundle valid with every operand ready, from registers only
+   ``is_ready_o``       out    ``logic [T]``                    IS bundle valid with every operand ready, from registers and the LSU's reports
    ``issue_i``          in     ``logic [T]``                    the IS bundle leaves IS this cycle (``take_o``)
    ``mloss_i``          in     ``gj_mdest_t [2]``               new loads that lost in the last cycle's EX2
    ``mland_i``          in     ``gj_mdest_t [4]``               replayed loads granted a lane in the last cycle
