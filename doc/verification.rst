@@ -1115,6 +1115,15 @@ A later run of ``make lint test elab formal mutants`` on a machine with a
 load average of about 25 to 45 proved all 30 tasks of ``make formal`` in
 548 seconds.
 
+After the registered credit return, the registered loss and landing
+reports, the one-hot age reads of the lane ranks and the forced agent banks
+from the last cycle's lines, every ``lsu`` task was run again through
+``dv/formal/run.sh --one`` and passed: books in 1,823 seconds (under a load
+average above 100), order in 201, progress in 356, waits in 138 and cover in
+64. The ``dec_sb`` tasks with the registered reports passed too, regs2 in
+3,257 seconds and regs2_cover in 142, both under a load average near 100.
+``make formal`` as a whole was not run.
+
 .. table:: ``lsu`` tasks in ``make formal``
 
    ========= ====== ========
