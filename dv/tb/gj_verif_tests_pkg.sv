@@ -311,6 +311,7 @@ package gj_verif_tests_pkg;
     int unsigned            threads = env.cfg.threads;
     gj_dma_job              job = new(env.cfg, channel, outbound, 4, 1'b1, seed % threads);
     gj_dma_job              other;
+    bit                     other_outbound;
     logic            [39:0] error_word;
     logic            [31:0] status;
     longint unsigned        error_cycles[$];
@@ -330,7 +331,10 @@ package gj_verif_tests_pkg;
     error_word = job.sys_addr(error_row, (error_burst * BurstBeats + error_beat) * job.bus);
     dma_job_prepare(env, job, seed);
     if (beside) begin
-      other = new(env.cfg, (channel + 3) % DmaChannels, !outbound, 8, 1'b0, 0);
+      // Pass the other direction through a variable, because Verilator 5.052 hands a
+      // constructor the unmasked complement of a bit, and CTRL was then built as 0x3fc
+      other_outbound = !outbound;
+      other = new(env.cfg, (channel + 3) % DmaChannels, other_outbound, 8, 1'b0, 0);
       dma_job_prepare(env, other, seed + 7);
     end
 
@@ -391,6 +395,7 @@ package gj_verif_tests_pkg;
                              other_what));
       end
       dma_job_memory(env, other, other.bursts(), 1'b0, 0, other_what);
+      dma_job_registers(env, other, other_what);
       dma_job_event(env, other, other_what);
       check_in_flight(env, probe, what);
     end
