@@ -30,6 +30,16 @@ module gj_axi_host_bfm
   std::semaphore write_lock = new(1);
   std::semaphore read_lock = new(1);
 
+  // Burst of the write in progress, set once the write lock is held. Verilator 5.052 turns the
+  // locals that the AW and W branches of write() read into members of the calling object, so
+  // two callers waiting on the lock overwrote the burst still on the bus.
+  logic [HostIdBits-1:0] write_id;
+  addr_t                 write_addr;
+  logic [1:0]            write_burst;
+  logic [2:0]            write_size;
+  data_t                 write_data[$];
+  strb_t                 write_strb[$];
+
   initial req_o = '0;
 
   // Drop every transfer, for a reset in mid-traffic once the caller has killed its tasks
@@ -46,24 +56,28 @@ module gj_axi_host_bfm
   // Drive one write burst and return its response
   task automatic write(input addr_t addr, input logic [1:0] burst, input logic [2:0] size,
                        input data_t data[$], input strb_t strb[$], output logic [1:0] resp);
-    logic        [HostIdBits-1:0] id;
-    int unsigned                  waited;
+    int unsigned waited;
     write_lock.get();
-    id = HostIdBits'($urandom);
+    write_id    = HostIdBits'($urandom);
+    write_addr  = addr;
+    write_burst = burst;
+    write_size  = size;
+    write_data  = data;
+    write_strb  = strb;
     fork
       begin
         idle_random();
-        req_o.aw.id    <= id;
-        req_o.aw.addr  <= addr;
-        req_o.aw.len   <= 8'(data.size() - 1);
-        req_o.aw.size  <= size;
-        req_o.aw.burst <= burst;
+        req_o.aw.id    <= write_id;
+        req_o.aw.addr  <= write_addr;
+        req_o.aw.len   <= 8'(write_data.size() - 1);
+        req_o.aw.size  <= write_size;
+        req_o.aw.burst <= write_burst;
         req_o.aw_valid <= 1'b1;
         do @(posedge clk_i); while (!rsp_i.aw_ready);
         req_o.aw_valid <= 1'b0;
       end
       begin
-        for (int i = 0; i < data.size(); i++) begin
+        for (int i = 0; i < write_data.size(); i++) begin
           int unsigned gap = 0;
 
           // Drop WVALID only for a real gap, because Verilator 5.052 commits the two writes of
@@ -73,9 +87,9 @@ module gj_axi_host_bfm
             req_o.w_valid <= 1'b0;
             repeat (gap) @(posedge clk_i);
           end
-          req_o.w.data  <= data[i];
-          req_o.w.strb  <= strb[i];
-          req_o.w.last  <= (i == data.size() - 1);
+          req_o.w.data  <= write_data[i];
+          req_o.w.strb  <= write_strb[i];
+          req_o.w.last  <= (i == write_data.size() - 1);
           req_o.w_valid <= 1'b1;
           do @(posedge clk_i); while (!rsp_i.w_ready);
         end
@@ -94,9 +108,9 @@ module gj_axi_host_bfm
       end
     end
     req_o.b_ready <= 1'b0;
-    if (rsp_i.b.id != id) begin
+    if (rsp_i.b.id != write_id) begin
       protocol_errors++;
-      $error("axi_host: BID %0d, expected %0d", rsp_i.b.id, id);
+      $error("axi_host: BID %0d, expected %0d", rsp_i.b.id, write_id);
     end
     resp = rsp_i.b.resp;
     write_lock.put();
