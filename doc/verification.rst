@@ -697,8 +697,8 @@ runs them.
    (``kern_replay``)
    Replay wait, longest    5 cycles                       12                met
    Replay wait, short bin  1,079 of 1,086 (99.36%)        99% within 3      met
-   DMA busy, inbound       100.0% over 3,585 cycles       90%               met
-   DMA busy, outbound      99.7% over 3,594 cycles        90%               met
+   DMA busy, inbound       100.0% over 3,582 cycles       90%               met
+   DMA busy, outbound      99.6% over 3,597 cycles        90%               met
    ======================= ============================== ================= ======
 
 .. table:: Operations per cycle of each kernel alone, measured by ``make test`` (``kern_smt``)
@@ -944,7 +944,8 @@ The scoreboard model keeps every write in flight in a tracker of its own
 with its landing cycle, where the RTL keeps only the latest write per
 register. A write of latency L issued in cycle p lands at the end of cycle
 ``p + 2 + L``. A load lost in its EX2 cycle lands three cycles after its
-replay grant (``mland``).
+replay grant. Both reports arrive a cycle after their event, and the model
+applies each in the cycle it arrives as of the cycle before.
 
 Assumptions
 ~~~~~~~~~~~
@@ -966,8 +967,8 @@ The assumptions are the interface rules of each module and nothing else.
   Interrupts, faults and the replay-empty flags are free.
 * ``gj_dec_sb``: only a ready bundle issues, latencies are 1 to 4 with loads
   at 4, loads target the first register and late reads the second, a loss
-  comes only in a load's EX2 cycle and a landing report only for a load
-  waiting on a replay.
+  report comes only in the cycle after a load's EX2 cycle and a landing
+  report only for a load waiting on a replay.
 * ``gj_dma``: register writes and MTCR reach channels 0 and 1 only, every
   CTRL write sets MAX_LEN to 0, so every burst is one beat, R beats carry
   RLAST, and R and B responses come only for an ID with a burst
@@ -1031,9 +1032,10 @@ assumes a group whose proof assumes that task's own group.
    ========= ==================================================================
    Task      Property
    ========= ==================================================================
-   books     for every thread, free credits and held entries add up to the
-             thread's credits (2 here, 16 at full size), with the free
-             credits counted from the requests and ``credit_ret_o``
+   books     for every thread, free credits, held entries and the entries
+             freed in the last cycle add up to the thread's credits (2 here,
+             16 at full size), with the free credits counted from the
+             requests and ``credit_ret_o``
    books     an entry is taken only while free and only from its own
              thread's entries, and two entries taken in one cycle differ
    books     an entry is freed only while live, after its last line, and a
@@ -1112,6 +1114,15 @@ measured, and the progress and waits tasks alone are likely to exceed it.
 A later run of ``make lint test elab formal mutants`` on a machine with a
 load average of about 25 to 45 proved all 30 tasks of ``make formal`` in
 548 seconds.
+
+After the registered credit return, the registered loss and landing
+reports, the one-hot age reads of the lane ranks and the forced agent banks
+from the last cycle's lines, every ``lsu`` task was run again through
+``dv/formal/run.sh --one`` and passed: books in 1,823 seconds (under a load
+average above 100), order in 201, progress in 356, waits in 138 and cover in
+64. The ``dec_sb`` tasks with the registered reports passed too, regs2 in
+3,257 seconds and regs2_cover in 142, both under a load average near 100.
+``make formal`` as a whole was not run.
 
 .. table:: ``lsu`` tasks in ``make formal``
 
@@ -1260,6 +1271,38 @@ less for the whole run, inside the 2 minutes that the DMA may add. This is
 an estimate from process times. ``make formal`` as a whole was not run
 again, because no other job changed and the loaded machine would not have
 given a figure for an idle one.
+
+The DMA's offer reload and registered outbound request, and the control
+unit's registered beat count and split cycle counter, changed both jobs
+again. Their tasks were then run through ``dv/formal/run.sh --one``, two or
+three at a time, while the machine carried a load average of 70 to 135.
+Every task passed. Two ran past the limit of 1,800 seconds in their first
+run (``dma`` read_places, ``ctrl`` large) and passed when run again with a
+limit of 4,800 seconds, so under that load the default limit of ``make
+formal`` would have failed them. ``make formal`` as a whole was not run.
+
+.. table:: DMA and control unit tasks after the timing changes
+
+   ============================= ====== ============== ================
+   Task                          Result Wall clock (s) Process time (s)
+   ============================= ====== ============== ================
+   ``dma`` walker                PASS   165            10
+   ``dma`` writes                PASS   209            14
+   ``dma`` slots                 PASS   173            10
+   ``dma`` read_books            PASS   690            48
+   ``dma`` read_links_low        PASS   762            67
+   ``dma`` read_links_high       PASS   664            67
+   ``dma`` read_places           PASS   1,215          213
+   ``dma`` limits                PASS   513            17
+   ``dma`` channels              PASS   554            24
+   ``dma`` cover                 PASS   763            49
+   ``ctrl`` small                PASS   889            73
+   ``ctrl`` small_cover          PASS   258            17
+   ``ctrl`` large                PASS   1,964          181
+   ============================= ====== ============== ================
+
+The process time of ``read_places`` grew from 82 to 213 seconds, and the
+cause was not looked into.
 
 Read error stop
 ~~~~~~~~~~~~~~~

@@ -87,6 +87,33 @@ therefore gates only the register write enables. The register write takes its
 data with the same early selects, and a latency-1 V2 write has the lowest
 priority, so a killed one never replaces a committed write of the same cycle.
 
+The EX1 bypass is decided one cycle early. In RD every read port compares its
+thread and register with the writes that the eight ports will carry in the
+next cycle and registers one select bit per port. In EX1 the port then only
+selects, as an AND-OR, either its registered read or the data of the selected
+write port. Only one port can match a live reader, because two writes of one
+register meet only when the kill of their thread drops one of them, and that
+kill drops the reader too. The writes of the next cycle come from registers in
+their units:
+
+.. table:: Writes of the next cycle
+
+   ================= ================================== ============================================
+   Write port        Announced on                       Valid bit one cycle ahead
+   ================= ================================== ============================================
+   ``mac_wb[s]``     ``mac_wb_next[s]`` (``gj_vmac``)   a VRD of slot s in EX3
+   ``alu_wb[0]``     ``alu_wb_next[0]`` (``gj_valu``)   a latency-1 operation in EX1 whose guard is
+                                                        true, before the kill
+   ``alu_wb[1]``     ``alu_wb_next[1]`` (``gj_valu``)   a VSHUF or VROT in EX2, before the kill
+   ``lane[k]``       ``lane_next[k]`` (load-store unit) ``lane_next[k]`` with ``vector`` set
+   ================= ================================== ============================================
+
+Each announcement must equal its write port in the next cycle. Only a V2 write
+that the kill of its thread drops in between may differ, because its reader is
+dropped with it. Assertions compare every registered select with a match of
+the write ports in the EX1 cycle. The guard of ``alu_wb_next[0]`` arrives late
+in the cycle, and it only reaches the select registers.
+
 The scalar result of V2 (``swb_o``) is announced one cycle ahead on
 ``swb_next_o``, with its thread, register and valid bit before the commit
 decision of the cycle, so the scalar unit can decode its bypass select in RD.
@@ -109,8 +136,10 @@ adder adds that sum to the accumulator or to zero. VAMOV multiplies by 1 and VAC
 zero, so every V0 and V1 operation takes the same path.
 
 Each 16x16 product is split into four byte products, which are formed in EX1
-and registered at its end. EX2 adds them, pairs and signs the products, and
-reads the accumulator. In EX3 a slot adds and writes the accumulator at the
+and registered at its end. EX2 adds the byte products of both products that
+an output lane pairs, with their signs, in one sum, and reads the
+accumulator. A product to subtract enters the sum as the complement of its
+byte products plus four. In EX3 a slot adds and writes the accumulator at the
 end of the cycle. The EX2 read takes the EX3 writes of both slots through a
 bypass, lane by lane, so a MAC issued one cycle later into the same
 accumulator sees the new value. Two operations of one bundle read the
@@ -150,9 +179,10 @@ Latency-1 operations are computed in EX1 and held in the ``alu_wb[0]``
 register during EX2. Latency-2 operations use both EX1 and EX2. The shuffle
 network computes one source lane index per output lane in EX1 (the low bits
 of ``Vb[i]`` for VSHUF, ``i + imm8`` for VROT, ``imm8`` for VEXT) and selects
-the lanes in EX2. The maximum tree reduces groups of eight lanes in EX1 and
-finishes in EX2. A lane replaces the running maximum only when it is strictly
-greater, so VRARGMAX returns the lowest lane that holds the maximum.
+the lanes in EX2. The maximum is taken of each pair of lanes in EX1, and EX2
+compares the pair winners with each other in one level. A lane replaces the
+running maximum only when it is strictly greater, so VRARGMAX returns the
+lowest lane that holds the maximum.
 
 Gold code generator
 -------------------
@@ -205,10 +235,11 @@ Verification
 
 The unit testbench ``dv/unit/vector/tb_vector.sv`` connects the three units as
 the top does. It issues operations on V0, V1, V2, M0 and M1 and load-lane
-writes from a schedule that honors the declared latencies, and it compares
-every write port, its cycle, the M-slot operands in EX1, the sticky flags and
-``gold`` in the landing cycle of every Gold operation with a reference written
-from the instruction set. The reference steps the Gold state by the
+writes from a schedule that honors the declared latencies, and it gives the
+lane tags one cycle ahead on ``lane_next`` as the load-store unit does. It
+compares every write port, its cycle, the M-slot operands in EX1, the sticky
+flags and ``gold`` in the landing cycle of every Gold operation with a
+reference written from the instruction set. The reference steps the Gold state by the
 recurrences of the instruction set. Gold words come from
 py3gpp, through ``dv/unit/vector/gold_ref.py``, which the testbench runs at
 start-up and which writes its files into ``build/``. The directed parts cover
@@ -236,6 +267,6 @@ saturation, argmax ties, kill or guard) was never exercised.
 
 The testbench does not cover VSPLAT, VRMAX or VEXT in directed form, only in
 the random part, and it does not issue an operation in the same bundle as the
-producer of one of its sources. Of the three units only ``gj_vmac`` has a
-synthesis target of its own (``make -f syn/units/units.mk UNIT=vmac``). The
-other two are first timed by ``make synth`` on the whole block.
+producer of one of its sources. Each of the three units has a synthesis
+target of its own (``make -f syn/units/units.mk UNIT=vrf``, ``vmac`` or
+``valu``).
