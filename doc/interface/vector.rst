@@ -136,10 +136,8 @@ adder adds that sum to the accumulator or to zero. VAMOV multiplies by 1 and VAC
 zero, so every V0 and V1 operation takes the same path.
 
 Each 16x16 product is split into four byte products, which are formed in EX1
-and registered at its end. EX2 adds the byte products of both products that
-an output lane pairs, with their signs, in one sum, and reads the
-accumulator. A product to subtract enters the sum as the complement of its
-byte products plus four. In EX3 a slot adds and writes the accumulator at the
+and registered at its end. EX2 adds them, pairs and signs the products, and
+reads the accumulator. In EX3 a slot adds and writes the accumulator at the
 end of the cycle. The EX2 read takes the EX3 writes of both slots through a
 bypass, lane by lane, so a MAC issued one cycle later into the same
 accumulator sees the new value. Two operations of one bundle read the

@@ -42,6 +42,7 @@ module gj_vmac_slot
   localparam int unsigned WideBits = 1 << ShiftBits;
 
   typedef logic signed [15:0] lane_t;
+  typedef logic signed [ProdBits-1:0] prod_t;
   typedef logic signed [ProdBits:0] sum_t;
   typedef logic signed [7:0] high_byte_t;
   typedef logic signed [8:0] low_byte_t;
@@ -116,6 +117,7 @@ module gj_vmac_slot
   ctl_t                     ex2_q;
   parts_t  [     Lanes-1:0] ex2_parts_q;
 
+  prod_t   [     Lanes-1:0] ex2_prod;
   sum_t    [     Lanes-1:0] ex2_sum;
 
   logic                     ex3_valid_q;
@@ -311,7 +313,7 @@ module gj_vmac_slot
   assign ex2_thread_o = ex2_q.thread;
   assign ex2_acc_o = ex2_q.acc;
 
-  // Advance to EX3
+  // Add the partial products and register the full products
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex3_valid_q <= 1'b0;
@@ -320,38 +322,37 @@ module gj_vmac_slot
     end
   end
 
-  // Pair, sign and add the byte products of each output lane in one sum, so that EX2 holds a
-  // single carry chain. A negated product is the complement of its four parts plus four.
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      ex2_prod[j] = (prod_t'($signed(ex2_parts_q[j].high_high)) <<< 16) +
+          (prod_t'($signed(ex2_parts_q[j].high_low)) <<< 8) +
+          (prod_t'($signed(ex2_parts_q[j].low_high)) <<< 8) + prod_t'(ex2_parts_q[j].low_low);
+    end
+  end
+
+  // Pair and sign the products in EX2, so that EX3 adds one term to the accumulator
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      parts_t first;
-      parts_t second;
-      logic   negate_first;
-      logic   negate_second;
-      sum_t   first_mask;
-      sum_t   second_mask;
+      sum_t first;
+      sum_t second;
+      logic odd;
       int unsigned m;
-      m = lane % HalfLanes;
+      odd = lane % 2 == 1;
+      m   = lane % HalfLanes;
       if (ex2_q.kind == KindComplex) begin
-        first  = ex2_parts_q[2*m];
-        second = ex2_parts_q[2*m+1];
+        first  = sum_t'(ex2_prod[2*m]);
+        second = sum_t'(ex2_prod[2*m+1]);
       end else begin
-        first  = ex2_parts_q[lane];
+        first  = sum_t'(ex2_prod[lane]);
         second = '0;
       end
-      negate_first  = (lane % 2 == 1) ? ex2_q.signs.odd_first : ex2_q.signs.even_first;
-      negate_second = (lane % 2 == 1) ? ex2_q.signs.odd_second : ex2_q.signs.even_second;
-      first_mask = {(ProdBits + 1) {negate_first}};
-      second_mask = {(ProdBits + 1) {negate_second}};
-      ex2_sum[lane] = ((sum_t'($signed(first.high_high)) <<< 16) ^ first_mask)
-          + ((sum_t'($signed(first.high_low)) <<< 8) ^ first_mask)
-          + ((sum_t'($signed(first.low_high)) <<< 8) ^ first_mask)
-          + (sum_t'(first.low_low) ^ first_mask)
-          + ((sum_t'($signed(second.high_high)) <<< 16) ^ second_mask)
-          + ((sum_t'($signed(second.high_low)) <<< 8) ^ second_mask)
-          + ((sum_t'($signed(second.low_high)) <<< 8) ^ second_mask)
-          + (sum_t'(second.low_low) ^ second_mask)
-          + sum_t'({negate_first, 2'b00}) + sum_t'({negate_second, 2'b00});
+      if (odd ? ex2_q.signs.odd_first : ex2_q.signs.even_first) begin
+        first = -first;
+      end
+      if (odd ? ex2_q.signs.odd_second : ex2_q.signs.even_second) begin
+        second = -second;
+      end
+      ex2_sum[lane] = first + second;
     end
   end
 
