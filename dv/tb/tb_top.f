@@ -10,10 +10,12 @@ dv/tb/gj_lsu_tests_pkg.sv
 dv/tb/gj_regs_tests_pkg.sv
 dv/tb/gj_cover_tests_pkg.sv
 dv/tb/gj_verif_tests_pkg.sv
+dv/tb/gj_fwd_tests_pkg.sv
 dv/bfm/gj_axi_mem_bfm.sv
 dv/bfm/gj_axi_host_bfm.sv
 dv/bfm/gj_apb_bfm.sv
 dv/bfm/gj_irq_bfm.sv
 dv/tb/gj_trace_mon.sv
 dv/tb/gj_lsu_mon.sv
+dv/tb/gj_fwd_mon.sv
 dv/tb/tb_top.sv

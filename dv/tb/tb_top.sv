@@ -101,6 +101,13 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  gj_fwd_mon #(
+      .Threads(Threads)
+  ) u_fwd_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   function automatic void fail(string what);
     errors++;
     $error("%s", what);
@@ -154,6 +161,12 @@ module tb_top;
     task lsu_case(input string name, input gj_sys_tests_pkg::gj_sys_env env,
                   input gj_lsu_tests_pkg::gj_lsu_probe probe, input int seed, output bit known);
       gj_lsu_tests_pkg::run_lsu_test(name, env, probe, seed, known);
+    endtask
+
+    task fwd_case(input string name, input gj_sys_tests_pkg::gj_sys_env env,
+                  input gj_lsu_tests_pkg::gj_lsu_probe lsu_probe,
+                  input gj_fwd_tests_pkg::gj_fwd_probe probe, input int seed, output bit known);
+      gj_fwd_tests_pkg::run_fwd_case(name, env, lsu_probe, probe, seed, known);
     endtask
 
     task regs_case(input string name, input gj_sys_tests_pkg::gj_sys_env env, input int seed,
@@ -554,6 +567,61 @@ module tb_top;
     count_case("load-store case", name, known, env.errors);
   endtask
 
+  // Lane counts of the lane monitor and the memory model's beats and errors
+  class tb_fwd_probe extends gj_fwd_tests_pkg::gj_fwd_probe;
+    virtual function void lanes_clear();
+      u_fwd_mon.clear();
+    endfunction
+
+    virtual function int unsigned lane_writes(int unsigned thread, int unsigned lane);
+      return u_fwd_mon.lane_writes[thread][lane];
+    endfunction
+
+    virtual function int unsigned lane_lands(int unsigned thread, int unsigned lane);
+      return u_fwd_mon.lane_lands[thread][lane];
+    endfunction
+
+    virtual function int unsigned losses(int unsigned thread);
+      return u_fwd_mon.losses[thread];
+    endfunction
+
+    virtual function int unsigned full_lane_cycles();
+      return u_fwd_mon.full_cycles;
+    endfunction
+
+    virtual function string lane_histograms();
+      return $sformatf("lanes written %p, replays landed %p", u_fwd_mon.write_hist,
+                       u_fwd_mon.land_hist);
+    endfunction
+
+    virtual function longint unsigned bus_beats();
+      return u_mem.read_beats + u_mem.write_beats;
+    endfunction
+
+    virtual function void mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
+                                     logic [39:0] lo, logic [39:0] hi);
+      u_mem.error_en     = enable;
+      u_mem.error_reads  = reads;
+      u_mem.error_writes = writes;
+      u_mem.error_resp   = resp;
+      u_mem.error_lo     = lo;
+      u_mem.error_hi     = hi;
+    endfunction
+
+    virtual function int unsigned mem_outstanding(int unsigned id);
+      return u_mem.outstanding(id);
+    endfunction
+  endclass
+
+  task automatic run_fwd(string name, int seed);
+    tb_sys_env   env = new();
+    tb_lsu_probe lsu_probe = new();
+    tb_fwd_probe probe = new();
+    bit          known;
+    calls.fwd_case(name, env, lsu_probe, probe, seed, known);
+    count_case("load return case", name, known, env.errors);
+  endtask
+
   // Register access cases of halted threads
   task automatic run_regs(string name, int seed);
     tb_sys_env env = new();
@@ -948,6 +1016,8 @@ module tb_top;
       run_lsu(name, seed);
     end else if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
       run_cover(name, seed);
+    end else if (name.len() > 4 && name.substr(0, 3) == "fwd_") begin
+      run_fwd(name, seed);
     end else if (name.len() > 6 && name.substr(0, 5) == "verif_") begin
       run_verif(name, seed);
     end else if (name.substr(0, 4) == "kern_") begin
