@@ -509,7 +509,7 @@ package gj_fwd_tests_pkg;
     void'(prog.bundle('{m_mem(MemStv, 2, 0, 0, SlotM0), m_mem(MemStv, 3, 1, 0, SlotM1)}));
     void'(prog.bundle('{m_mem(MemStv, 1, 2, 0, SlotM0), m_mem(MemLdv, 8, 3, 0, SlotM1)}));
     void'(prog.bundle('{m_mem(MemStv, 2, 3, 0, SlotM0), m_mem(MemStw, 5, 2, 3, SlotM1)}));
-    for (int unsigned k = 0; k < 4; k++)
+    for (int unsigned k = 0; k < 10; k++)
     void'(prog.bundle('{m_mem(MemStv, 3 - k % 3, k % 4, 0, SlotM0), m_mem(MemStv, 1 + k % 3,
                                                                           (k + 2) % 4, 0, SlotM1)}));
     void'(prog.bundle(
