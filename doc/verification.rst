@@ -569,6 +569,122 @@ Gold state included), resume, and compare every thread's trace and memory
 with the model started from the written state. They also check that an
 access to a running thread returns ``PSLVERR``.
 
+Load return, credit, protection and DMA cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/verif_fwd.list`` (``dv/tb/gj_fwd_tests_pkg.sv``) run on
+both builds and aim at the paths between the LSU and its neighbors: load data
+returned on the lanes into the units that read it, the landing and loss
+reports to the scoreboard, the credit return to the scheduler, the AGU's
+protection check and the DMA's completion and beat count. Every thread is
+compared with the model as in the load-store window cases. A monitor
+(``dv/tb/gj_fwd_mon.sv``) counts lane writes, replay landings and lost loads
+per thread and lane.
+
+.. table:: Load return, credit, protection and DMA cases
+
+   ======================== ================================================================
+   Case                     What it runs
+   ======================== ================================================================
+   fwd_load_use             thread 0 loads into a scalar or vector register and reads it in
+                            the next bundle to seven bundles later with every reader kind:
+                            scalar ALU on either source, multiply, compare, VSPLAT, VMULS,
+                            AMOV, AADD and MMOV, a store of the loaded value, VADD and its
+                            kin, VROT, VRMAX and VEXT, VMUL, VCMUL and VAMOV read out by VRD,
+                            and a younger write of the loaded register. Two stores ahead on
+                            the load's bank make 45% of the loads replay. The other threads
+                            load from the same banks in nearly every slot. After a barrier,
+                            thread 0 releases two waiting word loads in the cycle in which a
+                            pair of new loads completes, sixteen times, so that every lane is
+                            written in one cycle, and reads every one of those loads four
+                            bundles later
+   fwd_load_use_dma         the same with both DMA streams on the loads' bank
+   fwd_credit               every thread keeps its replay buffer full of stores on one bank,
+                            takes a semaphore shared with another thread and gives it while
+                            its buffer holds entries, so that both bundles are withdrawn with
+                            their stores, takes three interrupts (the last while it sleeps
+                            on a semaphore that the host holds), and ends with a data
+                            permission fault with stores in flight. Then every thread fills
+                            its buffer again with single stores
+   fwd_protection_loads,    every thread in turn takes one access at a region edge (first
+   fwd_protection_stores    byte above the limit, last byte below the base, straddling
+                            either edge, inside a region without the right, outside with a
+                            false guard, across two adjacent regions) of each size, after
+                            permitted accesses at the first and last positions inside the
+                            region and beside older stores on a shared bank
+   fwd_dma                  four channels (two inbound, two outbound) beside two passes of
+                            the load-use program, one of them with a SLVERR or DECERR beat,
+                            then that channel again without the error
+   ======================== ================================================================
+
+Each case also checks the following:
+
+* fwd_load_use fails unless every lane carried a load, a cycle wrote all
+  four lanes and thread 0 lost at least ten loads in EX2.
+* fwd_credit checks FAULT_PC, PC, SYS_CAUSE, the handler entries, their EPC
+  (the last one must be the sleeping bundle) and the handler counter. It fails
+  unless every thread was killed at least twice and ran out of credits. From
+  the commit trace and the bank writes it counts the credits a thread holds
+  after each issue, because a bundle issues three cycles before its commit
+  and a store returns its credit in the cycle before its bank write. With
+  loads and killed bundles the count is a lower bound, which must not exceed
+  16. With single-line stores alone it is exact, and in the second run every
+  thread must reach exactly 16.
+* The protection cases check the halt cause, FAULT_PC, PC and SYS_CAUSE of
+  every thread, that the faulting bundle's other store was not written, and
+  that every thread took at least one fault. The model decides each outcome,
+  and a case that does not fault where its edge says it should is itself an
+  error.
+* fwd_dma checks the STATUS of every channel (DONE, or ERROR alone for the
+  failing one), that no burst is open when BUSY falls, the moved bytes, the
+  bytes between rows, that no byte of the error beat is written, the channel
+  event in SYS_CAUSE, and that thread 0 still ran when the last channel
+  ended. DMA_BEATS must move by exactly the number of R and W beats that the
+  memory model counted, over the four channels and again over the restart,
+  and must read 0 after PERF_CTRL clears it.
+
+Results
+^^^^^^^
+
+Every line of ``dv/tests/verif_fwd.list`` was run with the command that
+``make test`` uses, on the RTL before this round's timing changes reached it,
+and all fourteen pass. The figures below come from those runs.
+
+.. table:: Results of ``dv/tests/verif_fwd.list``
+
+   ===================================== ======================================================
+   Line                                  Figures
+   ===================================== ======================================================
+   ``verif_fwd_load_use_s81``, ``_s82``  3,288 cycles, 175 and 159 loads of thread 0 lost in
+                                         EX2, 16 and 17 cycles with all four lanes written
+   ``verif_fwd_load_use_dma_s83``        3,366 cycles, 239 loads lost, 34 cycles with all lanes
+   ``verif_fwd_credit_s84``              33 to 36 kills and 1,729 to 2,005 credit stall cycles
+                                         per thread, at least 15 credits held, then exactly 16
+                                         in the second run of every thread
+   ``verif_fwd_protection_*_s85``        19 edge cases each, 3 to 5 faults per thread
+   ``verif_fwd_dma_s86``, ``_s87``       DMA_BEATS equal to the memory model's count (682 and
+                                         621 beats, 168 and 189 on the restart)
+   ``verif_small_fwd_load_use_s91``      1,787 cycles, 173 loads lost, 17 cycles with all lanes
+   ``verif_small_fwd_load_use_dma_s92``  1,852 cycles, 239 loads lost, 23 cycles with all lanes
+   ``verif_small_fwd_credit_s93``        53 and 58 kills, 85 and 99 credit stall cycles, 16
+                                         credits held in both runs
+   ``verif_small_fwd_protection_*_s94``  19 edge cases each, 8 faults per thread
+   ``verif_small_fwd_dma_s95``           609 beats, 189 on the restart
+   ===================================== ======================================================
+
+Limitations
+^^^^^^^^^^^
+
+The register map has no fault address register, so only the cause, FAULT_PC
+and PC of a protection fault are checked. The lane that a load takes is not
+chosen by the case. Loads of every reader kind land on lanes 0 to 2, and lane
+3 carries only the crowded loads, each read four bundles later. Replayed loads
+of thread 0 landed on lanes 0 and 1 only, because replayed loads claim lanes
+first and three replays landed in one cycle only in fwd_load_use_dma. An interrupt drains
+its thread rather than killing bundles, so the kills in fwd_credit come from
+withdrawn SEMTAKE and SEMGIVE bundles and from the fault. DMA_BEATS is
+compared only while the DMA is idle.
+
 Kernels and targets
 -------------------
 
