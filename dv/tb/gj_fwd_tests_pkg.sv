@@ -969,7 +969,7 @@ package gj_fwd_tests_pkg;
       end
       run_lsu_case(env, probe, lc, stats);
 
-      // The model decides each outcome; check that it is the case's own and the registers
+      // Each outcome comes from the model, so check that it is the case's own, then the registers
       for (int unsigned t = 0; t < threads; t++) begin
         gj_ref_thread  model = lc.run.models[t];
         gj_edge_case_t ec;
