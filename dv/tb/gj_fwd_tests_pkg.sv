@@ -822,6 +822,19 @@ package gj_fwd_tests_pkg;
     return m_mem(opc, reg_num, areg, offset / scale, slot);
   endfunction
 
+  // The post-update form of the same access, at the address register's old value
+  function automatic word_t post_access(gj_cfg_t cfg, int unsigned size, bit store,
+                                        int unsigned reg_num, int unsigned areg, gj_slot_e slot);
+    gj_memop_e opc;
+    case (size)
+      1: opc = store ? MemStbp : MemLdbup;
+      2: opc = store ? MemSthp : MemLdhp;
+      4: opc = store ? MemStwp : MemLdwp;
+      default: opc = store ? MemStvp : MemLdvp;
+    endcase
+    return m_post(opc, reg_num, areg, AmodLinear, slot);
+  endfunction
+
   function automatic int round_up(int value, int step);
     return value >= 0 ? (value + step - 1) / step * step : -((-value) / step * step);
   endfunction
@@ -849,6 +862,9 @@ package gj_fwd_tests_pkg;
     int          hi;
     gj_slot_e    slot = index % 2 ? SlotM1 : SlotM0;
     gj_slot_e    other = index % 2 ? SlotM0 : SlotM1;
+    bit          post = index % 3 == 0;
+    bit          wrapped = index % 5 == 4;
+    int          steps = post ? 0 : int'(index % 7) - 3;
     word_t       tested;
 
     // Region 1 around the access, as the case places its edge
@@ -900,6 +916,12 @@ package gj_fwd_tests_pkg;
     set_areg(prog, 0, at);
     set_areg(prog, 1, scratch);
     set_areg(prog, 2, scratch + 8 * vb);
+
+    // The tested access reaches its address from A3 in one of three ways: a base and an offset
+    // of -3 to 3 units, the post-update form, or a base above the memory size that wraps
+    set_areg(prog, 3, at - 32'(steps * int'(align)) + (wrapped ? cfg.dmem_bytes : 0));
+    void'(prog.bundle('{s_movi(5, 8)}));
+    void'(prog.bundle('{m_mmov(3, 5)}));
     void'(prog.bundle('{s_movi(1, int'(500 + thread)), s_movi(2, -int'(31 * index + 7), SlotS1)}));
     void'(prog.bundle('{v_alu(ValSplat, 1, 1), s_cmpi(SopCmpeqi, 1, 0, 1)}));
     void'(prog.bundle('{v_alu(ValSplat, 2, 2)}));
@@ -921,7 +943,11 @@ package gj_fwd_tests_pkg;
 
     // Older stores on the shared bank, the tested bundle, then a younger one
     void'(prog.bundle('{m_mem(MemStv, 1, 1, 0, SlotM0), m_mem(MemStv, 2, 2, 0, SlotM1)}));
-    tested = sized_access(cfg, size, ec.store, ec.store ? 1 : (size == vb ? 10 : 12), 0, 0, slot);
+    if (post) tested = post_access(cfg, size, ec.store, ec.store ? 1 : (size == vb ? 10 : 12), 3,
+                                   slot);
+    else
+      tested = sized_access(cfg, size, ec.store, ec.store ? 1 : (size == vb ? 10 : 12), 3,
+                            steps * int'(align), slot);
     if (ec.place == EdgeGuardedOff) tested = guard(tested, 1);
     tested_pc = prog.bundle(
         '{tested, m_mem(MemStw, 2, 1, 5, other), s_movi(21, 5), v_alu(ValAdd, 3, 1, 2)}
@@ -954,8 +980,9 @@ package gj_fwd_tests_pkg;
         picked[t] = -1;
         if (round * threads + t >= cases.size()) continue;
         picked[t] = index;
-        $display("fwd: round %0d thread %0d: %s on %s", round, t, edge_name(cases[index]),
-                 index % 2 ? "M1" : "M0");
+        $display("fwd: round %0d thread %0d: %s on %s%s%s", round, t, edge_name(cases[index]),
+                 index % 2 ? "M1" : "M0", index % 3 == 0 ? ", post-update" : "",
+                 index % 5 == 4 ? ", base above the memory size" : "");
         edge_program(env.cfg, lc, t, cases[index], index, tested_pc[t]);
       end
 
