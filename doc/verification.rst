@@ -609,9 +609,11 @@ per thread and lane.
    fwd_protection_loads,    every thread in turn takes one access at a region edge (first
    fwd_protection_stores    byte above the limit, last byte below the base, straddling
                             either edge, inside a region without the right, outside with a
-                            false guard, across two adjacent regions) of each size, after
-                            permitted accesses at the first and last positions inside the
-                            region and beside older stores on a shared bank
+                            false guard, across two adjacent regions) of each size, reached
+                            by base and offset, by post-update or from a base above the
+                            memory size, after permitted accesses at the first and last
+                            positions inside the region and beside older stores on a shared
+                            bank
    fwd_dma                  four channels (two inbound, two outbound) beside two passes of
                             the load-use program, one of them with a SLVERR or DECERR beat,
                             then that channel again without the error
@@ -647,8 +649,10 @@ Results
 ^^^^^^^
 
 Every line of ``dv/tests/verif_fwd.list`` was run with the command that
-``make test`` uses, on the RTL before this round's timing changes reached it,
-and all fourteen pass. The figures below come from those runs.
+``make test`` uses, on the RTL with this round's timing changes of the AGU,
+the scalar unit, the DMA and the control unit, and all fourteen pass. The
+load-store unit's changes of the round were not yet in that RTL. The figures
+below come from those runs.
 
 .. table:: Results of ``dv/tests/verif_fwd.list``
 
@@ -657,7 +661,7 @@ and all fourteen pass. The figures below come from those runs.
    ===================================== ======================================================
    ``verif_fwd_load_use_s81``, ``_s82``  3,288 cycles, 175 and 159 loads of thread 0 lost in
                                          EX2, 16 and 17 cycles with all four lanes written
-   ``verif_fwd_load_use_dma_s83``        3,366 cycles, 239 loads lost, 34 cycles with all lanes
+   ``verif_fwd_load_use_dma_s83``        3,366 cycles, 241 loads lost, 33 cycles with all lanes
    ``verif_fwd_credit_s84``              33 to 36 kills and 1,729 to 2,005 credit stall cycles
                                          per thread, at least 15 credits held, then exactly 16
                                          in the second run of every thread
