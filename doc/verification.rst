@@ -686,8 +686,9 @@ chosen by the case. Loads of every reader kind land on lanes 0 to 2, and lane
 of thread 0 landed on lanes 0 and 1 only, because replayed loads claim lanes
 first and three replays landed in one cycle only in fwd_load_use_dma. An interrupt drains
 its thread rather than killing bundles, so the kills in fwd_credit come from
-withdrawn SEMTAKE and SEMGIVE bundles and from the fault. DMA_BEATS is
-compared only while the DMA is idle.
+withdrawn SEMTAKE and SEMGIVE bundles and from the fault. DMA_BEATS is read
+and cleared only while the DMA is idle, so a clear in mid-traffic is not
+checked.
 
 Kernels and targets
 -------------------
