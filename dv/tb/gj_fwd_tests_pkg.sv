@@ -429,11 +429,15 @@ package gj_fwd_tests_pkg;
   endfunction
 
   // Most credits a thread held after any issue, from its commits and bank writes. A bundle
-  // issues three cycles before its commit, a store returns its credit in the cycle before its
-  // bank write, and a load at its commit at the earliest, so with loads or killed bundles the
-  // figure is a lower bound. With single-line stores alone it is exact.
+  // issues three cycles before its commit. A store that completes in EX2 returns its credit in
+  // that cycle, the one before its bank write, and a store that took an entry returns it one
+  // cycle after the entry is freed, in the cycle of its bank write. A load returns its credit
+  // at its commit at the earliest. Without exact, every store is taken to return early, so the
+  // figure is a lower bound. With exact, the thread must have stored single lines on one bank,
+  // one store to a bundle, so that its bank writes follow its stores in order.
   function automatic int credit_peak(gj_sys_env env, gj_lsu_probe probe, int unsigned thread,
-                                     gj_program progs[$], output int unsigned bundles);
+                                     gj_program progs[$], bit exact,
+                                     output int unsigned bundles);
     int unsigned            stores       [int unsigned];
     int unsigned            loads        [int unsigned];
     longint unsigned        commit_cycles[$];
@@ -441,31 +445,38 @@ package gj_fwd_tests_pkg;
     longint unsigned        write_cycles [$];
     int unsigned            lines        [$];
     logic            [63:0] masks        [$];
-    longint unsigned        load_done    [$];
+    longint unsigned        store_commits[$];
+    longint unsigned        returns      [$];
     int                     held = 0;
     int                     peak = 0;
-    int unsigned            next_write = 0;
-    int unsigned            next_load = 0;
+    int unsigned            next_return = 0;
     foreach (progs[p]) bundle_ops(progs[p], stores, loads);
     probe.commits(thread, commit_cycles, pcs);
     probe.stores(thread, write_cycles, lines, masks);
     bundles = pcs.size();
-    foreach (pcs[i])
-      if (loads.exists(pcs[i])) repeat (loads[pcs[i]]) load_done.push_back(commit_cycles[i]);
     foreach (pcs[i]) begin
-      longint unsigned issue = commit_cycles[i] - 3;
       if (!stores.exists(pcs[i])) begin
         env.fail($sformatf("thread %0d committed PC %h, which starts no bundle of its program",
                            thread, pcs[i]));
         return -1;
       end
+      repeat (loads[pcs[i]]) returns.push_back(commit_cycles[i]);
+      repeat (stores[pcs[i]]) store_commits.push_back(commit_cycles[i]);
+    end
+    if (exact && store_commits.size() != write_cycles.size()) begin
+      env.fail($sformatf("thread %0d committed %0d stores and wrote %0d lines", thread,
+                         store_commits.size(), write_cycles.size()));
+      return -1;
+    end
+    foreach (write_cycles[k])
+      if (exact && write_cycles[k] != store_commits[k] + 1) returns.push_back(write_cycles[k]);
+      else returns.push_back(write_cycles[k] - 1);
+    returns.sort();
+    foreach (pcs[i]) begin
+      longint unsigned issue = commit_cycles[i] - 3;
       held += int'(stores[pcs[i]] + loads[pcs[i]]);
-      while (next_write < write_cycles.size() && write_cycles[next_write] <= issue) begin
-        next_write++;
-        held--;
-      end
-      while (next_load < load_done.size() && load_done[next_load] + 1 <= issue) begin
-        next_load++;
+      while (next_return < returns.size() && returns[next_return] + 1 <= issue) begin
+        next_return++;
         held--;
       end
       if (held > peak) peak = held;
@@ -716,7 +727,7 @@ package gj_fwd_tests_pkg;
       compare_memory(env, run.models[t], line_addr(env.cfg, first),
                      line_addr(env.cfg, first + 33), run.image);
       probe.kills(t, kills);
-      peak = credit_peak(env, probe, t, progs, bundles);
+      peak = credit_peak(env, probe, t, progs, 1'b0, bundles);
       reg_rd(env, treg(t, RegPerfCredit), value);
       $display("fwd: thread %0d: %0d kills, %0d credit stall cycles, at least %0d credits held",
                t, kills.size(), value, peak);
@@ -753,7 +764,7 @@ package gj_fwd_tests_pkg;
       void'(compare_thread(env, t, calib.models[t]));
       compare_memory(env, calib.models[t], line_addr(env.cfg, first),
                      line_addr(env.cfg, first + 33));
-      peak = credit_peak(env, probe, t, progs, bundles);
+      peak = credit_peak(env, probe, t, progs, 1'b1, bundles);
       reg_rd(env, treg(t, RegPerfCredit), value);
       $display("fwd: thread %0d calibration: %0d bundles, %0d credit stall cycles, %0d credits held at most",
                t, bundles, value, peak);
