@@ -627,10 +627,12 @@ Each case also checks the following:
   (the last one must be the sleeping bundle) and the handler counter. It fails
   unless every thread was killed at least twice and ran out of credits. From
   the commit trace and the bank writes it counts the credits a thread holds
-  after each issue, because a bundle issues three cycles before its commit
-  and a store returns its credit in the cycle before its bank write. With
-  loads and killed bundles the count is a lower bound, which must not exceed
-  16. With single-line stores alone it is exact, and in the second run every
+  after each issue. A bundle issues three cycles before its commit, a store
+  that completes in EX2 returns its credit in the cycle before its bank
+  write, and a store that took an entry returns it in the cycle of its bank
+  write, one cycle after the entry is freed. With loads and killed bundles
+  the count is a lower bound, which must not exceed 16. In the second run
+  every thread stores single lines on one bank, the count is exact, and every
   thread must reach exactly 16.
 * The protection cases check the halt cause, FAULT_PC, PC and SYS_CAUSE of
   every thread, that the faulting bundle's other store was not written, and
@@ -650,9 +652,11 @@ Results
 
 Every line of ``dv/tests/verif_fwd.list`` was run with the command that
 ``make test`` uses, on the RTL with this round's timing changes of the AGU,
-the scalar unit, the DMA and the control unit, and all fourteen pass. The
-load-store unit's changes of the round were not yet in that RTL. The figures
-below come from those runs.
+the scalar unit, the DMA and the control unit, and all fourteen pass. They
+pass again with the load-store unit's registered reports and late credit
+return and the vector units' changes, where the second credit run still
+reaches exactly 16 in both builds. The figures below come from the first of
+these runs.
 
 .. table:: Results of ``dv/tests/verif_fwd.list``
 
