@@ -656,7 +656,8 @@ the scalar unit, the DMA and the control unit, and all fourteen pass. They
 pass again with the load-store unit's registered reports and late credit
 return and the vector units' changes, where the second credit run still
 reaches exactly 16 in both builds. The figures below come from the first of
-these runs.
+these runs. Verilator lint of ``tb_top`` with these cases gives no error, but
+the cases have not been built or run in Verilator.
 
 .. table:: Results of ``dv/tests/verif_fwd.list``
 
