@@ -85,7 +85,7 @@ the tests that cover them).
 Run every command from the repository root. CI runs:
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 | Target | What it does |
@@ -95,7 +95,7 @@ make lint test elab formal mutants
 | `make elab` | Elaboration by the synthesis tool, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiter, the thread scheduler, the semaphores and barrier, the scoreboard, the DMA's bursts in flight with its idle and stop rules, and the load-store unit's credits, entries, order and progress |
 | `make mutants` | The 30-row mutant table of deliberate test bugs, each applied to a copy and run against its test |
-| `make coverage` | Verilator line, branch and cover point coverage (not in CI, see known issues) |
+| `make coverage` | Every test of `dv/tests/*.list` again in Verilator, with line, branch and cover point coverage of the RTL |
 | `make model` | Murphi models of the replay protocol (outside CI) |
 | `make synth` | Synthesis of the large build to ASAP7 at 400 MHz, with the worst path of every unit (outside CI) |
 | `make -f syn/units/units.mk UNIT=...` | Synthesis of one unit with its own constraints (`fetch`, `issue`, `lsu`, `vmac`, `vrf`, `valu`, `ctrl`, `scalar`, `agu`, `dma`, `host`) |
