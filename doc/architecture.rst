@@ -236,8 +236,8 @@ order among themselves, because a fixed order among them would let two low
 threads take turns while a third waits. A bundle that is issuable from cycle c
 issues by cycle c + ``wait_bound`` + the number of threads.
 
-Replay credits: a thread holds 16 credits (8 replay entries and 8 holding
-entries). A bundle takes one per memory operation at issue and issues only if
+Replay credits: a thread holds 16 credits, one for each entry of its replay
+buffer. A bundle takes one per memory operation at issue and issues only if
 it holds enough. The LSU returns them through ``credit_ret``, those of a
 freed entry one cycle after it is freed. When ``kill[t]``
 is asserted, the scheduler returns the credits of the thread's bundles in RD
