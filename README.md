@@ -132,9 +132,9 @@ requirements' figures.
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 | `kern_replay` |
 | Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay`, `lsu_*`, `top_lsu_overload` |
 | Replays within 3 cycles | 99th percentile | 99.4% (top level), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
-| DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.7% out (longest bursts); 98.2% in, 99.3% out with 64-beat bursts; 92.6% in, 59.1% out with 16-beat bursts | `kern_dma`, `dma_perf` |
+| DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.7% out (longest bursts); 100.0% in, 99.1% out with 64-beat bursts; 92.6% in, 57.7% out with 16-beat bursts | `kern_dma`, `dma_perf` |
 | Protocol models | no error within 5 minutes | pipeline model: no error, 210,753 states in 599 s run alone; message model: not finished within the limit on a loaded machine, see known issues | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | -544.8 ps, 401,016 µm² with the RAM macros; per unit below | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -387.7 ps, 400,703 µm² with the RAM macros; per unit below | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
 corner, with the port budgets in `syn/units/README.rst`, which also gives
@@ -142,47 +142,50 @@ the worst path of each run and the attempts made.
 
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
-| Issue stage (decode and scheduler) | +139.4 ps | 11,251 | `make -f syn/units/units.mk UNIT=issue` |
-| Vector register file | +89.4 ps | 59,154 | `UNIT=vrf` |
-| Vector ALU and Gold generator | +30.9 ps | 4,413 | `UNIT=valu` |
+| Control unit | +98.8 ps | 4,617 | `make -f syn/units/units.mk UNIT=ctrl` |
+| Scalar unit | +57.7 ps | 11,244 | `UNIT=scalar` |
+| Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
 | Host port | +110.5 ps | 658 | `UNIT=host` |
-| Vector MAC | -14.4 ps | 48,424 | `UNIT=vmac` |
-| AGU with the protection check | -17.0 ps | 2,972 | `UNIT=agu` |
-| Control unit | -33.5 ps | 4,606 | `UNIT=ctrl` |
-| DMA | -131.4 ps | 11,754 | `UNIT=dma` |
-| Scalar unit | -158.3 ps | 11,201 | `UNIT=scalar` |
+| AGU with the protection check | -6.3 ps | 3,533 | `UNIT=agu` |
+| Vector ALU and Gold generator | -56.4 ps | 4,674 | `UNIT=valu` |
+| Issue stage (decode and scheduler) | -72.1 ps | 11,431 | `UNIT=issue` |
+| DMA | -118.1 ps | 11,673 | `UNIT=dma` |
 | Front end | -190.4 ps | 31,913 | `UNIT=fetch` |
+| Vector MAC | -276.8 ps | 48,512 | `UNIT=vmac` |
 | Load-store unit | -519.4 ps | 216,100 | `UNIT=lsu` |
 
-The issue stage, register file, vector ALU and host port figures are from
-runs before the latest changes elsewhere, which do not touch their RTL but
-for one new output of the vector ALU (`swb_next_o`, a copy of registered
-state).
+The vector units now take their operands at 1.0 ns, the budget that the
+register file's EX1 select leaves, where they took them at 0.5 ns before,
+and the vector MAC's EX1 byte products miss under it. The issue stage takes
+the load-store unit's loss and landing reports at the early budget, now
+that both leave registers. The load-store unit's figure is from its RTL
+before this round's credit, report and pick changes, because both later
+runs of it were stopped on a machine without memory to spare. The host
+port's and front end's figures are from runs on their current RTL.
 
-`make synth` also gives the worst setup slack of every unit's path group
-in the whole block, to the group's registers and from them. The run below
-measured the RTL before the last five-line change of the control unit's APB
-handling. Several groups are reached by paths from the load-store unit's
-entry pick through its credit return and from its return lanes, so they
-show the load-store unit's misses as well as their own.
+`make synth` also gives the worst setup slack of every unit's path group in
+the whole block, to the group's registers and from them. The run below
+measured the committed RTL except for the vector MAC's EX2 sum, which the
+run timed at -387.7 ps and which was then taken back, so the vector MAC's
+best figure of the committed form is that of the run before (-160.7 ps from
+the group). Two attempts have now been made at each group, and
+`syn/units/README.rst` lists the paths that still miss.
 
 | Group | Slack to | Slack from | Group | Slack to | Slack from |
 |---|---|---|---|---|---|
-| `u_fetch` | +277.9 ps | +263.8 ps | `u_vmac` | -269.5 ps | -160.7 ps |
-| `u_dec` | -193.7 ps | -6.2 ps | `u_valu` | -166.9 ps | -91.0 ps |
-| `u_sched` | -245.9 ps | +227.5 ps | `u_lsu` | -544.8 ps | -544.8 ps |
-| `u_scalar` | -203.0 ps | -203.0 ps | `u_dma` | -162.5 ps | -366.6 ps |
-| `u_agu` | -126.4 ps | -201.6 ps | `u_host` | +60.5 ps | +183.8 ps |
-| `u_vrf` | +302.8 ps | -134.6 ps | `u_ctrl` | -23.3 ps | +340.4 ps |
-| `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +500.3 ps | |
+| `u_fetch` | -93.6 ps | -93.6 ps | `u_vmac` | -387.7 ps | -387.7 ps |
+| `u_dec` | -38.2 ps | +8.3 ps | `u_valu` | +153.0 ps | +153.0 ps |
+| `u_sched` | +126.7 ps | +84.0 ps | `u_lsu` | -332.9 ps | -332.9 ps |
+| `u_scalar` | +210.8 ps | +57.4 ps | `u_dma` | -328.6 ps | -328.6 ps |
+| `u_agu` | -147.6 ps | -169.8 ps | `u_host` | -54.7 ps | +435.0 ps |
+| `u_vrf` | +411.4 ps | +388.5 ps | `u_ctrl` | +168.0 ps | +192.8 ps |
+| `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +478.5 ps | |
 
 Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
 slow (WC) and fast (BC) corners. Cells are standard cells after layout
 without fill, and area is their area. The AGU, control unit, front end and
-vector ALU were laid out on their RTL before the latest timing changes
-(protection check in the AGU, commit decision and APB copy in the control
-unit, the loop buffer's prefetch queue, the vector ALU's early write tags),
-and have not been laid out again since.
+vector ALU were laid out on their RTL before the last two rounds of timing
+changes and have not been laid out again since.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WC / BC | Hold WC / BC | Router DRC | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|
@@ -222,24 +225,32 @@ test runner reads.
   LSU chapter from proved per-cycle steps, and the simulator checks it with
   an assertion. The direct proof of the bound at the proof's sizes did not
   finish (`dv/formal/lsu_open.sby`, outside `make formal`).
-- DMA write bursts of 16 beats keep only 59% of beats busy. Longer bursts,
+- DMA write bursts of 16 beats keep only 57.7% of beats busy. Longer bursts,
   set per channel, meet the target.
-- Timing at 400 MHz is not met. The load-store unit misses by 519.4 ps alone
-  after one attempt on its new worst path (a DMA request through the
-  arbitration of new accesses into the next cycle's bank pick), and the
-  credit return is close behind it. The AGU, vector MAC, control unit, DMA
-  and scalar unit miss by 14 to 158 ps alone after two attempts each, and
-  the front end by 190.4 ps after one attempt on its new path, as
-  `syn/units/README.rst` records. In the whole block (`make synth`) every
-  group but the front end, the host port, the reset synchronizer and the
-  outputs misses, by up to 544.8 ps, after one attempt aimed at the groups.
-- `make coverage` is not in CI. Every testbench builds and runs in Verilator, and
-  the last full run measured 98.6% line and 99.0% branch coverage with every
-  cover point hit, but nine tests that pass in the simulator fail in
-  Verilator (`top_lsu_fault_kill`, the two `verif_*dma_error_cross` cases
-  and the six `verif_*soft_reset_*` cases), for reasons not yet found, and
-  the run took 44 minutes on a loaded machine, against about ten minutes
-  that CI can give it. `dv/coverage/README.rst` gives the details.
+- Timing at 400 MHz is not met. In the whole block (`make synth`) the
+  scheduler, scalar unit, register file, vector ALU, control unit, outputs
+  and reset synchronizer meet after two attempts aimed at the groups, and
+  six groups besides the load-store unit still miss: the vector MAC's EX2
+  pairing (best -160.7 ps in the committed form), the DMA's row step
+  (-328.6 ps), the AGU's write bypass (-147.6 ps), the front end's stop-bit
+  scan into its loop copy (-93.6 ps), the host port's request input
+  (-54.7 ps, a group that met in the run before) and decode's IS register
+  from the landing report (-38.2 ps). They are listed as misses in
+  `syn/units/README.rst` with their unit runs. The load-store unit misses by
+  332.9 ps in the block on its bank pick. Seven unit runs miss, by 6.3 ps
+  (AGU) to 519.4 ps (load-store unit), the vector units under an operand
+  budget that is now that of the register file's EX1 select. The AGU and the
+  scalar unit rely on synthesis keeping the levels of their prefix adders
+  (`keep`).
+- `make coverage` builds the top-level testbench twice in Verilator, and its
+  C++ compile alone took 20 to 25 minutes a build on the loaded machine,
+  because Verilator turns the testbench's case tasks into one very large
+  coroutine. The whole run was not timed on a quiet machine, and with it CI
+  takes longer than the half hour it aims at. Two Verilator 5.052 code
+  generation faults (an unmasked one-bit constructor argument and forked
+  locals kept on a shared object) are worked around in the testbench, as
+  `dv/coverage/README.rst` describes, and other forked tasks of the
+  testbench may meet the second one.
 - The formal proofs run at reduced sizes: the load-store unit at two threads
   of two credits on two banks, the DMA with two active channels and
   single-beat bursts, with some of its address and data signals left free.
@@ -252,11 +263,10 @@ test runner reads.
   queue) as any value. The scalar unit, DMA, decode and load-store unit are
   past 40,000 cells even at the small sizes and are not laid out, and the
   vector MAC and register file have not been tried.
-- `top_lsu_fault_kill` reaches its kill window once in 12 rounds, so a change
-  of arbitration or of the random stream can make it miss the window and
-  fail. `verif_kill_sweep` reaches the same window a counted number of times
-  and fails below its minimum.
-- `make model` ran past its five minutes on a loaded machine (472 s, of which
-  186 s was the C compile). The pipeline model alone took 599 s. Neither was
-  timed on a quiet machine, and the model was not run again after the
-  protection check moved from the load-store unit's EX2 to the AGU's EX1.
+- `make model` fails: the pipeline model ran past its five minutes
+  (439 s for both models with the machine's load near 40), and the message
+  model ran out of time before its check began. The pipeline model also
+  still returns a freed entry's credit in the cycle it is freed, where the
+  load-store unit now returns it one cycle later. The models hold no
+  protection, faults or kills, so the move of the protection check to the
+  AGU changes nothing they model.
