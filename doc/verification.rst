@@ -819,10 +819,10 @@ runs them.
    SMT issue rate          4.103 operations per cycle     1.6 x best alone  missed
    (``kern_smt``)          together, best alone 3.200
                            (equalizer), ratio 1.282
-   Issue stalls            3 cycles                       0                 missed
+   Issue stalls            0 cycles                       0                 met
    (``kern_replay``)
    Replay wait, longest    5 cycles                       12                met
-   Replay wait, short bin  1,079 of 1,086 (99.36%)        99% within 3      met
+   Replay wait, short bin  1,073 of 1,078 (99.54%)        99% within 3      met
    DMA busy, inbound       100.0% over 3,582 cycles       90%               met
    DMA busy, outbound      99.6% over 3,597 cycles        90%               met
    ======================= ============================== ================= ======
@@ -850,13 +850,8 @@ On this machine each kernel case takes 12 to 40 seconds of simulation,
 Known issues
 ~~~~~~~~~~~~
 
-``kern_fir``, ``kern_all4`` and ``kern_smt`` fail one trace entry of the FIR
-thread because the reference model keeps the carry above bit 31 in its traced
-value of AADDI (0x1090 plus the sign-extended -80 is reported as
-``0x1_0000_1040``), while the address register is 32 bits. The design's FIR
-output matches NumPy. ``kern_smt`` misses the SMT ratio and ``kern_replay``
-has issue-stall cycles, as the results show. All four are in
-``dv/known_issues.txt``.
+``kern_smt`` misses the SMT ratio, as the results show, and is listed in
+``dv/known_issues.txt``. Every other kernel case passes.
 
 The kernel cases are not run in the small build, because the Gold kernel
 takes 32 soft bits per vector and the layouts assume 64-byte vectors.
