@@ -122,10 +122,10 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 197 of 198 pass; the known issue `kern_smt` fails | `make test` |
+| Tests | all pass | 211 of 212 pass; the known issue `kern_smt` fails | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | 30 tasks proved in 548 s: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
+| Formal proofs | proved | 30 tasks proved in 340 s: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.6%, branch 99.0%, 308 of 308 cover points hit; 9 tests fail in Verilator only | `make coverage` (not in CI) |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle) | `kern_smt` in `make test` |
@@ -134,7 +134,7 @@ requirements' figures.
 | Replays within 3 cycles | 99th percentile | 99.5% (top level, 1,073 of 1,078), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.6% out (longest bursts); 100.0% in, 99.1% out with 64-beat bursts; 92.6% in, 57.7% out with 16-beat bursts | `kern_dma`, `dma_perf` |
 | Protocol models | no error within 5 minutes | pipeline model: no error, 210,753 states in 599 s run alone; message model: not finished within the limit on a loaded machine, see known issues | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | -387.7 ps, 400,703 µm² with the RAM macros; per unit below | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -395.0 ps, 399,829 µm² with the RAM macros; per unit below | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
 corner, with the port budgets in `syn/units/README.rst`, which also gives
@@ -165,21 +165,22 @@ port's and front end's figures are from runs on their current RTL.
 
 `make synth` also gives the worst setup slack of every unit's path group in
 the whole block, to the group's registers and from them. The run below
-measured the committed RTL except for the vector MAC's EX2 sum, which the
-run timed at -387.7 ps and which was then taken back, so the vector MAC's
-best figure of the committed form is that of the run before (-160.7 ps from
-the group). Two attempts have now been made at each group, and
-`syn/units/README.rst` lists the paths that still miss.
+measured the committed RTL before the scalar unit's and the AGU's adders
+became one shared module (`gj_prefix_add`), a change of module names only.
+Two attempts have now been made at each group, and `syn/units/README.rst`
+lists the paths that still miss. The figures of one group move by up to
+300 ps between runs whose RTL differs elsewhere, because synthesis relaxes
+the whole clock toward the worst path.
 
 | Group | Slack to | Slack from | Group | Slack to | Slack from |
 |---|---|---|---|---|---|
-| `u_fetch` | -93.6 ps | -93.6 ps | `u_vmac` | -387.7 ps | -387.7 ps |
-| `u_dec` | -38.2 ps | +8.3 ps | `u_valu` | +153.0 ps | +153.0 ps |
-| `u_sched` | +126.7 ps | +84.0 ps | `u_lsu` | -332.9 ps | -332.9 ps |
-| `u_scalar` | +210.8 ps | +57.4 ps | `u_dma` | -328.6 ps | -328.6 ps |
-| `u_agu` | -147.6 ps | -169.8 ps | `u_host` | -54.7 ps | +435.0 ps |
-| `u_vrf` | +411.4 ps | +388.5 ps | `u_ctrl` | +168.0 ps | +192.8 ps |
-| `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +478.5 ps | |
+| `u_fetch` | +219.2 ps | +219.2 ps | `u_vmac` | -165.6 ps | -165.6 ps |
+| `u_dec` | -62.1 ps | +66.9 ps | `u_valu` | +125.8 ps | +125.8 ps |
+| `u_sched` | -25.8 ps | +90.9 ps | `u_lsu` | -395.0 ps | -395.0 ps |
+| `u_scalar` | +74.4 ps | +74.4 ps | `u_dma` | -114.5 ps | -114.5 ps |
+| `u_agu` | -251.5 ps | -342.4 ps | `u_host` | +66.0 ps | +217.8 ps |
+| `u_vrf` | +247.5 ps | +425.7 ps | `u_ctrl` | +256.7 ps | +157.3 ps |
+| `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +507.8 ps | |
 
 Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
 slow (WC) and fast (BC) corners. Cells are standard cells after layout
@@ -227,21 +228,20 @@ test runner reads.
   finish (`dv/formal/lsu_open.sby`, outside `make formal`).
 - DMA write bursts of 16 beats keep only 57.7% of beats busy. Longer bursts,
   set per channel, meet the target.
-- Timing at 400 MHz is not met. In the whole block (`make synth`) the
-  scheduler, scalar unit, register file, vector ALU, control unit, outputs
-  and reset synchronizer meet after two attempts aimed at the groups, and
-  six groups besides the load-store unit still miss: the vector MAC's EX2
-  pairing (best -160.7 ps in the committed form), the DMA's row step
-  (-328.6 ps), the AGU's write bypass (-147.6 ps), the front end's stop-bit
-  scan into its loop copy (-93.6 ps), the host port's request input
-  (-54.7 ps, a group that met in the run before) and decode's IS register
-  from the landing report (-38.2 ps). They are listed as misses in
-  `syn/units/README.rst` with their unit runs. The load-store unit misses by
-  332.9 ps in the block on its bank pick. Seven unit runs miss, by 6.3 ps
-  (AGU) to 519.4 ps (load-store unit), the vector units under an operand
-  budget that is now that of the register file's EX1 select. The AGU and the
-  scalar unit rely on synthesis keeping the levels of their prefix adders
-  (`keep`).
+- Timing at 400 MHz is not met. In the whole block (`make synth`) the front
+  end, scalar unit, register file, vector ALU, host port, control unit,
+  outputs and reset synchronizer meet after two attempts aimed at the
+  groups, and five groups besides the load-store unit still miss: the AGU's
+  write bypass through its immediate adder (-251.5 ps), the vector MAC's EX2
+  pairing (-165.6 ps), the DMA's descriptor extent products (-114.5 ps),
+  decode's IS register from the landing report (-62.1 ps) and the
+  scheduler's credits from the AGU's memory requests (-25.8 ps). They are
+  listed as misses in `syn/units/README.rst` with their unit runs. The
+  load-store unit misses by 395.0 ps in the block on its bank pick. Seven
+  unit runs miss, by 6.3 ps (AGU) to 519.4 ps (load-store unit), the vector
+  units under an operand budget that is now that of the register file's EX1
+  select. The AGU and the scalar unit rely on synthesis keeping the levels
+  of their prefix adders (`keep`).
 - `make coverage` builds the top-level testbench twice in Verilator, and its
   C++ compile alone took 20 to 25 minutes a build on the loaded machine,
   because Verilator turns the testbench's case tasks into one very large
