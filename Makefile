@@ -9,7 +9,7 @@ SLANG ?= slang
 
 include tools/tools.mk
 
-COMMON_MODULES := gj_rst_sync gj_fifo gj_rr_arb gj_ram_1rw gj_ram_1r1w
+COMMON_MODULES := gj_rst_sync gj_fifo gj_rr_arb gj_prefix_add gj_ram_1rw gj_ram_1r1w
 COMMON_FILES := rtl/gj_pkg.sv $(shell cat rtl/common/common.f)
 LINT_WAIVERS := rtl/common/lint_waivers.vlt
 

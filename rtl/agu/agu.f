@@ -1,5 +1,4 @@
 rtl/agu/gj_agu_carry.sv
-rtl/agu/gj_agu_add.sv
 rtl/agu/gj_agu_prot.sv
 rtl/agu/gj_agu_addr.sv
 rtl/agu/gj_agu.sv

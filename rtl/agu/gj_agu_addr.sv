@@ -216,11 +216,18 @@ module gj_agu_addr
   // Add Rb for AADD, which arrives late from the scalar unit's bypass
   logic [31:0] register_sum;
 
-  gj_agu_add u_register_add (
-      .a_i  (areg_i),
-      .b_i  (sb_i),
-      .sum_o(register_sum)
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The address has no carry out
+  gj_prefix_add #(
+      .Width(32)
+  ) u_register_add (
+      .a_i    (areg_i),
+      .b_i    (sb_i),
+      .carry_i(1'b0),
+      .sum_o  (register_sum),
+      .carry_o()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Register write of this slot
   logic        writes;

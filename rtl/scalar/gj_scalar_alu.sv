@@ -68,7 +68,7 @@ module gj_scalar_alu
   assign subtract = !(opcode inside {SopAdd, SopAddi});
   assign addend = subtract ? ~operand_b : operand_b;
 
-  gj_scalar_add #(
+  gj_prefix_add #(
       .Width(32)
   ) u_add (
       .a_i    (sa_i),
@@ -246,7 +246,7 @@ module gj_scalar_alu
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The product has no carry out
-  gj_scalar_add #(
+  gj_prefix_add #(
       .Width(64)
   ) u_product_add (
       .a_i    (product_pair[0]),

@@ -1,4 +1,3 @@
-rtl/scalar/gj_scalar_add.sv
 rtl/scalar/gj_scalar_alu.sv
 rtl/scalar/gj_scalar_ctl.sv
 rtl/scalar/gj_scalar.sv

@@ -1,6 +1,6 @@
 rtl/gj_pkg.sv
 rtl/common/gj_regfile.sv
-rtl/scalar/gj_scalar_add.sv
+rtl/common/gj_prefix_add.sv
 rtl/scalar/gj_scalar_alu.sv
 rtl/scalar/gj_scalar_ctl.sv
 rtl/scalar/gj_scalar.sv
