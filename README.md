@@ -133,7 +133,7 @@ requirements' figures.
 | Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay`, `lsu_*`, `top_lsu_overload` |
 | Replays within 3 cycles | 99th percentile | 99.5% (top level, 1,073 of 1,078), 99th percentile 4 to 5 cycles (LSU unit traffic) | `kern_replay`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.6% out (longest bursts); 100.0% in, 99.1% out with 64-beat bursts; 92.6% in, 57.7% out with 16-beat bursts | `kern_dma`, `dma_perf` |
-| Protocol models | no error within 5 minutes | pipeline model: no error, 210,753 states in 599 s run alone; message model: not finished within the limit on a loaded machine, see known issues | `make model` |
+| Protocol models | no error within 5 minutes | not met: the pipeline model ran past its 300 s limit and the message model ran out of time before its check, 439 s for both with the machine's load near 40; see known issues | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -395.0 ps, 399,829 µm² with the RAM macros; per unit below | `make synth` |
 
 Unit synthesis runs are netlist timing before placement, at the ASAP7 slow
