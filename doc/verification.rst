@@ -550,7 +550,9 @@ window that it needs was never reached.
    dma_store_load   the same, with the store delayed by the DMA
    forward_grant    a load forwarded from a buffered store in the cycle that store is written
    fault_kill       an older access still replaying when a younger bundle takes a protection
-                    fault
+                    fault, in eight rounds built so that the older store is granted in the
+                    fault's EX2 cycle (each round with a store must reach it) and eight
+                    rounds of random traffic
    split            an unaligned access whose two lines are written in different cycles, with
                     a younger overlapping store of the same thread waiting
    wrap_top         unaligned accesses over the top of memory with both banks contended
@@ -558,7 +560,7 @@ window that it needs was never reached.
    wrap_regions     protection of wrapped, aliased and holed accesses
    random           same-thread store and load pairs on a few lines, every thread on the same
                     banks, two DMA streams, on six seeds
-   overload         three threads and both DMA streams on one bank (a known issue)
+   overload         three threads and both DMA streams on one bank
    ================ ==========================================================================
 
 The cases in ``dv/tests/debug_all.list`` (``dv/tb/gj_regs_tests_pkg.sv``)
