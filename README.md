@@ -125,9 +125,9 @@ requirements' figures.
 | Tests | all pass | 211 of 212 pass; the known issue `kern_smt` fails | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | 30 tasks proved in 340 s: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
+| Formal proofs | proved | 30 tasks proved in 291 s: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.5%, branch 99.0%, 308 of 308 cover points hit; every test passes in Verilator but the known issue `kern_smt` | `make coverage` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.6%, branch 99.0%, 308 of 308 cover points hit; every test passes in Verilator but the known issue `kern_smt` | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 | `kern_replay` |
 | Longest replay | at most 12 cycles | 5 (top level), 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay`, `lsu_*`, `top_lsu_overload` |
@@ -242,12 +242,12 @@ test runner reads.
   units under an operand budget that is now that of the register file's EX1
   select. The AGU and the scalar unit rely on synthesis keeping the levels
   of their prefix adders (`keep`).
-- CI takes longer than the half hour it aims at. The CI command took 3,090 s
-  in a clean clone on a machine that also ran a synthesis job for part of
-  the time, 1,465 s of it in `make coverage`, which builds the top-level
-  testbench twice in Verilator (about 9 to 11 minutes each, mostly the C++
+- CI takes longer than the half hour it aims at. The CI command took 2,846 s
+  in a clean clone on an 8-core machine, 1,376 s of it in `make coverage`,
+  which builds the top-level testbench twice in Verilator (about 10 minutes
+  each, side by side, mostly the C++
   compile of the testbench's case tasks, which Verilator turns into one
-  large coroutine). Neither time was measured on a machine of its own. Two
+  large coroutine). Two
   Verilator 5.052 code generation faults (an unmasked one-bit constructor
   argument and forked locals kept on a shared object) are worked around in
   the testbench, as `dv/coverage/README.rst` describes, and other forked
