@@ -6,8 +6,6 @@ module tb_dec_sb_props;
   localparam int unsigned LoadRegs = 3;
   localparam int unsigned Trackers = 6;
 
-  logic                   clk_i;
-  logic                   rst_ni;
   logic                   issue;
   logic [SbRegs-1:0]      dst;
   logic [SbRegs-1:0][2:0] dst_lat;
@@ -18,8 +16,6 @@ module tb_dec_sb_props;
   logic [SbRegs-1:0]      land;
   logic                   pending;
 
-  int unsigned            cycles;
-  logic                   done;
   int unsigned            issued;
   int unsigned            stalls;
   int unsigned            dst_stalls;
@@ -44,15 +40,7 @@ module tb_dec_sb_props;
       .land_i    (land)
   );
 
-  tb_props_bench #(
-      .Cycles(20000)
-  ) u_bench (
-      .clk_o   (clk_i),
-      .rst_no  (rst_ni),
-      .cycles_o(cycles),
-      .quiet_o (),
-      .done_o  (done)
-  );
+  `include "dv/formal/tb_props_bench.svh"
 
   // Build a random bundle of up to three reads and two writes
   function automatic void new_bundle();

@@ -6,23 +6,11 @@ module tb_fifo_props;
   localparam int unsigned NumDepths = 2;
   localparam int unsigned Depths[NumDepths] = '{3, 4};
 
-  logic        clk_i;
-  logic        rst_ni;
-  int unsigned cycles;
-  logic        done;
   int unsigned fills  [NumDepths];
   int unsigned drains [NumDepths];
   int unsigned flushes[NumDepths];
 
-  tb_props_bench #(
-      .Cycles(20000)
-  ) u_bench (
-      .clk_o   (clk_i),
-      .rst_no  (rst_ni),
-      .cycles_o(cycles),
-      .quiet_o (),
-      .done_o  (done)
-  );
+  `include "dv/formal/tb_props_bench.svh"
 
   for (genvar d = 0; d < NumDepths; d++) begin : g_depth
     logic             flush;

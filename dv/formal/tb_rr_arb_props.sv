@@ -5,21 +5,9 @@ module tb_rr_arb_props;
   localparam int unsigned NumSizes = 2;
   localparam int unsigned Sizes[NumSizes] = '{3, 5};
 
-  logic        clk_i;
-  logic        rst_ni;
-  int unsigned cycles;
-  logic        done;
   int unsigned longest[NumSizes];
 
-  tb_props_bench #(
-      .Cycles(20000)
-  ) u_bench (
-      .clk_o   (clk_i),
-      .rst_no  (rst_ni),
-      .cycles_o(cycles),
-      .quiet_o (),
-      .done_o  (done)
-  );
+  `include "dv/formal/tb_props_bench.svh"
 
   for (genvar n = 0; n < NumSizes; n++) begin : g_size
     localparam int unsigned N = Sizes[n];

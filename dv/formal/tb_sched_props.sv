@@ -8,8 +8,6 @@ module tb_sched_props;
   localparam int unsigned Threads = GjLargeCfg.threads;
   localparam int unsigned ReturnDelay = 6;
 
-  logic                                     clk_i;
-  logic                                     rst_ni;
   gj_op_t       [Threads-1:0][NumSlots-1:0] is_ops;
   gj_binfo_t    [Threads-1:0]               is_info;
   logic         [Threads-1:0]               is_ready;
@@ -21,8 +19,6 @@ module tb_sched_props;
   logic         [Threads-1:0][         7:0] share;
   logic         [Threads-1:0][         7:0] wait_bound;
 
-  int unsigned                              cycles;
-  logic                                     done;
   int unsigned                              issued        [Threads];
   int unsigned                              merged;
   int unsigned                              steered;
@@ -48,15 +44,7 @@ module tb_sched_props;
       .wait_bound_i (wait_bound)
   );
 
-  tb_props_bench #(
-      .Cycles(20000)
-  ) u_bench (
-      .clk_o   (clk_i),
-      .rst_no  (rst_ni),
-      .cycles_o(cycles),
-      .quiet_o (),
-      .done_o  (done)
-  );
+  `include "dv/formal/tb_props_bench.svh"
 
   // Build a random legal bundle for one thread
   function automatic void new_bundle(int t);
