@@ -195,9 +195,7 @@ is reachable.
 ``cover.f`` lists ``rtl/gj_pkg.sv`` again for the testbenches that do not
 compile the package. Verilator then reports the package as a duplicate
 (MODDUP) in the others and keeps one copy. The simulator accepts the same
-list, so you can compile the points there with
-``poppy sim -f dv/tb/tb_top.f -f dv/cover/cover.f``, although it reports no
-counts.
+list after a testbench's own list, although it reports no counts.
 
 .. table:: Bind modules
 
