@@ -67,6 +67,13 @@ The plusargs are ``+test=`` (a case name from the table below), ``+seed=``
 (the generator seed) and ``+max_cycles=`` (the cycle watchdog, 2,000,000 by
 default). The small build is selected at compile time with ``GJ_SMALL``.
 
+A case package plugs in with one line in ``dv/tb/tb_top.f`` and one line in
+the prefix case of ``run_package_case`` in ``tb_top.sv``, which calls the
+package's dispatch task with the services it needs. The dispatch task must
+reach each case through a static method of a class of its package, because
+Verilator copies package tasks into their callers and would otherwise compile
+the whole package as one function (see ``dv/coverage/README.rst``).
+
 Reference model
 ---------------
 

@@ -438,18 +438,50 @@ package gj_cover_tests_pkg;
     end
   endtask
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_cover_cases;
+    static task case_breakpoints(gj_sys_env env);
+      gj_cover_tests_pkg::case_breakpoints(env);
+    endtask
+
+    static task case_dma_ends(gj_sys_env env, gj_cover_hooks hooks);
+      gj_cover_tests_pkg::case_dma_ends(env, hooks);
+    endtask
+
+    static task case_load_pair(gj_sys_env env);
+      gj_cover_tests_pkg::case_load_pair(env);
+    endtask
+
+    static task case_loop_nest(gj_sys_env env);
+      gj_cover_tests_pkg::case_loop_nest(env);
+    endtask
+
+    static task case_loop_regs(gj_sys_env env);
+      gj_cover_tests_pkg::case_loop_regs(env);
+    endtask
+
+    static task case_sem_sleep(gj_sys_env env);
+      gj_cover_tests_pkg::case_sem_sleep(env);
+    endtask
+
+    static task case_stop_replays(gj_sys_env env);
+      gj_cover_tests_pkg::case_stop_replays(env);
+    endtask
+  endclass
+
   task automatic run_cover_case(input string name, input gj_sys_env env,
                                 input gj_cover_hooks hooks, input int seed, output bit known);
     known = 1'b1;
     $display("cover: case %s, seed %0d", name, seed);
     case (name)
-      "cov_breakpoints": case_breakpoints(env);
-      "cov_sem_sleep":   case_sem_sleep(env);
-      "cov_loop_nest":   case_loop_nest(env);
-      "cov_loop_regs":   case_loop_regs(env);
-      "cov_dma_ends":    case_dma_ends(env, hooks);
-      "cov_stop_replays": case_stop_replays(env);
-      "cov_load_pair":   case_load_pair(env);
+      "cov_breakpoints": gj_cover_cases::case_breakpoints(env);
+      "cov_sem_sleep":   gj_cover_cases::case_sem_sleep(env);
+      "cov_loop_nest":   gj_cover_cases::case_loop_nest(env);
+      "cov_loop_regs":   gj_cover_cases::case_loop_regs(env);
+      "cov_dma_ends":    gj_cover_cases::case_dma_ends(env, hooks);
+      "cov_stop_replays": gj_cover_cases::case_stop_replays(env);
+      "cov_load_pair":   gj_cover_cases::case_load_pair(env);
       default:           known = 1'b0;
     endcase
   endtask

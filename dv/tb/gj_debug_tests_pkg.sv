@@ -289,13 +289,25 @@ package gj_debug_tests_pkg;
     compare_registers(env, 0, model, "end of run", 10);
   endtask
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_debug_cases;
+    static task case_regs(gj_sys_env env);
+      gj_debug_tests_pkg::case_regs(env);
+    endtask
+
+    static task case_step(gj_sys_env env);
+      gj_debug_tests_pkg::case_step(env);
+    endtask
+  endclass
+
   // Case by name
   task automatic run_debug_case(input string name, input gj_sys_env env, input int unsigned seed,
                                 output bit known);
     known = 1'b1;
     case (name)
-      "dbg_regs": case_regs(env);
-      "dbg_step": case_step(env);
+      "dbg_regs": gj_debug_cases::case_regs(env);
+      "dbg_step": gj_debug_cases::case_step(env);
       default: known = 1'b0;
     endcase
   endtask

@@ -1279,17 +1279,40 @@ package gj_fwd_tests_pkg;
 
   // Case by name ---------------------------------------------------------------
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_fwd_cases;
+    static task credit_case(gj_sys_env env, gj_lsu_probe probe, int unsigned seed);
+      gj_fwd_tests_pkg::credit_case(env, probe, seed);
+    endtask
+
+    static task dma_beside(gj_sys_env env, gj_lsu_probe lsu_probe, gj_fwd_probe probe,
+                           int unsigned seed);
+      gj_fwd_tests_pkg::dma_beside(env, lsu_probe, probe, seed);
+    endtask
+
+    static task load_use(gj_sys_env env, gj_lsu_probe lsu_probe, gj_fwd_probe probe,
+                         int unsigned seed, bit dma);
+      gj_fwd_tests_pkg::load_use(env, lsu_probe, probe, seed, dma);
+    endtask
+
+    static task protection_edges(gj_sys_env env, gj_lsu_probe probe, int unsigned seed,
+                                 bit stores);
+      gj_fwd_tests_pkg::protection_edges(env, probe, seed, stores);
+    endtask
+  endclass
+
   task automatic run_fwd_case(input string name, input gj_sys_env env,
                               input gj_lsu_probe lsu_probe, input gj_fwd_probe probe,
                               input int unsigned seed, output bit known);
     known = 1'b1;
     case (name)
-      "fwd_load_use": load_use(env, lsu_probe, probe, seed, 1'b0);
-      "fwd_load_use_dma": load_use(env, lsu_probe, probe, seed, 1'b1);
-      "fwd_credit": credit_case(env, lsu_probe, seed);
-      "fwd_protection_loads": protection_edges(env, lsu_probe, seed, 1'b0);
-      "fwd_protection_stores": protection_edges(env, lsu_probe, seed, 1'b1);
-      "fwd_dma": dma_beside(env, lsu_probe, probe, seed);
+      "fwd_load_use": gj_fwd_cases::load_use(env, lsu_probe, probe, seed, 1'b0);
+      "fwd_load_use_dma": gj_fwd_cases::load_use(env, lsu_probe, probe, seed, 1'b1);
+      "fwd_credit": gj_fwd_cases::credit_case(env, lsu_probe, seed);
+      "fwd_protection_loads": gj_fwd_cases::protection_edges(env, lsu_probe, seed, 1'b0);
+      "fwd_protection_stores": gj_fwd_cases::protection_edges(env, lsu_probe, seed, 1'b1);
+      "fwd_dma": gj_fwd_cases::dma_beside(env, lsu_probe, probe, seed);
       default: known = 1'b0;
     endcase
   endtask

@@ -1238,6 +1238,54 @@ package gj_lsu_tests_pkg;
     end
   endtask
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_lsu_cases;
+    static function gj_lsu_case store_load_case(gj_cfg_t cfg, int unsigned seed, string name,
+                                                bit hammers, bit dma, int unsigned busy,
+                                                int unsigned pattern_mask,
+                                                int unsigned iterations,
+                                                int unsigned spacing = 0,
+                                                int unsigned rest = 0,
+                                                int unsigned dma_lines = 8);
+      return gj_lsu_tests_pkg::store_load_case(cfg, seed, name, hammers, dma, busy, pattern_mask,
+                                               iterations, spacing, rest, dma_lines);
+    endfunction
+
+    static function gj_lsu_case fault_case(gj_cfg_t cfg, int unsigned round, int unsigned seed);
+      return gj_lsu_tests_pkg::fault_case(cfg, round, seed);
+    endfunction
+
+    static function gj_lsu_case split_case(gj_cfg_t cfg, int unsigned seed,
+                                           int unsigned iterations);
+      return gj_lsu_tests_pkg::split_case(cfg, seed, iterations);
+    endfunction
+
+    static function gj_lsu_case wrap_case(gj_cfg_t cfg, int unsigned seed,
+                                          int unsigned iterations);
+      return gj_lsu_tests_pkg::wrap_case(cfg, seed, iterations);
+    endfunction
+
+    static function gj_lsu_case slot_case(gj_cfg_t cfg, int unsigned seed,
+                                          int unsigned iterations);
+      return gj_lsu_tests_pkg::slot_case(cfg, seed, iterations);
+    endfunction
+
+    static function gj_lsu_case region_case(gj_cfg_t cfg, int unsigned round,
+                                            int unsigned seed);
+      return gj_lsu_tests_pkg::region_case(cfg, round, seed);
+    endfunction
+
+    static function gj_lsu_case random_case(gj_cfg_t cfg, int unsigned seed);
+      return gj_lsu_tests_pkg::random_case(cfg, seed);
+    endfunction
+
+    static task run_lsu_case(gj_sys_env env, gj_lsu_probe probe, gj_lsu_case lc,
+                             gj_window_stats stats);
+      gj_lsu_tests_pkg::run_lsu_case(env, probe, lc, stats);
+    endtask
+  endclass
+
   // Test by name
   task automatic run_lsu_test(input string name, input gj_sys_env env, input gj_lsu_probe probe,
                               input int seed, output bit known);
@@ -1248,35 +1296,44 @@ package gj_lsu_tests_pkg;
       "lsu_store_load": begin
         stats.need("load 1 bundle after a waiting store");
         stats.need("load 2 bundles after a waiting store");
-        run_lsu_case(env, probe, store_load_case(cfg, seed, name, 1'b1, 1'b0, 0, 7'h7f, 56), stats);
+        gj_lsu_cases::run_lsu_case(
+            env, probe, gj_lsu_cases::store_load_case(cfg, seed, name, 1'b1, 1'b0, 0, 7'h7f, 56),
+            stats);
       end
       "lsu_dma_store_load": begin
         stats.need("load 1 bundle after a waiting store");
         stats.need("load 2 bundles after a waiting store");
-        run_lsu_case(env, probe, store_load_case(cfg, seed, name, 1'b0, 1'b1, 2, 7'h7f, 42), stats);
+        gj_lsu_cases::run_lsu_case(
+            env, probe, gj_lsu_cases::store_load_case(cfg, seed, name, 1'b0, 1'b1, 2, 7'h7f, 42),
+            stats);
       end
       "lsu_forward_grant": begin
         stats.need("forward in the store's grant cycle");
-        run_lsu_case(env, probe, store_load_case(cfg, seed, name, 1'b1, 1'b1, 0, 7'h0f, 64, 6, 2),
-                     stats);
+        gj_lsu_cases::run_lsu_case(
+            env, probe,
+            gj_lsu_cases::store_load_case(cfg, seed, name, 1'b1, 1'b1, 0, 7'h0f, 64, 6, 2),
+            stats);
       end
       "lsu_wrap_regions":
         for (int unsigned round = 0; round < 7; round++)
-          run_lsu_case(env, probe, region_case(cfg, round, seed), stats);
+          gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::region_case(cfg, round, seed),
+                                     stats);
       "lsu_overload": begin
         // Three hammer threads and both DMA streams on the hot bank, no idle bundles
         stats.need("load 1 bundle after a waiting store");
-        run_lsu_case(env, probe,
-                     store_load_case(cfg, seed, name, 1'b1, 1'b1, 0, 7'h0f, 64, 0, 0, 1), stats);
+        gj_lsu_cases::run_lsu_case(
+            env, probe,
+            gj_lsu_cases::store_load_case(cfg, seed, name, 1'b1, 1'b1, 0, 7'h0f, 64, 0, 0, 1),
+            stats);
       end
       "lsu_fault_kill": begin
         int unsigned built = 0;
         stats.need(KillWaitWindow);
         stats.need(KillGrantWindow);
         for (int unsigned round = 0; round < FaultRounds; round++) begin
-          gj_lsu_case  lc = fault_case(cfg, round, seed);
+          gj_lsu_case  lc = gj_lsu_cases::fault_case(cfg, round, seed);
           int unsigned earlier_hits = stats.hits[KillGrantWindow];
-          run_lsu_case(env, probe, lc, stats);
+          gj_lsu_cases::run_lsu_case(env, probe, lc, stats);
           if (round < FaultBuiltRounds && lc.windows.size() != 0) begin
             built++;
             if (stats.hits[KillGrantWindow] == earlier_hits)
@@ -1290,19 +1347,19 @@ package gj_lsu_tests_pkg;
       "lsu_split": begin
         stats.need("split store with a younger overlapping store waiting");
         stats.need("younger store waits behind a split load");
-        run_lsu_case(env, probe, split_case(cfg, seed, 40), stats);
+        gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::split_case(cfg, seed, 40), stats);
       end
       "lsu_wrap_top": begin
         stats.need("wrapping access after a waiting store");
-        run_lsu_case(env, probe, wrap_case(cfg, seed, 40), stats);
+        gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::wrap_case(cfg, seed, 40), stats);
       end
       "lsu_slot_overlap": begin
         stats.need("same-bundle pair with its store waiting");
-        run_lsu_case(env, probe, slot_case(cfg, seed, 36), stats);
+        gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::slot_case(cfg, seed, 36), stats);
       end
       "lsu_random": begin
         stats.need("random load while its store waits");
-        run_lsu_case(env, probe, random_case(cfg, seed), stats);
+        gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::random_case(cfg, seed), stats);
       end
       default: known = 1'b0;
     endcase

@@ -499,6 +499,14 @@ package gj_regs_tests_pkg;
     compare_data(env, expected, loaded, written);
   endtask
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_regs_cases;
+    static task regs_round(gj_sys_env env, int unsigned subject, int unsigned round, int seed);
+      gj_regs_tests_pkg::regs_round(env, subject, round, seed);
+    endtask
+  endclass
+
   task automatic run_regs_test(input string name, input gj_sys_env env, input int seed,
                                output bit known);
     known = 1'b1;
@@ -507,7 +515,7 @@ package gj_regs_tests_pkg;
         int unsigned subject;
         if (!$value$plusargs("subject=%d", subject)) subject = 0;
         if (subject >= env.cfg.threads) env.fail($sformatf("no thread %0d in this build", subject));
-        else regs_round(env, subject, subject, seed);
+        else gj_regs_cases::regs_round(env, subject, subject, seed);
       end
       default: known = 1'b0;
     endcase

@@ -2139,26 +2139,90 @@ package gj_sys_tests_pkg;
     end
   endtask
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_sys_cases;
+    static task case_apb_regs(gj_sys_env env);
+      gj_sys_tests_pkg::case_apb_regs(env);
+    endtask
+
+    static task case_barrier_sleep(gj_sys_env env);
+      gj_sys_tests_pkg::case_barrier_sleep(env);
+    endtask
+
+    static task case_breakpoint(gj_sys_env env);
+      gj_sys_tests_pkg::case_breakpoint(env);
+    endtask
+
+    static task case_dma_error_event(gj_sys_env env);
+      gj_sys_tests_pkg::case_dma_error_event(env);
+    endtask
+
+    static task case_dma_thread(gj_sys_env env);
+      gj_sys_tests_pkg::case_dma_thread(env);
+    endtask
+
+    static task case_fault_mac(gj_sys_env env);
+      gj_sys_tests_pkg::case_fault_mac(env);
+    endtask
+
+    static task case_faults(gj_sys_env env);
+      gj_sys_tests_pkg::case_faults(env);
+    endtask
+
+    static task case_host_bursts(gj_sys_env env, int unsigned seed);
+      gj_sys_tests_pkg::case_host_bursts(env, seed);
+    endtask
+
+    static task case_irq_basic(gj_sys_env env);
+      gj_sys_tests_pkg::case_irq_basic(env);
+    endtask
+
+    static task case_irq_loop_end(gj_sys_env env);
+      gj_sys_tests_pkg::case_irq_loop_end(env);
+    endtask
+
+    static task case_irq_multi(gj_sys_env env);
+      gj_sys_tests_pkg::case_irq_multi(env);
+    endtask
+
+    static task case_reset_traffic(gj_sys_env env);
+      gj_sys_tests_pkg::case_reset_traffic(env);
+    endtask
+
+    static task case_run_control(gj_sys_env env);
+      gj_sys_tests_pkg::case_run_control(env);
+    endtask
+
+    static task case_sem_barrier(gj_sys_env env);
+      gj_sys_tests_pkg::case_sem_barrier(env);
+    endtask
+
+    static task case_wait_irq(gj_sys_env env);
+      gj_sys_tests_pkg::case_wait_irq(env);
+    endtask
+  endclass
+
   // Case by name
   task automatic run_sys_case(input string name, input gj_sys_env env, input int unsigned seed,
                               output bit known);
     known = 1'b1;
     case (name)
-      "sys_host_bursts": case_host_bursts(env, seed);
-      "sys_apb_regs": case_apb_regs(env);
-      "sys_run_control": case_run_control(env);
-      "sys_breakpoint": case_breakpoint(env);
-      "sys_irq_basic": case_irq_basic(env);
-      "sys_irq_loop_end": case_irq_loop_end(env);
-      "sys_irq_multi": case_irq_multi(env);
-      "sys_fault_mac": case_fault_mac(env);
-      "sys_faults": case_faults(env);
-      "sys_sem_barrier": case_sem_barrier(env);
-      "sys_wait_irq": case_wait_irq(env);
-      "sys_barrier_sleep": case_barrier_sleep(env);
-      "sys_dma_thread": case_dma_thread(env);
-      "sys_dma_error_event": case_dma_error_event(env);
-      "sys_reset_traffic": case_reset_traffic(env);
+      "sys_host_bursts": gj_sys_cases::case_host_bursts(env, seed);
+      "sys_apb_regs": gj_sys_cases::case_apb_regs(env);
+      "sys_run_control": gj_sys_cases::case_run_control(env);
+      "sys_breakpoint": gj_sys_cases::case_breakpoint(env);
+      "sys_irq_basic": gj_sys_cases::case_irq_basic(env);
+      "sys_irq_loop_end": gj_sys_cases::case_irq_loop_end(env);
+      "sys_irq_multi": gj_sys_cases::case_irq_multi(env);
+      "sys_fault_mac": gj_sys_cases::case_fault_mac(env);
+      "sys_faults": gj_sys_cases::case_faults(env);
+      "sys_sem_barrier": gj_sys_cases::case_sem_barrier(env);
+      "sys_wait_irq": gj_sys_cases::case_wait_irq(env);
+      "sys_barrier_sleep": gj_sys_cases::case_barrier_sleep(env);
+      "sys_dma_thread": gj_sys_cases::case_dma_thread(env);
+      "sys_dma_error_event": gj_sys_cases::case_dma_error_event(env);
+      "sys_reset_traffic": gj_sys_cases::case_reset_traffic(env);
       default: known = 1'b0;
     endcase
   endtask

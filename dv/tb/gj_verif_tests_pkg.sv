@@ -1247,42 +1247,89 @@ package gj_verif_tests_pkg;
 
   // Case by name -----------------------------------------------------------
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_verif_cases;
+    static task dma_error_positions(gj_sys_env env, gj_verif_probe probe, bit outbound,
+                                    logic [1:0] resp, int unsigned seed);
+      gj_verif_tests_pkg::dma_error_positions(env, probe, outbound, resp, seed);
+    endtask
+
+    static task dma_error_round(gj_sys_env env, gj_verif_probe probe, int unsigned channel,
+                                bit outbound, logic [1:0] resp, int unsigned error_row,
+                                int unsigned error_burst, int unsigned error_beat, bit beside,
+                                int unsigned seed);
+      gj_verif_tests_pkg::dma_error_round(env, probe, channel, outbound, resp, error_row,
+                                          error_burst, error_beat, beside, seed);
+    endtask
+
+    static task kill_sweep(gj_sys_env env, gj_lsu_probe probe, int unsigned seed, bit traffic);
+      gj_verif_tests_pkg::kill_sweep(env, probe, seed, traffic);
+    endtask
+
+    static task order_stress(gj_sys_env env, gj_lsu_probe probe, int unsigned seed);
+      gj_verif_tests_pkg::order_stress(env, probe, seed);
+    endtask
+
+    static task soft_reset_round(gj_sys_env env, int unsigned subject, int unsigned seed);
+      gj_verif_tests_pkg::soft_reset_round(env, subject, seed);
+    endtask
+
+    static task abort_round(gj_sys_env env, gj_verif_probe probe, bit outbound,
+                            int unsigned seed, bit by_thread = 1'b0);
+      gj_verif_tests_pkg::abort_round(env, probe, outbound, seed, by_thread);
+    endtask
+
+    static task block_reset(gj_sys_env env, gj_verif_probe probe, int unsigned seed);
+      gj_verif_tests_pkg::block_reset(env, probe, seed);
+    endtask
+
+    static task dma_rules(gj_sys_env env, gj_verif_probe probe, int unsigned seed);
+      gj_verif_tests_pkg::dma_rules(env, probe, seed);
+    endtask
+  endclass
+
   task automatic run_verif_case(input string name, input gj_sys_env env,
                                 input gj_verif_probe probe, input gj_lsu_probe lsu_probe,
                                 input int unsigned seed, output bit known);
     known = 1'b1;
     case (name)
-      "verif_dma_read_decerr": dma_error_positions(env, probe, 1'b0, AxiDecErr, seed);
-      "verif_dma_read_slverr": dma_error_positions(env, probe, 1'b0, AxiSlvErr, seed);
-      "verif_dma_write_slverr": dma_error_positions(env, probe, 1'b1, AxiSlvErr, seed);
-      "verif_dma_write_decerr": dma_error_positions(env, probe, 1'b1, AxiDecErr, seed);
+      "verif_dma_read_decerr":
+        gj_verif_cases::dma_error_positions(env, probe, 1'b0, AxiDecErr, seed);
+      "verif_dma_read_slverr":
+        gj_verif_cases::dma_error_positions(env, probe, 1'b0, AxiSlvErr, seed);
+      "verif_dma_write_slverr":
+        gj_verif_cases::dma_error_positions(env, probe, 1'b1, AxiSlvErr, seed);
+      "verif_dma_write_decerr":
+        gj_verif_cases::dma_error_positions(env, probe, 1'b1, AxiDecErr, seed);
       "verif_dma_error_cross": begin
-        dma_error_round(env, probe, seed % DmaChannels, 1'b0, AxiSlvErr, 1, 3, 0, 1'b1, seed);
-        dma_error_round(env, probe, (seed + 1) % DmaChannels, 1'b1, AxiDecErr, 1, 3, 1, 1'b1,
-                        seed + 1);
-        dma_error_round(env, probe, (seed + 2) % DmaChannels, 1'b0, AxiDecErr, 2, 7, 1, 1'b1,
-                        seed + 2);
-        dma_error_round(env, probe, (seed + 5) % DmaChannels, 1'b1, AxiSlvErr, 0, 0, 0, 1'b1,
-                        seed + 3);
+        gj_verif_cases::dma_error_round(env, probe, seed % DmaChannels, 1'b0, AxiSlvErr, 1, 3, 0,
+                                        1'b1, seed);
+        gj_verif_cases::dma_error_round(env, probe, (seed + 1) % DmaChannels, 1'b1, AxiDecErr, 1,
+                                        3, 1, 1'b1, seed + 1);
+        gj_verif_cases::dma_error_round(env, probe, (seed + 2) % DmaChannels, 1'b0, AxiDecErr, 2,
+                                        7, 1, 1'b1, seed + 2);
+        gj_verif_cases::dma_error_round(env, probe, (seed + 5) % DmaChannels, 1'b1, AxiSlvErr, 0,
+                                        0, 0, 1'b1, seed + 3);
       end
-      "verif_kill_sweep": kill_sweep(env, lsu_probe, seed, 1'b0);
-      "verif_kill_sweep_traffic": kill_sweep(env, lsu_probe, seed, 1'b1);
-      "verif_order_stress": order_stress(env, lsu_probe, seed);
-      "verif_soft_reset_t0": soft_reset_round(env, 0, seed);
-      "verif_soft_reset_t1": soft_reset_round(env, 1, seed);
+      "verif_kill_sweep": gj_verif_cases::kill_sweep(env, lsu_probe, seed, 1'b0);
+      "verif_kill_sweep_traffic": gj_verif_cases::kill_sweep(env, lsu_probe, seed, 1'b1);
+      "verif_order_stress": gj_verif_cases::order_stress(env, lsu_probe, seed);
+      "verif_soft_reset_t0": gj_verif_cases::soft_reset_round(env, 0, seed);
+      "verif_soft_reset_t1": gj_verif_cases::soft_reset_round(env, 1, seed);
       "verif_soft_reset_t2":
-        if (env.cfg.threads > 2) soft_reset_round(env, 2, seed);
+        if (env.cfg.threads > 2) gj_verif_cases::soft_reset_round(env, 2, seed);
         else known = 1'b0;
       "verif_soft_reset_t3":
-        if (env.cfg.threads > 3) soft_reset_round(env, 3, seed);
+        if (env.cfg.threads > 3) gj_verif_cases::soft_reset_round(env, 3, seed);
         else known = 1'b0;
       "verif_dma_abort": begin
-        abort_round(env, probe, 1'b0, seed);
-        abort_round(env, probe, 1'b1, seed + 1);
+        gj_verif_cases::abort_round(env, probe, 1'b0, seed);
+        gj_verif_cases::abort_round(env, probe, 1'b1, seed + 1);
       end
-      "verif_dma_abort_mtcr": abort_round(env, probe, 1'b0, seed, 1'b1);
-      "verif_block_reset": block_reset(env, probe, seed);
-      "verif_dma_rules": dma_rules(env, probe, seed);
+      "verif_dma_abort_mtcr": gj_verif_cases::abort_round(env, probe, 1'b0, seed, 1'b1);
+      "verif_block_reset": gj_verif_cases::block_reset(env, probe, seed);
+      "verif_dma_rules": gj_verif_cases::dma_rules(env, probe, seed);
       default: known = 1'b0;
     endcase
   endtask

@@ -146,43 +146,28 @@ module tb_top;
       tb_top.run_one_case(tc);
     endtask
 
-    // Keep each case package in a method of its own rather than in the main block, so that
-    // its C++ lands in files of its own that compile in parallel
-    task sys_case(input string name, input gj_sys_tests_pkg::gj_sys_env env, input int seed,
-                  output bit known);
-      gj_sys_tests_pkg::run_sys_case(name, env, seed, known);
+    // Keep the case packages, the kernel cases and the built cases out of the main block, so
+    // that their C++ lands in functions of their own
+    task package_case(input string name, input int seed, output bit taken);
+      tb_top.run_package_case(name, seed, taken);
     endtask
 
-    task debug_case(input string name, input gj_sys_tests_pkg::gj_sys_env env, input int seed,
-                    output bit known);
-      gj_debug_tests_pkg::run_debug_case(name, env, seed, known);
-    endtask
-
-    task lsu_case(input string name, input gj_sys_tests_pkg::gj_sys_env env,
-                  input gj_lsu_tests_pkg::gj_lsu_probe probe, input int seed, output bit known);
-      gj_lsu_tests_pkg::run_lsu_test(name, env, probe, seed, known);
-    endtask
-
-    task fwd_case(input string name, input gj_sys_tests_pkg::gj_sys_env env,
-                  input gj_lsu_tests_pkg::gj_lsu_probe lsu_probe,
-                  input gj_fwd_tests_pkg::gj_fwd_probe probe, input int seed, output bit known);
-      gj_fwd_tests_pkg::run_fwd_case(name, env, lsu_probe, probe, seed, known);
-    endtask
-
-    task regs_case(input string name, input gj_sys_tests_pkg::gj_sys_env env, input int seed,
-                   output bit known);
-      gj_regs_tests_pkg::run_regs_test(name, env, seed, known);
-    endtask
-
-    task cover_case(input string name, input gj_sys_tests_pkg::gj_sys_env env,
-                    input gj_cover_tests_pkg::gj_cover_hooks hooks, input int seed,
-                    output bit known);
-      gj_cover_tests_pkg::run_cover_case(name, env, hooks, seed, known);
+    task built_case(string name, int seed);
+      tb_top.run_built_case(name, seed);
     endtask
 
     task kernel_case(string name, int seed);
       tb_top.kernel_test(name, seed);
     endtask
+
+    // Build the kernel programs here, once, rather than in every task that asks for them
+    function gj_kernel_case build_kernel(string name, int seed, string outdir);
+      return gj_kernels_pkg::kernel_case(name, Cfg, seed, outdir);
+    endfunction
+
+    function gj_kernel_case build_replay(int seed, int unsigned rounds);
+      return gj_kernels_pkg::replay_case(Cfg, seed, rounds);
+    endfunction
   endclass
 
   tb_calls calls = new();
@@ -499,32 +484,6 @@ module tb_top;
     endfunction
   endclass
 
-  // Stop on an unknown case name, else count the case's and the bus models' errors
-  task automatic count_case(string kind, string name, bit known, int unsigned case_errors);
-    if (!known) begin
-      $error("no %s named %s", kind, name);
-      $fatal(1, "TEST FAILED");
-    end
-    errors += case_errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
-  endtask
-
-  // Run a system case and count its errors and the bus models' protocol errors
-  task automatic run_sys(string name, int seed);
-    tb_sys_env env = new();
-    bit        known;
-    calls.sys_case(name, env, seed, known);
-    count_case("system case", name, known, env.errors);
-  endtask
-
-
-  // Run a debug register access case on the system case services
-  task automatic run_debug(string name, int seed);
-    tb_sys_env env = new();
-    bit        known;
-    calls.debug_case(name, env, seed, known);
-    count_case("debug case", name, known, env.errors);
-  endtask
-
   // Load-store window cases, with commit, kill and bank write cycles from the window monitor
   class tb_lsu_probe extends gj_lsu_tests_pkg::gj_lsu_probe;
     virtual function void clear();
@@ -559,13 +518,16 @@ module tb_top;
     endfunction
   endclass
 
-  task automatic run_lsu(string name, int seed);
-    tb_sys_env   env = new();
-    tb_lsu_probe probe = new();
-    bit          known;
-    calls.lsu_case(name, env, probe, seed, known);
-    count_case("load-store case", name, known, env.errors);
-  endtask
+  // Error responses of the memory model for the load return and verification cases
+  function automatic void set_mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
+                                         logic [39:0] lo, logic [39:0] hi);
+    u_mem.error_en     = enable;
+    u_mem.error_reads  = reads;
+    u_mem.error_writes = writes;
+    u_mem.error_resp   = resp;
+    u_mem.error_lo     = lo;
+    u_mem.error_hi     = hi;
+  endfunction
 
   // Lane counts of the lane monitor and the memory model's beats and errors
   class tb_fwd_probe extends gj_fwd_tests_pkg::gj_fwd_probe;
@@ -600,12 +562,7 @@ module tb_top;
 
     virtual function void mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
                                      logic [39:0] lo, logic [39:0] hi);
-      u_mem.error_en     = enable;
-      u_mem.error_reads  = reads;
-      u_mem.error_writes = writes;
-      u_mem.error_resp   = resp;
-      u_mem.error_lo     = lo;
-      u_mem.error_hi     = hi;
+      set_mem_errors(enable, reads, writes, resp, lo, hi);
     endfunction
 
     virtual function int unsigned mem_outstanding(int unsigned id);
@@ -613,48 +570,17 @@ module tb_top;
     endfunction
   endclass
 
-  task automatic run_fwd(string name, int seed);
-    tb_sys_env   env = new();
-    tb_lsu_probe lsu_probe = new();
-    tb_fwd_probe probe = new();
-    bit          known;
-    calls.fwd_case(name, env, lsu_probe, probe, seed, known);
-    count_case("load return case", name, known, env.errors);
-  endtask
-
-  // Register access cases of halted threads
-  task automatic run_regs(string name, int seed);
-    tb_sys_env env = new();
-    bit        known;
-    calls.regs_case(name, env, seed, known);
-    count_case("register access case", name, known, env.errors);
-  endtask
-
   class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
     virtual function void error_response(logic [1:0] resp);
       u_mem.error_resp = resp;
     endfunction
   endclass
 
-  // Run a case written for an unhit cover point
-  task automatic run_cover(string name, int seed);
-    tb_sys_env     env = new();
-    tb_cover_hooks hooks = new();
-    bit            known;
-    calls.cover_case(name, env, hooks, seed, known);
-    count_case("cover case", name, known, env.errors);
-  endtask
-
   // Memory model services of the verification cases
   class tb_verif_probe extends gj_verif_tests_pkg::gj_verif_probe;
     virtual function void mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
                                      logic [39:0] lo, logic [39:0] hi);
-      u_mem.error_en     = enable;
-      u_mem.error_reads  = reads;
-      u_mem.error_writes = writes;
-      u_mem.error_resp   = resp;
-      u_mem.error_lo     = lo;
-      u_mem.error_hi     = hi;
+      set_mem_errors(enable, reads, writes, resp, lo, hi);
     endfunction
 
     virtual function void mem_log(bit enable);
@@ -720,14 +646,38 @@ module tb_top;
     endtask
   endclass
 
-  // Run a verification case
-  task automatic run_verif(string name, int seed);
+  // Name up to and including its first underscore
+  function automatic string name_prefix(string name);
+    for (int i = 0; i < name.len(); i++) if (name[i] == "_") return name.substr(0, i);
+    return "";
+  endfunction
+
+  // Run a case of a case package, chosen by the prefix of its name, and count its errors and
+  // the bus models' protocol errors
+  task automatic run_package_case(input string name, input int seed, output bit taken);
     tb_sys_env     env = new();
-    tb_verif_probe probe = new();
     tb_lsu_probe   lsu_probe = new();
+    tb_fwd_probe   fwd_probe = new();
+    tb_verif_probe verif_probe = new();
+    tb_cover_hooks cover_hooks = new();
     bit            known;
-    gj_verif_tests_pkg::run_verif_case(name, env, probe, lsu_probe, seed, known);
-    count_case("verification case", name, known, env.errors);
+    taken = 1'b1;
+    case (name_prefix(name))
+      "sys_": gj_sys_tests_pkg::run_sys_case(name, env, seed, known);
+      "dbg_": gj_debug_tests_pkg::run_debug_case(name, env, seed, known);
+      "regs_": gj_regs_tests_pkg::run_regs_test(name, env, seed, known);
+      "lsu_": gj_lsu_tests_pkg::run_lsu_test(name, env, lsu_probe, seed, known);
+      "cov_": gj_cover_tests_pkg::run_cover_case(name, env, cover_hooks, seed, known);
+      "fwd_": gj_fwd_tests_pkg::run_fwd_case(name, env, lsu_probe, fwd_probe, seed, known);
+      "verif_": gj_verif_tests_pkg::run_verif_case(name, env, verif_probe, lsu_probe, seed, known);
+      default: taken = 1'b0;
+    endcase
+    if (!taken) return;
+    if (!known) begin
+      $error("no case named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    errors += env.errors + u_host.protocol_errors + u_apb.protocol_errors + u_mem.protocol_errors;
   endtask
 
   // Kernel cases and the performance targets
@@ -845,7 +795,7 @@ module tb_top;
     else if (name == "kern_replay") replay_target(seed);
     else if (name == "kern_dma") dma_target();
     else begin
-      gj_kernel_case kc = kernel_case(name, Cfg, seed, outdir);
+      gj_kernel_case kc = calls.build_kernel(name, seed, outdir);
       if (kc == null) begin
         fail($sformatf("no kernel case named %s", name));
         return;
@@ -862,7 +812,7 @@ module tb_top;
     real           together;
     gj_kernel_case kc;
     for (int k = 0; k < 4; k++) begin
-      kc = kernel_case({"kern_", KernelNames[k], "_window"}, Cfg, seed, outdir);
+      kc = calls.build_kernel({"kern_", KernelNames[k], "_window"}, seed, outdir);
       if (kc == null) begin
         fail("kernel case could not be built");
         return;
@@ -874,7 +824,7 @@ module tb_top;
       if (alone[k] > best) best = alone[k];
       $display("tb_top: %s alone, %.3f operations per cycle", KernelNames[k], alone[k]);
     end
-    kc = kernel_case("kern_smt", Cfg, seed, outdir);
+    kc = calls.build_kernel("kern_smt", seed, outdir);
     if (kc == null) begin
       fail("kernel case could not be built");
       return;
@@ -905,7 +855,7 @@ module tb_top;
     logic [31:0] conflicts;
     logic [31:0] beats;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
-    kc = replay_case(Cfg, seed, rounds);
+    kc = calls.build_replay(seed, rounds);
     run_case(kc);
     reg_read(RegIssueStall, stall);
     reg_read(RegReplays, replays);
@@ -992,10 +942,25 @@ module tb_top;
     end
   endtask
 
+  // Run a case of the case builder
+  task automatic run_built_case(string name, int seed);
+    gj_test_case tc = build_case(name, Cfg, seed);
+    if (tc == null) begin
+      $error("no test named %s", name);
+      $fatal(1, "TEST FAILED");
+    end
+    if (tc.dma_errors) begin
+      u_mem.error_en = 1'b1;
+      u_mem.error_lo = 40'h0000_8000;
+      u_mem.error_hi = 40'h0000_8fff;
+    end
+    run_case(tc);
+  endtask
+
   initial begin
     string       name;
     int          seed;
-    gj_test_case tc;
+    bit          taken;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", watchdog_limit)) watchdog_limit = 2_000_000;
@@ -1006,35 +971,9 @@ module tb_top;
     #100ps;
     rst_n = 1'b0;
     apply_reset();
-    if (name.len() > 4 && name.substr(0, 3) == "sys_") begin
-      run_sys(name, seed);
-    end else if (name.len() > 4 && name.substr(0, 3) == "dbg_") begin
-      run_debug(name, seed);
-    end else if (name.len() > 5 && name.substr(0, 4) == "regs_") begin
-      run_regs(name, seed);
-    end else if (name.len() > 4 && name.substr(0, 3) == "lsu_") begin
-      run_lsu(name, seed);
-    end else if (name.len() > 4 && name.substr(0, 3) == "cov_") begin
-      run_cover(name, seed);
-    end else if (name.len() > 4 && name.substr(0, 3) == "fwd_") begin
-      run_fwd(name, seed);
-    end else if (name.len() > 6 && name.substr(0, 5) == "verif_") begin
-      run_verif(name, seed);
-    end else if (name.substr(0, 4) == "kern_") begin
-      calls.kernel_case(name, seed);
-    end else begin
-      tc = build_case(name, Cfg, seed);
-      if (tc == null) begin
-        $error("no test named %s", name);
-        $fatal(1, "TEST FAILED");
-      end
-      if (tc.dma_errors) begin
-        u_mem.error_en = 1'b1;
-        u_mem.error_lo = 40'h0000_8000;
-        u_mem.error_hi = 40'h0000_8fff;
-      end
-      run_case(tc);
-    end
+    calls.package_case(name, seed, taken);
+    if (!taken && name_prefix(name) == "kern_") calls.kernel_case(name, seed);
+    else if (!taken) calls.built_case(name, seed);
     if (errors != 0) begin
       $error("%0d errors", errors);
       $fatal(1, "TEST FAILED");
