@@ -5,30 +5,30 @@ module gj_agu
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the M slots are used, and of them not the vector or scalar source fields
-    input  gj_op_t   [   NumSlots-1:0]                   rd_op_i,
+    input  gj_op_t     [   NumSlots-1:0]                   rd_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [Cfg.threads-1:0]                   kill_i,
+    input  logic       [Cfg.threads-1:0]                   kill_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Operands of the other slots pass by this unit
-    input  logic     [   NumSlots-1:0]                   ex1_guard_i,
-    input  logic     [   NumSlots-1:0][            31:0] ex1_sa_i,
-    input  logic     [   NumSlots-1:0][            31:0] ex1_sb_i,
-    input  logic     [   NumSlots-1:0][Cfg.vec_bits-1:0] ex1_va_i,
+    input  logic       [   NumSlots-1:0]                   ex1_guard_i,
+    input  logic       [   NumSlots-1:0][            31:0] ex1_sa_i,
+    input  logic       [   NumSlots-1:0][            31:0] ex1_sb_i,
+    input  logic       [   NumSlots-1:0][Cfg.vec_bits-1:0] ex1_va_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gj_region_t [Cfg.threads-1:0][NumRegions-1:0]   regions_i,
-    output gj_mreq_t [            1:0]                   mreq_o,
-    output gj_mfault_t [          1:0]                   mfault_o,
-    output logic     [            1:0][Cfg.vec_bits-1:0] mreq_data_o,
+    input  gj_region_t [Cfg.threads-1:0][  NumRegions-1:0] regions_i,
+    output gj_mreq_t   [            1:0]                   mreq_o,
+    output gj_mfault_t [            1:0]                   mfault_o,
+    output logic       [            1:0][Cfg.vec_bits-1:0] mreq_data_o,
     // Debug inputs default to idle, so a unit testbench that leaves them open still sees no writes
-    input  logic     [ ThreadBits-1:0]                   dbg_thread_i = '0,
-    input  logic     [            4:0]                   dbg_index_i = '0,
-    input  logic                                         dbg_we_i = '0,
-    input  logic     [           31:0]                   dbg_wdata_i = '0,
-    output logic     [           31:0]                   dbg_rdata_o
+    input  logic       [ ThreadBits-1:0]                   dbg_thread_i = '0,
+    input  logic       [            4:0]                   dbg_index_i = '0,
+    input  logic                                           dbg_we_i = '0,
+    input  logic       [           31:0]                   dbg_wdata_i = '0,
+    output logic       [           31:0]                   dbg_rdata_o
 );
 
   localparam int unsigned Threads = Cfg.threads;
@@ -36,17 +36,17 @@ module gj_agu
   localparam int unsigned NumAwb = 3;
   localparam int unsigned AwbDebug = 2;
 
-  logic    [MaxThreads-1:0] kill;
-  gj_swb_t [    NumAwb-1:0] awb_port;
-  logic    [           1:0][4:0] awb_next_idx;
+  logic    [MaxThreads-1:0]                 kill;
+  gj_swb_t [    NumAwb-1:0]                 awb_port;
+  logic    [           1:0][           4:0] awb_next_idx;
   logic    [           1:0][ThreadBits-1:0] awb_next_thread;
-  gj_swb_t [    NumAwb-1:0] awb_write;
-  gj_swb_t                  debug_awb;
+  gj_swb_t [    NumAwb-1:0]                 awb_write;
+  gj_swb_t                                  debug_awb;
 
   // Commit-trace point
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the testbench only
-  gj_swb_t [    NumAwb-1:0] trace_awb;
+  gj_swb_t [    NumAwb-1:0]                 trace_awb;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign kill = MaxThreads'(kill_i);
@@ -113,23 +113,27 @@ module gj_agu
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The address stage takes the ISA fields, not the decoded sources
-    gj_op_t                 op;
-    gj_op_t                 ex1_op_q;
+    gj_op_t                       op;
+    gj_op_t                       ex1_op_q;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic   [ThreadSel-1:0] thread;
-    logic   [          4:0] a_idx;
-    logic   [          4:0] m_idx;
-    logic   [         31:0] rd_areg;
-    logic   [         31:0] rd_mreg;
-    logic                   ex1_valid_q;
-    logic   [         31:0] ex1_areg_q;
-    logic   [         31:0] ex1_mreg_q;
-    logic   [          4:0] ex1_a_idx;
-    logic   [          4:0] ex1_m_idx;
-    logic   [         31:0] ex1_areg;
-    logic   [         31:0] ex1_mreg;
-    logic   [ AwbDebug-1:0] ex1_a_hit_q;
-    logic   [ AwbDebug-1:0] ex1_m_hit_q;
+    logic   [ThreadSel-1:0]       thread;
+    logic   [          4:0]       a_idx;
+    logic   [          4:0]       m_idx;
+    logic   [         31:0]       rd_areg;
+    logic   [         31:0]       rd_mreg;
+    logic                         ex1_valid_q;
+    logic   [         31:0]       ex1_areg_q;
+    logic   [         31:0]       ex1_mreg_q;
+    logic   [          4:0]       ex1_a_idx;
+    logic   [          4:0]       ex1_m_idx;
+    logic   [         31:0]       ex1_areg;
+    logic   [         31:0]       ex1_mreg;
+    logic   [ AwbDebug-1:0]       ex1_a_hit_q;
+    logic   [ AwbDebug-1:0]       ex1_m_hit_q;
+    logic   [   AwbDebug:0]       a_pick;
+    logic   [   AwbDebug:0][31:0] a_source;
+    logic   [   AwbDebug:0]       m_pick;
+    logic   [   AwbDebug:0][31:0] m_source;
 
     assign op     = rd_op_i[Slot];
     assign thread = op.thread[ThreadSel-1:0];
@@ -184,6 +188,25 @@ module gj_agu
       end
     end
 
+    // List the sources of both registers with a one-hot pick, the later port first as in the
+    // select above
+    always_comb begin
+      a_source[0] = ex1_areg_q;
+      m_source[0] = ex1_mreg_q;
+      a_pick[0]   = 1'b1;
+      m_pick[0]   = 1'b1;
+      for (int p = 0; p < AwbDebug; p++) begin
+        a_source[p+1] = awb_port[p].data;
+        m_source[p+1] = awb_port[p].data;
+        a_pick[p+1]   = awb_port[p].valid && ex1_a_hit_q[p];
+        m_pick[p+1]   = awb_port[p].valid && ex1_m_hit_q[p];
+        for (int q = 0; q < p + 1; q++) begin
+          if (a_pick[p+1]) a_pick[q] = 1'b0;
+          if (m_pick[p+1]) m_pick[q] = 1'b0;
+        end
+      end
+    end
+
     assign awb_next_thread[m] = ex1_op_q.thread;
 
     gj_agu_addr #(
@@ -203,6 +226,10 @@ module gj_agu
         .rd_imm_i   ({op.b, op.c}),
         .guard_i    (ex1_guard_i[Slot]),
         .areg_i     (ex1_areg),
+        .a_source_i (a_source),
+        .a_pick_i   (a_pick),
+        .m_source_i (m_source),
+        .m_pick_i   (m_pick),
         .mreg_i     (ex1_mreg),
         .sa_i       (ex1_sa_i[Slot]),
         .sb_i       (ex1_sb_i[Slot]),

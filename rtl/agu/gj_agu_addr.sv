@@ -3,33 +3,38 @@
 module gj_agu_addr
   import gj_pkg::*;
 #(
-    parameter gj_cfg_t Cfg = GjLargeCfg
+    parameter gj_cfg_t     Cfg     = GjLargeCfg,
+    parameter int unsigned Sources = 3
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        valid_i,
-    input  logic     [  ThreadBits-1:0] thread_i,
-    input  gj_slot_e                    enc_slot_i,
-    input  logic     [             5:0] opc_i,
-    input  logic     [             4:0] d_i,
-    input  logic     [             2:0] a_i,
-    input  logic     [             7:0] imm_i,
-    input  logic     [      PcBits-1:0] pc_i,
-    input  logic     [             5:0] rd_opc_i,
-    input  logic     [             7:0] rd_imm_i,
-    input  logic                        guard_i,
-    input  logic     [            31:0] areg_i,
-    input  logic     [            31:0] mreg_i,
-    input  logic     [            31:0] sa_i,
-    input  logic     [            31:0] sb_i,
-    input  logic     [Cfg.vec_bits-1:0] va_i,
-    input  logic     [ Cfg.threads-1:0] kill_i,
-    input  gj_region_t [Cfg.threads-1:0][NumRegions-1:0] regions_i,
-    output logic     [             4:0] awb_idx_o,
-    output gj_swb_t                     awb_o,
-    output gj_mreq_t                    mreq_o,
-    output gj_mfault_t                  mfault_o,
-    output logic     [Cfg.vec_bits-1:0] mreq_data_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          valid_i,
+    input  logic       [  ThreadBits-1:0]                 thread_i,
+    input  gj_slot_e                                      enc_slot_i,
+    input  logic       [             5:0]                 opc_i,
+    input  logic       [             4:0]                 d_i,
+    input  logic       [             2:0]                 a_i,
+    input  logic       [             7:0]                 imm_i,
+    input  logic       [      PcBits-1:0]                 pc_i,
+    input  logic       [             5:0]                 rd_opc_i,
+    input  logic       [             7:0]                 rd_imm_i,
+    input  logic                                          guard_i,
+    input  logic       [            31:0]                 areg_i,
+    input  logic       [     Sources-1:0][          31:0] a_source_i,
+    input  logic       [     Sources-1:0]                 a_pick_i,
+    input  logic       [            31:0]                 mreg_i,
+    input  logic       [     Sources-1:0][          31:0] m_source_i,
+    input  logic       [     Sources-1:0]                 m_pick_i,
+    input  logic       [            31:0]                 sa_i,
+    input  logic       [            31:0]                 sb_i,
+    input  logic       [Cfg.vec_bits-1:0]                 va_i,
+    input  logic       [ Cfg.threads-1:0]                 kill_i,
+    input  gj_region_t [ Cfg.threads-1:0][NumRegions-1:0] regions_i,
+    output logic       [             4:0]                 awb_idx_o,
+    output gj_swb_t                                       awb_o,
+    output gj_mreq_t                                      mreq_o,
+    output gj_mfault_t                                    mfault_o,
+    output logic       [Cfg.vec_bits-1:0]                 mreq_data_o
 );
 
   localparam int unsigned RevBits = 18;
@@ -40,13 +45,11 @@ module gj_agu_addr
   logic                       go;
   gj_memop_e                  opcode;
   gj_amode_e                  mode;
-  logic      [          31:0] imm8;
 
   assign kill   = MaxThreads'(kill_i);
   assign go     = valid_i && !kill[thread_i];
   assign opcode = gj_memop_e'(opc_i);
   assign mode   = gj_amode_e'(imm_i[1:0]);
-  assign imm8   = {{24{imm_i[7]}}, imm_i};
 
   // Classify an operation
   typedef struct packed {
@@ -61,8 +64,15 @@ module gj_agu_addr
 
   function automatic access_t classify(gj_memop_e op);
     access_t access;
-    access = '{is_mem: 1'b1, is_post: 1'b0, store: 1'b0, vector: 1'b0, size: 2'd2, sign: 1'b0,
-               scale: 2'd0};
+    access = '{
+        is_mem: 1'b1,
+        is_post: 1'b0,
+        store: 1'b0,
+        vector: 1'b0,
+        size: 2'd2,
+        sign: 1'b0,
+        scale: 2'd0
+    };
     unique case (op)
       MemLdv, MemStv, MemLdvp, MemStvp: begin
         access.vector = 1'b1;
@@ -101,15 +111,15 @@ module gj_agu_addr
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The scale is applied in RD, and there only the offsets are formed
-  access_t    access;
-  access_t    rd_access;
+  access_t       access;
+  access_t       rd_access;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       is_mem;
-  logic       is_post;
-  logic       store;
-  logic       vector;
-  logic [1:0] size;
-  logic       sign;
+  logic          is_mem;
+  logic          is_post;
+  logic          store;
+  logic          vector;
+  logic    [1:0] size;
+  logic          sign;
 
   assign access  = classify(opcode);
   assign is_mem  = access.is_mem;
@@ -123,10 +133,10 @@ module gj_agu_addr
   localparam int unsigned AddrBits = $clog2(Cfg.dmem_bytes);
   localparam int unsigned VecBytes = Cfg.vec_bits / 8;
 
-  logic    [       31:0] rd_offset;
-  logic    [AddrBits-1:0] rd_span;
-  logic    [       31:0] offset_q;
-  logic    [AddrBits-1:0] last_offset_q;
+  logic [        31:0] rd_offset;
+  logic [AddrBits-1:0] rd_span;
+  logic [        31:0] offset_q;
+  logic [AddrBits-1:0] last_offset_q;
 
   assign rd_access = classify(gj_memop_e'(rd_opc_i));
   assign rd_offset = rd_access.is_post ? 32'd0 : {{24{rd_imm_i[7]}}, rd_imm_i} << rd_access.scale;
@@ -148,41 +158,90 @@ module gj_agu_addr
     last_offset_q <= rd_offset[AddrBits-1:0] + rd_span;
   end
 
-  // Effective address
-  logic [31:0] address;
-
-  assign address = areg_i + offset_q;
-
-  // Linear step
-  logic [31:0] step;
-  logic [31:0] linear_next;
+  // Effective address and linear step
+  // Both sums are formed from every source of the address register, the register read and each
+  // bypassed write, and the registered pick chooses among the sums. The bypass select then runs
+  // beside the carry trees instead of ahead of them.
+  logic [       31:0]       step;
+  logic [Sources-1:0][31:0] address_sum;
+  logic [Sources-1:0][31:0] linear_sum;
+  logic [       31:0]       address;
+  logic [       31:0]       linear_next;
 
   assign step = {{16{mreg_i[15]}}, mreg_i[15:0]};
-  assign linear_next = areg_i + step;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The sums have no carry out
+  for (genvar c = 0; c < Sources; c++) begin : g_source
+    gj_prefix_add #(
+        .Width(32)
+    ) u_address_add (
+        .a_i    (a_source_i[c]),
+        .b_i    (offset_q),
+        .carry_i(1'b0),
+        .sum_o  (address_sum[c]),
+        .carry_o()
+    );
+
+    gj_prefix_add #(
+        .Width(32)
+    ) u_linear_add (
+        .a_i    (a_source_i[c]),
+        .b_i    (step),
+        .carry_i(1'b0),
+        .sum_o  (linear_sum[c]),
+        .carry_o()
+    );
+  end
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Pick the sums of the source in use
+  always_comb begin
+    address     = '0;
+    linear_next = '0;
+    for (int c = 0; c < Sources; c++) begin
+      if (a_pick_i[c]) begin
+        address     = address | address_sum[c];
+        linear_next = linear_next | linear_sum[c];
+      end
+    end
+  end
 
   // Circular step
   // The window mask is the length minus one with every lower bit set, which is P - 1 for the
   // smallest power of two P not below the length.
-  logic [   RevBits-1:0] length;
-  logic [   RevBits-1:0] window;
-  logic [OffsetBits-1:0] offset;
-  logic [   RevBits-1:0] wrapped;
-  logic [OffsetBits-1:0] above;
-  logic [   RevBits-1:0] below;
-  logic [          31:0] circular_next;
+  logic [   RevBits-1:0]              length;
+  logic [   RevBits-1:0]              window;
+  logic [OffsetBits-1:0]              offset;
+  logic [   RevBits-1:0]              wrapped;
+  logic [OffsetBits-1:0]              above;
+  logic [   RevBits-1:0]              below;
+  logic [          31:0]              circular_next;
+
+  // Form the window of every source of the modifier and pick it like the register
+  logic [   Sources-1:0][RevBits-1:0] source_window;
+
+  always_comb begin
+    for (int c = 0; c < Sources; c++) begin
+      source_window[c] = {m_source_i[c][31:16], 2'b00} - RevBits'(1);
+      for (int shift = 1; shift < RevBits; shift = shift * 2) begin
+        source_window[c] = source_window[c] | (source_window[c] >> shift);
+      end
+    end
+  end
 
   always_comb begin
     length = {mreg_i[31:16], 2'b00};
-    window = length - RevBits'(1);
-    for (int shift = 1; shift < RevBits; shift = shift * 2) begin
-      window = window | (window >> shift);
+    window = '0;
+    for (int c = 0; c < Sources; c++) begin
+      if (m_pick_i[c]) window = window | source_window[c];
     end
   end
 
   // Above and below add all three terms at once instead of waiting for the offset sum
   assign offset = OffsetBits'(areg_i[RevBits-1:0] & window) + OffsetBits'(step);
   assign above  = OffsetBits'(areg_i[RevBits-1:0] & window) + OffsetBits'(step) - OffsetBits'(length);
-  assign below  = RevBits'(areg_i[RevBits-1:0] & window) + RevBits'(step) + length;
+  assign below = RevBits'(areg_i[RevBits-1:0] & window) + RevBits'(step) + length;
 
   always_comb begin
     if (offset[OffsetBits-1]) begin
@@ -234,10 +293,12 @@ module gj_agu_addr
   logic [ 4:0] write_idx;
   logic [31:0] write_data;
 
+  // AADDI takes the address sum, because RD forms the offset of a non-memory operation as
+  // its sign-extended immediate
   always_comb begin
     writes     = 1'b1;
     write_idx  = {2'b00, d_i[2:0]};
-    write_data = areg_i + imm8;
+    write_data = address;
     if (is_post) begin
       write_idx = {2'b00, a_i};
       unique case (mode)
@@ -252,7 +313,7 @@ module gj_agu_addr
           write_idx  = ModifierBase | {2'b00, d_i[2:0]};
           write_data = sa_i;
         end
-        MemAaddi: write_data = areg_i + imm8;
+        MemAaddi: write_data = address;
         MemAadd:  write_data = register_sum;
         default:  writes = 1'b0;
       endcase
@@ -368,14 +429,14 @@ module gj_agu_addr
   gj_fault_e                   plain_cause;
 
   always_comb begin
-    plain_regions  = regions_i[thread_i];
-    plain_first    = address[AddrBits-1:0];
+    plain_regions = regions_i[thread_i];
+    plain_first = address[AddrBits-1:0];
     plain_last     = plain_first + (vector ? AddrBits'(VecBytes - 1) : (size == 2'd0) ? AddrBits'(0)
                                     : (size == 2'd1) ? AddrBits'(1) : AddrBits'(3));
     plain_misaligned = (vector || size == 2'd1) ? plain_first[0]
                      : (size == 2'd0) ? 1'b0 : |plain_first[1:0];
     plain_first_ok = 1'b0;
-    plain_last_ok  = 1'b0;
+    plain_last_ok = 1'b0;
     for (int r = 0; r < NumRegions; r++) begin
       if (plain_regions[r].enable && (store ? plain_regions[r].write : plain_regions[r].read)) begin
         if (32'(plain_first) >= plain_regions[r].base && 32'(plain_first) <= plain_regions[r].limit)
@@ -390,6 +451,33 @@ module gj_agu_addr
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && is_mem |->
                    fault == plain_fault && cause == plain_cause);
+
+  // The picked sums equal the sums of the selected register
+  logic [31:0] imm8;
+
+  assign imm8 = {{24{imm_i[7]}}, imm_i};
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(a_pick_i) && $onehot(m_pick_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> m_source_i[$clog2(
+      m_pick_i
+  )] == mreg_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> a_source_i[$clog2(
+      a_pick_i
+  )] == areg_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> address == areg_i + offset_q
+                   && linear_next == areg_i + step);
+  logic [RevBits-1:0] plain_window;
+
+  always_comb begin
+    plain_window = length - RevBits'(1);
+    for (int shift = 1; shift < RevBits; shift = shift * 2) begin
+      plain_window = plain_window | (plain_window >> shift);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> window == plain_window);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && opcode == MemAaddi |->
+                   address == areg_i + imm8);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_o.valid |-> mreq_o.size != 2'd3);
   assert property (@(posedge clk_i) disable iff (!rst_ni) awb_valid_q |-> awb_idx_q < 5'd16);
