@@ -7,12 +7,30 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 # Port budgets as fractions of the period
 set early_input 0.2
 set late_input 0.6
+set operand_input 0.4
 set output_budget 0.3
 set block_output 0.6
 set hold_input 0.05
 set hold_output 0.0
 
-# Collect ports by pattern
+# Collect the input ports that match the patterns, so that a pattern never reaches an output
+proc inputs_of {patterns} {
+  set inputs [dict create]
+  foreach port [all_inputs -no_clocks] {
+    dict set inputs [get_full_name $port] 1
+  }
+  set ports {}
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet $pattern] {
+      if {[dict exists $inputs [get_full_name $port]]} {
+        lappend ports $port
+      }
+    }
+  }
+  return $ports
+}
+
+# Collect the outputs that match the patterns
 proc ports_of {patterns} {
   set ports {}
   foreach pattern $patterns {
@@ -24,10 +42,23 @@ proc ports_of {patterns} {
 }
 
 # Collect the late inputs
-# Kill and release follow the commit decision, the memory reports and grants follow bank
-# arbitration, and host requests are formed in the cycle they arrive. Ports that are also
-# ports of the block (AXI, APB, interrupts) take the block's own budget, which is as late.
-set late_ports [ports_of {kill_i* ctl_release_i* mloss_i* mland_i* credit_ret_i* *gnt_i* pm_req_i* pm_wdata_i* host_*_i* axi_req_i* axi_rsp_i* apb_req_i* irq_i*}]
+# Each port takes the budget of its driver in the block, as in the unit constraints of
+# syn/units. Kill and release follow the commit decision, and the credit return adds the new
+# accesses to a registered count. Grants follow arbitration, and read data pass a row or bank
+# select after the RAM macros. The host port forms its requests and merged program memory data
+# in the cycle, and the DMA forms its beat strobes from the bus handshake and its register read
+# data in a read multiplexer. The EX1 guards and scalar operands leave the scalar unit's bypass
+# select, the vector register file's V2 write ports carry the kill or the V2 guard, and the
+# control register read data leave the control unit's read multiplexer. The top bit of ctl_i,
+# its valid bit, is gated by the kill in the scalar unit. Ports that are also ports of the block
+# (AXI, APB, interrupts) take the block's own budget, which is as late.
+set late_ports [inputs_of {kill_i* ctl_release_i* credit_ret_i* *gnt_i* pm_rdata_i* bank_rdata_i*
+  rd_data_i* pm_req_i* pm_wdata_i* host_req_i* host_mask_i* dma_beat_i* dma_reg_rsp_i*
+  ex1_guard_i* ex1_sa_i* ex1_sb_i* alu_wb_i* alu_wb_next_i* cr_rdata_i* ctl_i[97]
+  axi_req_i* axi_rsp_i* apb_req_i* irq_i*}]
+
+# Collect the vector operands, which pass the register file's EX1 select
+set operand_ports [inputs_of {ex1_va_i* ex1_vb_i*}]
 set block_outputs [ports_of {axi_req_o* axi_rsp_o* apb_rsp_o* event_o*}]
 
 # Set maximum and minimum delays on every input
@@ -35,6 +66,9 @@ set data_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $data_inputs
 if {[llength $late_ports] > 0} {
   set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+}
+if {[llength $operand_ports] > 0} {
+  set_input_delay -max [expr {$operand_input * $clock_period}] -clock clk_i $operand_ports
 }
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i $data_inputs
 

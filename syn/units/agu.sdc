@@ -13,10 +13,15 @@ set hold_input 0.05
 # Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
-# Kill follows the commit decision, and the EX1 guards and operands leave the bypass selects of
-# the scalar unit and the vector register file
-set late_ports [get_ports {kill_i* ex1_guard_i* ex1_sa_i* ex1_sb_i* ex1_va_i*}]
+# Kill follows the commit decision, and the EX1 guards and scalar operands leave the scalar
+# unit's bypass select
+set late_ports [get_ports {kill_i* ex1_guard_i* ex1_sa_i* ex1_sb_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+
+# The vector store data pass the register file's EX1 select, whose output budget in vrf.sdc
+# gives the same figure
+set operand_input 0.4
+set_input_delay -max [expr {$operand_input * $clock_period}] -clock clk_i [get_ports {ex1_va_i*}]
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
 # Outputs leave the receiving unit the rest of the period

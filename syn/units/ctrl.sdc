@@ -13,11 +13,15 @@ set hold_input 0.05
 # Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
-# The bus ports come from outside the block, and the DMA's beat strobes follow the bus
-# handshake at the block's inputs. The memory fault (an AND of AGU registers) and the replay
-# state (an LSU register) take the early budget.
-set late_ports [get_ports {dma_beat_i* apb_req_i* irq_i*}]
+# The bus ports come from outside the block, the DMA's beat strobes follow the bus handshake at
+# the block's inputs, and its register read data pass its read multiplexer. The memory fault (an
+# AND of AGU registers) and the replay state (an LSU register) take the early budget.
+set late_ports [get_ports {dma_beat_i* dma_reg_rsp_i* apb_req_i* irq_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+
+# The valid bit of the C-slot outcome, the top bit of ctl_i, is gated by this unit's own kill in
+# the scalar unit. The other fields leave registers.
+set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i [get_ports {ctl_i[97]}]
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
 # Outputs leave the receiving unit the rest of the period

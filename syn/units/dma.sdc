@@ -13,8 +13,10 @@ set hold_input 0.05
 # Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
-# Grants and read data follow bank arbitration, control register writes follow the commit decision, and the bus comes from outside the block
-set late_ports [get_ports {wr_gnt_i* rd_gnt_i* rd_valid_i* rd_data_i* crw_i* axi_rsp_i*}]
+# Grants follow bank arbitration, the read data pass the bank select after the RAM macros, and the
+# bus comes from outside the block. The read valid (rd_valid_i) and the control register writes
+# (crw_i) leave registers and keep the early budget.
+set late_ports [get_ports {wr_gnt_i* rd_gnt_i* rd_data_i* axi_rsp_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 

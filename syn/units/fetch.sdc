@@ -10,10 +10,11 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Redirects, regions and decode's ready come straight from registers
-set early_ports [get_ports {redirect_i* regions_i* bundle_ready_i*}]
+# Redirects, regions and decode's ready come straight from registers, and run from the control
+# unit's thread state through a few gates
+set early_ports [get_ports {redirect_i* run_i* regions_i* bundle_ready_i*}]
 
-# Run is gated by the control unit's kill, and the host request is combinational
+# The host request and its merged write data are formed in the cycle
 set late_ports [get_ports {pm_req_i* pm_wdata_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports

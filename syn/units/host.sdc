@@ -13,8 +13,10 @@ set hold_input 0.05
 # Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
-# Grants and read data follow arbitration in the front end and the banks, and the bus comes from outside the block
-set late_ports [get_ports {pm_gnt_i* pm_rdata_i* bank_gnt_i* bank_rvalid_i* bank_rdata_i* axi_req_i*}]
+# Grants follow arbitration in the front end and the banks, the read data pass the row or bank
+# select after the RAM macros, and the bus comes from outside the block. The bank read valid
+# (bank_rvalid_i) leaves a register in the load-store unit and keeps the early budget.
+set late_ports [get_ports {pm_gnt_i* pm_rdata_i* bank_gnt_i* bank_rdata_i* axi_req_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 

@@ -10,9 +10,10 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Aligned bundles, redirects and the share settings come straight from registers
+# Aligned bundles, redirects and the share settings come straight from registers, and run from
+# the control unit's thread state through a few gates
 # The load-store unit reports losses and landings from registers, a cycle after the event
-set early_ports [get_ports {bundle_i* redirect_i* share_i* wait_bound_i* mloss_i* mland_i*}]
+set early_ports [get_ports {bundle_i* redirect_i* run_i* share_i* wait_bound_i* mloss_i* mland_i*}]
 
 # Kill and release follow the commit decision. The credit return adds the new accesses that
 # finish in bank arbitration to a registered count, and the kill picks one of two sums.

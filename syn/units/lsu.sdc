@@ -10,11 +10,12 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Requests, store data and the DMA streams come straight from registers
-set early_ports [get_ports {mreq_i* mreq_data_i* dma_wr_req_i* dma_wr_mask_i* dma_wr_data_i* dma_rd_req_i* perf_clear_i}]
+# Requests, store data, the DMA streams and the host write data come from registers, the DMA's
+# and the host's through their queue selects
+set early_ports [get_ports {mreq_i* mreq_data_i* dma_wr_req_i* dma_wr_mask_i* dma_wr_data_i* dma_rd_req_i* host_wdata_i* perf_clear_i}]
 
-# Kill follows the commit decision, and the host request is formed in the cycle
-set late_ports [get_ports {kill_i* host_req_i* host_mask_i* host_wdata_i*}]
+# Kill follows the commit decision, and the host request and byte mask are formed in the cycle
+set late_ports [get_ports {kill_i* host_req_i* host_mask_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports

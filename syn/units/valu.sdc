@@ -13,8 +13,10 @@ set hold_input 0.05
 # Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
-# Kill and the control register writes follow the commit decision
-set late_ports [get_ports {kill_i* crw_i*}]
+# Kill follows the commit decision, and the guards and the scalar operand leave the scalar unit's
+# EX1 bypass select. The control register writes (crw_i) leave a register in the control unit
+# and keep the early budget.
+set late_ports [get_ports {kill_i* ex1_guard_i* ex1_sa_i*}]
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
 
 # The vector operands pass the register file's EX1 select, whose output budget in vrf.sdc

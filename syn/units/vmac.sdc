@@ -10,16 +10,17 @@ set late_input 0.6
 set output_budget 0.3
 set hold_input 0.05
 
-# Operations, guards, control writes and the scalar operand come from registers or the scalar unit's EX1 bypass
-set early_ports [get_ports {rd_op_i* ex1_guard_i* ex1_sb_i* crw_i*}]
+# Operations and control register writes come from registers
+set early_ports [get_ports {rd_op_i* crw_i*}]
 
 # The vector operands pass the register file's EX1 select, whose output budget in vrf.sdc
 # gives the same figure
 set operand_input 0.4
 set operand_ports [get_ports {ex1_va_i* ex1_vb_i*}]
 
-# Kill follows the commit decision
-set late_ports [get_ports {kill_i*}]
+# Kill follows the commit decision, and the guards and the scalar operand leave the scalar unit's
+# EX1 bypass select
+set late_ports [get_ports {kill_i* ex1_guard_i* ex1_sb_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
