@@ -257,14 +257,18 @@ fault and no operations.
 Memory system
 -------------
 
-Each thread has eight protection regions. A region covers the byte
-addresses from its base to its limit, both included, and grants any of read,
-write and execute. Execute is checked against program addresses (the PC) and
-read and write against data addresses. A data access is allowed when its
-first and last bytes, each taken modulo the memory size, lie in enabled
-regions of the thread that grant the permission. The bytes between them are
-not checked, so a hole narrower than the access between two regions is not
-seen. Region 0 resets to the whole space with all three permissions.
+Each thread has eight protection regions. A region covers whole lines, from
+the line that holds its base to the line that holds its limit, and grants any
+of read, write and execute. A line is 64 bytes in the large build and 32 in
+the small build. The low bits of a region's base read as zero and those of
+its limit read as one, whatever was written. Execute is checked against
+program addresses (the PC) and read and write against data addresses. A data
+access is allowed only when every byte of it, taken modulo the memory size,
+lies in an enabled region of the thread that grants the permission. An access
+touches at most two lines and each line lies wholly inside or outside every
+region, so the AGU compares only the first and the last byte with the bounds,
+and a hole of one line between two regions is still seen. Region 0 resets to
+the whole space with all three permissions.
 
 The data memory sits at address 0 of every thread's data space and wraps
 modulo its size. Line n lives in bank n mod 8. Each bank is a one-port RAM

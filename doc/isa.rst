@@ -376,8 +376,12 @@ increment must satisfy -L < I < L. The reverse-carry add works on bits 17:0
 and leaves bits 31:18 unchanged.
 
 Data addresses are byte addresses. They are taken modulo the data memory
-size, so an access that runs over the top wraps to address 0. Protection is
-checked on the wrapped addresses of the access's first and last bytes. A vector
+size, so an access that runs over the top wraps to address 0. An access is
+permitted only when every byte of it, at its wrapped address, lies in an
+enabled protection region of the thread that grants read (for a load) or write
+(for a store). Regions cover whole lines of 64 bytes (32 in the small build)
+and an access touches at most two lines, so checking the first and the last
+byte is exact. A vector
 access must be 2-byte aligned and reads or writes a whole vector, which spans
 two lines when it is not line-aligned. Scalar accesses must be naturally
 aligned. A misaligned access raises the misaligned fault. Byte order is little

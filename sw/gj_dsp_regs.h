@@ -59,6 +59,10 @@
 #define GJ_REGION_LIMIT(r)   (GJ_REGION_BASE + GJ_REGION_STRIDE * (r) + 0x4u)
 #define GJ_REGION_CTRL(r)    (GJ_REGION_BASE + GJ_REGION_STRIDE * (r) + 0x8u)
 
+/* Regions cover whole lines: the low bits of a base read as zero, those of a limit as one */
+#define GJ_REGION_LINE_LARGE 64u
+#define GJ_REGION_LINE_SMALL 32u
+
 #define GJ_BREAK_BASE        0x100u
 #define GJ_BREAK_STRIDE      0x008u
 #define GJ_BREAK_COUNT       4u

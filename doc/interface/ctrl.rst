@@ -86,8 +86,8 @@ Offset         Name             Access Reset       Contents
 0x060          DBG_ADDR         R/W    0           bits 4:0 register index, 10:8 class, 21:16 word
 0x064          DBG_DATA         R/W    0           data to write, or data of the last completed read
 0x068          DBG_CTRL         R/W    0           write: bit 0 read start, 1 write start; read: bit 2 done, 3 busy
-0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r
-0x084 + 16 r   REGIONr_LIMIT    R/W    see below   last byte of region r
+0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r, low bits read as zero
+0x084 + 16 r   REGIONr_LIMIT    R/W    see below   last byte of region r, low bits read as one
 0x088 + 16 r   REGIONr_CTRL     R/W    see below   bit 0 enable, 1 read, 2 write, 3 execute
 0x100 + 8 b    BREAKb_PC        R/W    0           breakpoint PC
 0x104 + 8 b    BREAKb_CTRL      R/W    0           bit 0 enable
@@ -95,6 +95,43 @@ Offset         Name             Access Reset       Contents
 
 Region 0 resets to base 0, limit 0xffffffff and control 0xf, so programs run
 out of reset. Regions 1 to 7 reset to 0 (disabled).
+
+Protection regions
+------------------
+
+A region covers whole lines. A line is 64 bytes in the large build and 32
+bytes in the small build, as in the data memory. The low bits of
+REGIONr_BASE (bits 5:0 in the large build, 4:0 in the small) are read-only
+zero, and the same bits of REGIONr_LIMIT are read-only one. A write stores
+only the upper bits, so the region runs from the first byte of the line that
+holds the written base to the last byte of the line that holds the written
+limit. For example, in the large build, a base write of 0x0000_1234 reads
+back as 0x0000_1200 and a limit write of 0x0000_1234 reads back as
+0x0000_123f. A region whose base is above its limit covers nothing.
+
+.. table:: Region bounds
+
+   ====== ========== ================= =====================
+   Build  Line bytes REGIONr_BASE bits REGIONr_LIMIT bits
+   ====== ========== ================= =====================
+   Large  64         5:0 read as 0     5:0 read as 1
+   Small  32         4:0 read as 0     4:0 read as 1
+   ====== ========== ================= =====================
+
+An access is permitted only when every byte of it lies in an enabled region
+of the thread that grants the permission: read for a load, write for a
+store, and execute for the PC of a bundle. The bytes of one access may lie in
+different regions. A data access touches at most two lines, and a line is
+either wholly inside or wholly outside every region, so the AGU checks the
+first and the last byte and the result is the same as a check of every byte.
+For example, with read and write regions [0x0000, 0x0fff] and [0x1040,
+0x1fff] in the large build, a vector store at 0x0ff8 faults, because its
+last byte, at 0x1037, lies in the line 0x1000 to 0x103f that neither region
+covers.
+
+``regions_o`` carries the stored values, low bits included, from the cycle in
+which ``PREADY`` is asserted for the write, so every reader of the regions
+sees the same line-granular bounds.
 
 ================ ===== ============================================
 STATUS.state     Value Meaning

@@ -102,6 +102,9 @@ module gj_ctrl
   localparam logic [9:0] OffRegionBase = 10'h080;
   localparam logic [9:0] OffBreakBase = 10'h100;
 
+  // Regions are kept in whole lines, so the low bits of a base read as zero and of a limit as one
+  localparam logic [31:0] LineMask = 32'(vec_bytes(Cfg) - 1);
+
   localparam logic [7:0] ShareReset = 8'd0;
   localparam logic [7:0] WaitBoundReset = 8'd16;
 
@@ -501,10 +504,10 @@ module gj_ctrl
           : '0;
         end else if (thread_write) begin
           if (offset == OffRegionBase + 10'(16 * r)) begin
-            regions_q[t][r].base <= setup_wdata_q;
+            regions_q[t][r].base <= setup_wdata_q & ~LineMask;
           end
           if (offset == OffRegionBase + 10'(16 * r + 4)) begin
-            regions_q[t][r].limit <= setup_wdata_q;
+            regions_q[t][r].limit <= setup_wdata_q | LineMask;
           end
           if (offset == OffRegionBase + 10'(16 * r + 8)) begin
             regions_q[t][r].enable <= setup_wdata_q[0];
