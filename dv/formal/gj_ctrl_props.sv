@@ -136,7 +136,7 @@ module gj_ctrl_props
   gj_apb_req_t apb_setup_req_q;
 
   always_ff @(posedge clk_i) begin
-    apb_setup_q     <= rst_ni && u_dut.setup;
+    apb_setup_q     <= rst_ni && u_dut.u_apb.setup;
     apb_setup_req_q <= apb_req_i;
   end
 
@@ -171,7 +171,7 @@ module gj_ctrl_props
   assign state       = u_dut.state;
   assign host_access = u_dut.access && !u_dut.partial_write;
   assign host_sem    = host_access && u_dut.sem_hit;
-  assign host_index  = u_dut.sem_index;
+  assign host_index  = u_dut.u_sync.sem_index;
   assign ctl_sem     = ctl_i.num[3:0];
   assign ctl_mask    = (MaxThreads'(ctl_i.num[3:0]) & MaxThreads'((1 << Threads) - 1)) |
                        (MaxThreads'(1) << ctl_i.thread);
@@ -192,7 +192,7 @@ module gj_ctrl_props
     assign thread_take[s] = |commit && ctl_i.kind == CtlSemTake && ctl_sem == 4'(s);
     assign thread_give[s] = |commit && ctl_i.kind == CtlSemGive && ctl_sem == 4'(s);
     assign host_take[s]   = host_sem && !apb_req_i.pwrite && host_index == 4'(s) &&
-                            u_dut.read_data == '0;
+                            u_dut.u_apb.read_data == '0;
     assign host_write[s]  = host_sem && apb_req_i.pwrite && host_index == 4'(s);
 
     // Order the thread's outcome before the host access of the same cycle
@@ -218,20 +218,20 @@ module gj_ctrl_props
     assert property (@(posedge clk_i) !rst_ni || !thread_take[s] || owner_q[s] == OwnerFree);
     assert property (@(posedge clk_i) !rst_ni || !host_take[s] || after_thread == OwnerFree);
     assert property (@(posedge clk_i) !rst_ni || !(host_take[s] && thread_take[s]));
-    assert property (@(posedge clk_i) !rst_ni || u_dut.sem_q[s] == (owner_q[s] != OwnerFree));
+    assert property (@(posedge clk_i) !rst_ni || u_dut.u_sync.sem_q[s] == (owner_q[s] != OwnerFree));
 
     // A give frees the semaphore whoever owns it
     assert property (@(posedge clk_i) !rst_ni || !thread_give[s] || host_write[s] ||
-        !u_dut.sem_thread[s]);
+        !u_dut.u_sync.sem_thread[s]);
 
 `ifdef GJ_SVA
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         thread_take[s] |-> owner_q[s] == OwnerFree && !host_take[s]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) host_take[s] |-> after_thread == OwnerFree);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        u_dut.sem_q[s] == (owner_q[s] != OwnerFree));
+        u_dut.u_sync.sem_q[s] == (owner_q[s] != OwnerFree));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        thread_give[s] && !host_write[s] && !host_take[s] |=> !u_dut.sem_q[s]);
+        thread_give[s] && !host_write[s] && !host_take[s] |=> !u_dut.u_sync.sem_q[s]);
 `endif
   end
 

@@ -119,7 +119,9 @@ module gj_ctrl_thread
   logic                          wait_withdraw;
   logic                          withdraw_early;
   logic                          withdraw;
+  logic                          kill_kept;
   logic                          kill_early;
+  logic                          commit_kept;
   logic                          commit_early;
   logic                          commit;
   logic                          late_fault;
@@ -146,9 +148,14 @@ module gj_ctrl_thread
 
   // Drop anything that reaches a stopped thread
   assign flushing = state_q == StHalted || state_q == StSleeping;
-  assign kill_early = (ex2_q.valid && (fault != FaultNone || bp_hit || withdraw_early))
-                   || (flushing && (rd_info_i.valid || ex1_q.valid || ex2_q.valid));
-  assign commit_early = ex2_q.valid && !kill_early;
+  assign kill_kept = (ex2_q.valid && (fault != FaultNone || bp_hit))
+                  || (flushing && (rd_info_i.valid || ex1_q.valid || ex2_q.valid));
+  assign kill_early = kill_kept || (ex2_q.valid && withdraw_early);
+
+  // Commit as if the control operation were kept, and let a withdraw undo it below. The withdraw
+  // comes late from the semaphores and barrier, so it only picks the final PC and loop copy.
+  assign commit_kept = ex2_q.valid && !kill_kept;
+  assign commit_early = commit_kept && !withdraw_early;
 
   // Apply the memory fault last. It arrives late in the cycle, so everything
   // above is decided without it and the fault only picks the final values.
@@ -368,9 +375,11 @@ module gj_ctrl_thread
       // read only with the valid bit and the commit decision comes late.
       redirect_q.pc    <= pc_next;
       redirect_q.loops <= loops_next;
+      if (commit_kept) begin
+        pc_q    <= pc_next;
+        loops_q <= loops_next;
+      end
       if (commit_early) begin
-        pc_q      <= pc_next;
-        loops_q   <= loops_next;
         skip_bp_q <= 1'b0;
         if (redirect_next) begin
           redirect_q.valid <= 1'b1;
@@ -408,6 +417,7 @@ module gj_ctrl_thread
           end else if (withdraw_early) begin
             state_q <= StSleeping;
             pc_q    <= ex2_q.pc;
+            loops_q <= loops_q;
           end else if (commit_early && ctl_done && ctl_i.kind == CtlHalt) begin
             state_q       <= StHalted;
             halt_reason_q <= HaltOp;
