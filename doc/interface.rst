@@ -92,6 +92,10 @@ When requests meet
                                                     otherwise.
    APB and a thread's MTCR writing one DMA          Both are applied, the APB write first, so the MTCR value
    register in one cycle                            remains.
+   a write of ones to EVENT_CAUSE or SYS_CAUSE and  The new event stays set, whichever bits the write clears.
+   a new event in one cycle
+   a PERF_CTRL clear while events are counted       The counters restart from zero. The control unit's section on
+                                                    performance counters gives the first counted cycle of each.
    ================================================ ===================================================================
 
 Units

@@ -8,6 +8,19 @@ single-step, soft reset, interrupts, semaphores and the barrier. The C header
 ``sw/gj_dsp_regs.h`` gives every address and field below, and the unit
 testbench reads its values from the header, so a mismatch fails ``make test``.
 
+======================= ==============================================================
+Module                  Contents
+======================= ==============================================================
+``gj_ctrl``             the unit's ports, commit of each thread, ``crw`` and MFCR reads
+``gj_ctrl_apb``         APB4 access, address decode, thread registers, regions, reads
+``gj_ctrl_thread``      one thread's commit records, run control and interrupts
+``gj_ctrl_debug``       register access while halted
+``gj_ctrl_events``      interrupt edges, EVENT_CAUSE and SYS_CAUSE
+``gj_ctrl_sync``        semaphores, the barrier and the sleep of a withdrawn bundle
+``gj_ctrl_perf``        performance counters
+``gj_ctrl_pkg``         register addresses and field values
+======================= ==============================================================
+
 APB access
 ----------
 
@@ -49,12 +62,66 @@ Address          Name             Access Contents
 0x8000           DMA window       R/W    forwarded to the DMA with address bits 11:0
 ================ ================ ====== =============================================================
 
-The LSU counts the replay figures and sets the bounds of the wait bins. The unit only maps them into the register space.
+Performance counters
+--------------------
 
-DMA_BEATS counts a beat one cycle after it crosses the bus, because the unit
-registers the DMA's beat strobes before the count. A PERF_CTRL clear
-therefore drops a beat taken in the cycle before the clear and counts one
-taken in the cycle of the clear.
+The block reset sets every counter to zero: CYCLE, DMA_BEATS, ISSUE_STALL,
+the per-thread counters and the LSU's REPLAYS, WAIT_SHORT, WAIT_MID,
+WAIT_LONG, WAIT_MAX and BANK_CONFLICTS. CYCLE then counts the rising clock
+edges at which the reset is not asserted, so it reads 1 after the first of
+them. A thread's soft reset does not touch the counters. The 32-bit
+counters wrap, and CYCLE is 64 bits wide with no wrap in practice. Read
+CYCLE_HI, CYCLE_LO and CYCLE_HI again, and repeat when the two CYCLE_HI
+values differ.
+
+Writing PERF_CTRL with bit 0 set clears every counter, the LSU's included.
+Call the cycle in which ``PREADY`` is asserted for that write the clearing
+cycle C. Every counter holds zero in cycle C + 1, and from then on counts
+exactly the events of cycle C and later:
+
+- CYCLE holds 0 in cycle C + 1 and 1 in cycle C + 2, so a read that follows
+  the clear directly returns 1.
+- DMA_BEATS counts every data beat of the DMA's AXI manager, read and write
+  channel, that completes in cycle C or later, up to two a cycle. A beat is
+  added at the end of the cycle after it, so the value that a read samples in
+  cycle R covers the beats of cycles C to R - 2. The beats of cycle C - 1 and
+  earlier are not counted, even while the DMA keeps moving data across the
+  clear.
+- ISSUE_STALL and the per-thread counters count the scheduler's events of
+  cycle C and later in the same way.
+- The LSU registers its events before counting them. REPLAYS and
+  BANK_CONFLICTS count the entries taken and conflicts of cycle C and later,
+  as ISSUE_STALL does. The wait bins and WAIT_MAX take one more cycle and
+  count the replays that complete in cycle C - 1 or later.
+
+A read returns the value that the register holds in the first cycle of its
+access phase (the cycle after the setup phase).
+
+Replay wait histogram
+~~~~~~~~~~~~~~~~~~~~~
+
+The wait of a replayed access is the number of cycles from its EX2 cycle to
+the grant of its last line, so the shortest wait is 1. Each replay is counted
+in REPLAYS when it takes an entry and in one wait bin when it completes.
+Once the replay buffers are empty, the three bins add up to REPLAYS, unless a
+clear fell while replays were in flight.
+
+============ ==============
+Register     Waits counted
+============ ==============
+WAIT_SHORT   1 to 3 cycles
+WAIT_MID     4 to 12 cycles
+WAIT_LONG    13 cycles or more
+WAIT_MAX     the longest wait
+============ ==============
+
+The bins resolve a percentile to one of three ranges. With N = WAIT_SHORT +
+WAIT_MID + WAIT_LONG, the 99th percentile wait is at most 3 cycles when
+WAIT_SHORT is at least 0.99 N, between 4 and 12 cycles when only WAIT_SHORT +
+WAIT_MID is, and otherwise between 13 cycles and WAIT_MAX. Compare in
+integers (100 * WAIT_SHORT >= 99 * N) to avoid rounding. The replay target of
+the specification (99th percentile within 3 cycles, every replay within 12)
+holds exactly when 100 * WAIT_SHORT >= 99 * N and WAIT_MAX <= 12.
 
 Thread registers
 ----------------
@@ -94,7 +161,8 @@ Offset         Name             Access Reset       Contents
 ============== ================ ====== =========== ========================================================
 
 Region 0 resets to base 0, limit 0xffffffff and control 0xf, so programs run
-out of reset. Regions 1 to 7 reset to 0 (disabled).
+out of reset. Regions 1 to 7 reset to base 0, limit 0x3f (0x1f in the small
+build) and control 0, so they are disabled.
 
 Protection regions
 ------------------
@@ -398,7 +466,8 @@ Events
 
 ``event_o[t]`` is high while any bit of EVENT_CAUSE and EVENT_ENABLE, or of
 SYS_CAUSE and SYS_ENABLE, is set in both. The host clears a cause by writing
-one to it.
+one to it. A cause that is set in the cycle in which a write clears it stays
+set, so an event is never lost to a clear of an older one.
 
 Verification
 ------------
@@ -426,11 +495,22 @@ refusal of an accumulator word past the end is not exercised. The vector
 unit testbench (``dv/tests/vector.list``) reads every vector word and
 accumulator half lane of every thread through the real debug ports, compares
 them with its model, writes one word and one lane per thread and checks that
-a store and a VRD of the pipeline then see the written values. The system cases in ``dv/tests/system.list`` cover
+a store and a VRD of the pipeline then see the written values. ``dv/unit/ctrl/tb_gj_ctrl_regs.sv`` (tests ``ctrl_regs`` and
+``ctrl_regs_small`` in ``dv/tests/ctrl.list``) runs in both builds, taking the
+line size from the register header. It checks the reset values of every
+region and of the unit's counters, 400 random REGIONr_BASE and REGIONr_LIMIT
+writes against the rules above on the bus and on ``regions_o``, and 24
+PERF_CTRL clears while DMA beats and credit stalls arrive at random, comparing
+CYCLE_LO, DMA_BEATS and ISSUE_STALL with sums of the events that the
+testbench records cycle by cycle. It also sets a DMA event in the cycle of a
+SYS_CAUSE write that clears it. The system cases in ``dv/tests/system.list`` cover
 single-step (``sys_run_control``), interrupts in several threads
 (``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``). These items are not yet checked by any
 test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
-BARRIER and WAIT, RTI, loop stepping at commit and the performance counters.
+BARRIER and WAIT, RTI, loop stepping at commit, the per-thread counters
+other than the reset values of PERF_BUNDLES and PERF_CREDIT, and the LSU
+counters, which the unit only
+maps.
 
 The top-level case ``dbg_regs`` (two seeds in ``dv/tests/debug.list``)
 halts a thread inside its loop, reads every register that the program has
