@@ -76,13 +76,14 @@ values differ.
 
 Writing PERF_CTRL with bit 0 set clears every counter, the LSU's included.
 Call the cycle in which ``PREADY`` is asserted for that write the clearing
-cycle C. Every counter holds zero in cycle C + 1, and from then on counts
-exactly the events of cycle C and later:
+cycle C. Every counter holds zero in cycle C + 1 and then counts on as
+follows:
 
 - CYCLE holds 0 in cycle C + 1 and 1 in cycle C + 2, so a read that follows
   the clear directly returns 1.
-- DMA_BEATS counts every data beat of the DMA's AXI manager, read and write
-  channel, that completes in cycle C or later, up to two a cycle. A beat is
+- DMA_BEATS counts every data beat of the DMA's AXI manager, on the read data
+  and the write data channel, that completes in cycle C or later, up to two a
+  cycle. A beat is
   added at the end of the cycle after it, so the value that a read samples in
   cycle R covers the beats of cycles C to R - 2. The beats of cycle C - 1 and
   earlier are not counted, even while the DMA keeps moving data across the
