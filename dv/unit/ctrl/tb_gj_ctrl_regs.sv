@@ -264,6 +264,7 @@ module tb_gj_ctrl_regs;
     int unsigned        thread;
     int unsigned        region;
     int unsigned        expected;
+    bit                 traffic_on;
 
     rst_ni      = 1'b0;
     apb_req     = '0;
@@ -344,9 +345,10 @@ module tb_gj_ctrl_regs;
 
     // Clear the counters while beats and stalls keep coming
     $display("counter clear under traffic, %0d rounds", ClearRounds);
+    traffic_on = 1'b1;
     fork
-      begin : traffic
-        forever begin
+      begin
+        while (traffic_on) begin
           @(posedge clk_i);
           #2;
           dma_beat = 2'($urandom());
@@ -380,7 +382,7 @@ module tb_gj_ctrl_regs;
           check(rdata == expected, $sformatf(
                 "round %0d: ISSUE_STALL %0d, expected %0d", round, rdata, expected));
         end
-        disable traffic;
+        traffic_on = 1'b0;
       end
     join
     dma_beat   = '0;
