@@ -193,7 +193,16 @@ module tb_gj_ctrl_regs;
     @(posedge clk_i);
     #1;
     apb_req.penable = 1'b1;
+
+    // Hold the event for the first access cycle alone, in which the write takes effect
     dma_evt[0] = event_pulse;
+    fork
+      begin
+        @(posedge clk_i);
+        #1;
+        dma_evt[0] = '0;
+      end
+    join_none
     waits = 0;
     forever begin
       @(negedge clk_i);
@@ -205,7 +214,6 @@ module tb_gj_ctrl_regs;
     error = apb_rsp.pslverr;
     @(posedge clk_i);
     #1;
-    dma_evt[0] = '0;
     apb_req.psel    = 1'b0;
     apb_req.penable = 1'b0;
   endtask
