@@ -8,6 +8,19 @@ single-step, soft reset, interrupts, semaphores and the barrier. The C header
 ``sw/gj_dsp_regs.h`` gives every address and field below, and the unit
 testbench reads its values from the header, so a mismatch fails ``make test``.
 
+======================= ==============================================================
+Module                  Contents
+======================= ==============================================================
+``gj_ctrl``             the unit's ports, commit of each thread, ``crw`` and MFCR reads
+``gj_ctrl_apb``         APB4 access, address decode, thread registers, regions, reads
+``gj_ctrl_thread``      one thread's commit records, run control and interrupts
+``gj_ctrl_debug``       register access while halted
+``gj_ctrl_events``      interrupt edges, EVENT_CAUSE and SYS_CAUSE
+``gj_ctrl_sync``        semaphores, the barrier and the sleep of a withdrawn bundle
+``gj_ctrl_perf``        performance counters
+``gj_ctrl_pkg``         register addresses and field values
+======================= ==============================================================
+
 APB access
 ----------
 
@@ -49,12 +62,67 @@ Address          Name             Access Contents
 0x8000           DMA window       R/W    forwarded to the DMA with address bits 11:0
 ================ ================ ====== =============================================================
 
-The LSU counts the replay figures and sets the bounds of the wait bins. The unit only maps them into the register space.
+Performance counters
+--------------------
 
-DMA_BEATS counts a beat one cycle after it crosses the bus, because the unit
-registers the DMA's beat strobes before the count. A PERF_CTRL clear
-therefore drops a beat taken in the cycle before the clear and counts one
-taken in the cycle of the clear.
+The block reset sets every counter to zero: CYCLE, DMA_BEATS, ISSUE_STALL,
+the per-thread counters and the LSU's REPLAYS, WAIT_SHORT, WAIT_MID,
+WAIT_LONG, WAIT_MAX and BANK_CONFLICTS. CYCLE then counts the rising clock
+edges at which the reset is not asserted, so it reads 1 after the first of
+them. A thread's soft reset does not touch the counters. The 32-bit
+counters wrap, and CYCLE is 64 bits wide with no wrap in practice. Read
+CYCLE_HI, CYCLE_LO and CYCLE_HI again, and repeat when the two CYCLE_HI
+values differ.
+
+Writing PERF_CTRL with bit 0 set clears every counter, the LSU's included.
+Call the cycle in which ``PREADY`` is asserted for that write the clearing
+cycle C. Every counter holds zero in cycle C + 1 and then counts on as
+follows:
+
+- CYCLE holds 0 in cycle C + 1 and 1 in cycle C + 2, so a read that follows
+  the clear directly returns 1.
+- DMA_BEATS counts every data beat of the DMA's AXI manager, on the read data
+  and the write data channel, that completes in cycle C or later, up to two a
+  cycle. A beat is
+  added at the end of the cycle after it, so the value that a read samples in
+  cycle R covers the beats of cycles C to R - 2. The beats of cycle C - 1 and
+  earlier are not counted, even while the DMA keeps moving data across the
+  clear.
+- ISSUE_STALL and the per-thread counters count the scheduler's events of
+  cycle C and later in the same way.
+- The LSU registers its events before counting them. REPLAYS and
+  BANK_CONFLICTS count the entries taken and conflicts of cycle C and later,
+  as ISSUE_STALL does. The wait bins and WAIT_MAX take one more cycle and
+  count the replays that complete in cycle C - 1 or later.
+
+A read returns the value that the register holds in the first cycle of its
+access phase (the cycle after the setup phase).
+
+Replay wait histogram
+~~~~~~~~~~~~~~~~~~~~~
+
+The wait of a replayed access is the number of cycles from its EX2 cycle to
+the grant of its last line, so the shortest wait is 1. Each replay is counted
+in REPLAYS when it takes an entry and in one wait bin when it completes.
+Once the replay buffers are empty, the three bins add up to REPLAYS, unless a
+clear fell while replays were in flight.
+
+============ ==============
+Register     Waits counted
+============ ==============
+WAIT_SHORT   1 to 3 cycles
+WAIT_MID     4 to 12 cycles
+WAIT_LONG    13 cycles or more
+WAIT_MAX     the longest wait
+============ ==============
+
+The bins resolve a percentile to one of three ranges. With N = WAIT_SHORT +
+WAIT_MID + WAIT_LONG, the 99th percentile wait is at most 3 cycles when
+WAIT_SHORT is at least 0.99 N, between 4 and 12 cycles when only WAIT_SHORT +
+WAIT_MID is, and otherwise between 13 cycles and WAIT_MAX. Compare in
+integers (100 * WAIT_SHORT >= 99 * N) to avoid rounding. The replay target of
+the specification (99th percentile within 3 cycles, every replay within 12)
+holds exactly when 100 * WAIT_SHORT >= 99 * N and WAIT_MAX <= 12.
 
 Thread registers
 ----------------
@@ -86,15 +154,53 @@ Offset         Name             Access Reset       Contents
 0x060          DBG_ADDR         R/W    0           bits 4:0 register index, 10:8 class, 21:16 word
 0x064          DBG_DATA         R/W    0           data to write, or data of the last completed read
 0x068          DBG_CTRL         R/W    0           write: bit 0 read start, 1 write start; read: bit 2 done, 3 busy
-0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r
-0x084 + 16 r   REGIONr_LIMIT    R/W    see below   last byte of region r
+0x080 + 16 r   REGIONr_BASE     R/W    see below   first byte of region r, low bits read as zero
+0x084 + 16 r   REGIONr_LIMIT    R/W    see below   last byte of region r, low bits read as one
 0x088 + 16 r   REGIONr_CTRL     R/W    see below   bit 0 enable, 1 read, 2 write, 3 execute
 0x100 + 8 b    BREAKb_PC        R/W    0           breakpoint PC
 0x104 + 8 b    BREAKb_CTRL      R/W    0           bit 0 enable
 ============== ================ ====== =========== ========================================================
 
 Region 0 resets to base 0, limit 0xffffffff and control 0xf, so programs run
-out of reset. Regions 1 to 7 reset to 0 (disabled).
+out of reset. Regions 1 to 7 reset to base 0, limit 0x3f (0x1f in the small
+build) and control 0, so they are disabled.
+
+Protection regions
+------------------
+
+A region covers whole lines. A line is 64 bytes in the large build and 32
+bytes in the small build, as in the data memory. The low bits of
+REGIONr_BASE (bits 5:0 in the large build, 4:0 in the small) are read-only
+zero, and the same bits of REGIONr_LIMIT are read-only one. A write stores
+only the upper bits, so the region runs from the first byte of the line that
+holds the written base to the last byte of the line that holds the written
+limit. For example, in the large build, a base write of 0x0000_1234 reads
+back as 0x0000_1200 and a limit write of 0x0000_1234 reads back as
+0x0000_123f. A region whose base is above its limit covers nothing.
+
+.. table:: Region bounds
+
+   ====== ========== ================= =====================
+   Build  Line bytes REGIONr_BASE bits REGIONr_LIMIT bits
+   ====== ========== ================= =====================
+   Large  64         5:0 read as 0     5:0 read as 1
+   Small  32         4:0 read as 0     4:0 read as 1
+   ====== ========== ================= =====================
+
+An access is permitted only when every byte of it lies in an enabled region
+of the thread that grants the permission: read for a load, write for a
+store, and execute for the PC of a bundle. The bytes of one access may lie in
+different regions. A data access touches at most two lines, and a line is
+either wholly inside or wholly outside every region, so the AGU checks the
+first and the last byte and the result is the same as a check of every byte.
+For example, with read and write regions [0x0000, 0x0fff] and [0x1040,
+0x1fff] in the large build, a vector store at 0x0ff8 faults, because its
+last byte, at 0x1037, lies in the line 0x1000 to 0x103f that neither region
+covers.
+
+``regions_o`` carries the stored values, low bits included, from the cycle in
+which ``PREADY`` is asserted for the write, so every reader of the regions
+sees the same line-granular bounds.
 
 ================ ===== ============================================
 STATUS.state     Value Meaning
@@ -361,7 +467,8 @@ Events
 
 ``event_o[t]`` is high while any bit of EVENT_CAUSE and EVENT_ENABLE, or of
 SYS_CAUSE and SYS_ENABLE, is set in both. The host clears a cause by writing
-one to it.
+one to it. A cause that is set in the cycle in which a write clears it stays
+set, so an event is never lost to a clear of an older one.
 
 Verification
 ------------
@@ -389,11 +496,22 @@ refusal of an accumulator word past the end is not exercised. The vector
 unit testbench (``dv/tests/vector.list``) reads every vector word and
 accumulator half lane of every thread through the real debug ports, compares
 them with its model, writes one word and one lane per thread and checks that
-a store and a VRD of the pipeline then see the written values. The system cases in ``dv/tests/system.list`` cover
+a store and a VRD of the pipeline then see the written values. ``dv/unit/ctrl/tb_gj_ctrl_regs.sv`` (tests ``ctrl_regs`` and
+``ctrl_regs_small`` in ``dv/tests/ctrl.list``) runs in both builds, taking the
+line size from the register header. It checks the reset values of every
+region and of the unit's counters, 400 random REGIONr_BASE and REGIONr_LIMIT
+writes against the rules above on the bus and on ``regions_o``, and 24
+PERF_CTRL clears while DMA beats and credit stalls arrive at random, comparing
+CYCLE_LO, DMA_BEATS and ISSUE_STALL with sums of the events that the
+testbench records cycle by cycle. It also sets a DMA event in the cycle of a
+SYS_CAUSE write that clears it. The system cases in ``dv/tests/system.list`` cover
 single-step (``sys_run_control``), interrupts in several threads
 (``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``). These items are not yet checked by any
 test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
-BARRIER and WAIT, RTI, loop stepping at commit and the performance counters.
+BARRIER and WAIT, RTI, loop stepping at commit, the per-thread counters
+other than the reset values of PERF_BUNDLES and PERF_CREDIT, and the LSU
+counters, which the unit only
+maps.
 
 The top-level case ``dbg_regs`` (two seeds in ``dv/tests/debug.list``)
 halts a thread inside its loop, reads every register that the program has
