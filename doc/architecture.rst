@@ -49,8 +49,9 @@ one bundle a cycle, so a thread holds at most one bundle in each stage.
    IS     p     scoreboard readiness, merge, steering
    RD     p+1   operand read from the register files
    EX1    p+2   bypass, guard, ALU, address generation, protection check, branch
-                resolution
-   EX2    p+3   commit point, bank arbitration, multiply
+                resolution, MAC products in carry-save form
+   EX2    p+3   commit point, bank arbitration, multiply, MAC pairing in carry-save
+                form
    EX3    p+4   bank access, forwarded store data read, MAC accumulate
    EX4    p+5   bank read data, load merge and alignment, readout saturation
    ====== ===== ==================================================================

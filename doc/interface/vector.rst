@@ -135,10 +135,18 @@ imaginary lane. Both products are added or subtracted in EX2, and the EX3
 adder adds that sum to the accumulator or to zero. VAMOV multiplies by 1 and VACLR multiplies zero by
 zero, so every V0 and V1 operation takes the same path.
 
-Each 16x16 product is split into four byte products, which are formed in EX1
-and registered at its end. EX2 adds them, pairs and signs the products, and
-reads the accumulator. In EX3 a slot adds and writes the accumulator at the
-end of the cycle. The EX2 read takes the EX3 writes of both slots through a
+No carry is propagated before EX3. In EX1 each multiplier forms the 16
+partial product rows of its 16x16 product and reduces them to two 32-bit
+rows, which are registered at the end of EX1. The sign terms of the rows are
+complemented (Baugh-Wooley), so both rows are never negative and their sum is
+the product plus 2^31 - 2^16. EX2 selects the two products of each lane,
+complements the rows of a subtracted product, and reduces the four rows and
+one constant row to two 40-bit rows whose sum modulo 2^40 is the signed
+result. The constant row removes the offsets and adds the ones that the
+complements need, and it depends only on the operation. EX2 also reads the
+accumulator. In EX3 a slot adds the accumulator or zero to the two rows
+with one carry-propagate add and writes the accumulator at the end of the
+cycle. The EX2 read takes the EX3 writes of both slots through a
 bypass, lane by lane, so a MAC issued one cycle later into the same
 accumulator sees the new value. Two operations of one bundle read the
 accumulator before either writes it.

@@ -36,26 +36,39 @@ module gj_vmac_slot
 
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
   localparam int unsigned HalfLanes = Lanes / 2;
-  localparam int unsigned ProdBits = 32;
-  localparam int unsigned PartBits = 16;
+  localparam int unsigned LaneBits = 16;
+  localparam int unsigned ProdBits = 2 * LaneBits;
   localparam int unsigned ShiftBits = 6;
   localparam int unsigned WideBits = 1 << ShiftBits;
 
-  typedef logic signed [15:0] lane_t;
-  typedef logic signed [ProdBits-1:0] prod_t;
-  typedef logic signed [ProdBits:0] sum_t;
-  typedef logic signed [7:0] high_byte_t;
-  typedef logic signed [8:0] low_byte_t;
-  typedef logic [PartBits-1:0] part_t;
+  // Carry-save trees, each three-to-two step adding two rows to the end of the list
+  localparam int unsigned ProdRows = LaneBits;
+  localparam int unsigned ProdSteps = ProdRows - 2;
+  localparam int unsigned PairRows = 5;
+  localparam int unsigned PairSteps = PairRows - 2;
+  localparam int unsigned AccRows = 3;
+  localparam int unsigned ExtendBits = AccBits - ProdBits;
 
-  // Byte products of one lane, each exact in 16 bits
-  typedef struct packed {
-    part_t high_high;
-    part_t high_low;
-    part_t low_high;
-    part_t low_low;
-  } parts_t;
+  typedef logic signed [LaneBits-1:0] lane_t;
+  typedef logic [ProdBits-1:0] prod_row_t;
   typedef logic signed [AccBits-1:0] acc_t;
+
+  // One product as two rows whose sum is the product plus ProdOffset, never negative
+  typedef struct packed {
+    prod_row_t sum;
+    prod_row_t carry;
+  } prod_rows_t;
+
+  // One lane's signed pair of products as two rows whose sum modulo 2^40 is the value
+  typedef struct packed {
+    acc_t sum;
+    acc_t carry;
+  } acc_rows_t;
+
+  // Baugh-Wooley offset: the complemented sign rows add 2^31 - 2^16 to every product
+  localparam acc_t ProdOffset = acc_t'((64'd1 << (ProdBits - 1)) - (64'd1 << LaneBits));
+  localparam acc_t AddTerm = -ProdOffset;
+  localparam acc_t SubtractTerm = ProdOffset + acc_t'(2) - acc_t'(64'd1 << (ProdBits + 1));
 
   typedef enum logic [1:0] {
     KindReal,
@@ -99,42 +112,40 @@ module gj_vmac_slot
     logic [ShiftBits-1:0]  shift;
   } ctl_t;
 
-  logic                     ex1_valid_q;
-  ex1_op_t                  ex1_q;
-  route_e                   ex1_route_q;
-  logic                     ex1_fire;
-  logic                     ex1_known;
-  ctl_t                     ex1_ctl;
-  lane_t   [     Lanes-1:0] va;
-  lane_t   [     Lanes-1:0] vb;
-  lane_t   [     Lanes-1:0] mul_a;
-  lane_t   [     Lanes-1:0] mul_b;
-  lane_t   [     Lanes-1:0] complex_a;
-  lane_t   [     Lanes-1:0] complex_b;
-  parts_t  [     Lanes-1:0] ex1_parts;
+  logic                        ex1_valid_q;
+  ex1_op_t                     ex1_q;
+  route_e                      ex1_route_q;
+  logic                        ex1_fire;
+  logic                        ex1_known;
+  ctl_t                        ex1_ctl;
+  lane_t      [     Lanes-1:0] va;
+  lane_t      [     Lanes-1:0] vb;
+  lane_t      [     Lanes-1:0] mul_a;
+  lane_t      [     Lanes-1:0] mul_b;
+  lane_t      [     Lanes-1:0] complex_a;
+  lane_t      [     Lanes-1:0] complex_b;
+  prod_rows_t [     Lanes-1:0] ex1_rows;
 
-  logic                     ex2_valid_q;
-  ctl_t                     ex2_q;
-  parts_t  [     Lanes-1:0] ex2_parts_q;
+  logic                        ex2_valid_q;
+  ctl_t                        ex2_q;
+  prod_rows_t [     Lanes-1:0] ex2_rows_q;
+  acc_rows_t  [     Lanes-1:0] ex2_pair;
 
-  prod_t   [     Lanes-1:0] ex2_prod;
-  sum_t    [     Lanes-1:0] ex2_sum;
-
-  logic                     ex3_valid_q;
+  logic                        ex3_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // The product signs are applied in EX2, and synthesis drops their EX3 copy
-  ctl_t                     ex3_q;
+  ctl_t                        ex3_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  sum_t    [     Lanes-1:0] ex3_sum_q;
-  acc_t    [     Lanes-1:0] ex3_acc_q;
-  logic    [     Lanes-1:0] lane_sat;
-  lane_t   [     Lanes-1:0] read_lanes;
+  acc_rows_t  [     Lanes-1:0] ex3_pair_q;
+  acc_t       [     Lanes-1:0] ex3_acc_q;
+  logic       [     Lanes-1:0] lane_sat;
+  lane_t      [     Lanes-1:0] read_lanes;
 
-  logic                     ex4_valid_q;
-  logic    [ThreadBits-1:0] ex4_thread_q;
-  logic    [           3:0] ex4_vd_q;
-  logic    [   VecBits-1:0] ex4_data_q;
-  logic    [     Lanes-1:0] ex4_sat_q;
+  logic                        ex4_valid_q;
+  logic       [ThreadBits-1:0] ex4_thread_q;
+  logic       [           3:0] ex4_vd_q;
+  logic       [   VecBits-1:0] ex4_data_q;
+  logic       [     Lanes-1:0] ex4_sat_q;
 
   // Choose the multiplier operands in RD, which keeps the opcode decode off the EX1 multiply
   function automatic route_e operand_route(input gj_macop_e opc);
@@ -276,26 +287,42 @@ module gj_vmac_slot
     endcase
   end
 
-  // Multiply the byte pairs in EX1 and add them in EX2. EX1 has the time because its operands
-  // come from registers through the bypass, while a whole 16x16 product misses the cycle in EX2.
+  // Reduce the partial products of each lane to two rows in EX1. The complemented sign terms
+  // keep every row non-negative, so the rows never need more than 32 bits.
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
-      high_byte_t a_high;
-      high_byte_t b_high;
-      low_byte_t  a_low;
-      low_byte_t  b_low;
-      a_high = mul_a[j][15:8];
-      b_high = mul_b[j][15:8];
-      a_low = {1'b0, mul_a[j][7:0]};
-      b_low = {1'b0, mul_b[j][7:0]};
-      ex1_parts[j].high_high = part_t'(a_high * b_high);
-      ex1_parts[j].high_low = part_t'(a_high * b_low);
-      ex1_parts[j].low_high = part_t'(a_low * b_high);
-      ex1_parts[j].low_low = part_t'(a_low * b_low);
+      prod_row_t rows[ProdRows + 2*ProdSteps];
+
+      // Form one row per multiplier bit
+      for (int row = 0; row < ProdRows; row++) begin
+        logic [LaneBits-1:0] bits;
+        bits = mul_a[j] & {LaneBits{mul_b[j][row]}};
+        if (row == ProdRows - 1) begin
+          bits[LaneBits-2:0] = ~bits[LaneBits-2:0];
+        end else begin
+          bits[LaneBits-1] = ~bits[LaneBits-1];
+        end
+        rows[row] = prod_row_t'(bits) << row;
+      end
+
+      // Compress three rows into two, oldest first
+      for (int step = 0; step < ProdSteps; step++) begin
+        prod_row_t x;
+        prod_row_t y;
+        prod_row_t z;
+        x = rows[3*step];
+        y = rows[3*step+1];
+        z = rows[3*step+2];
+        rows[ProdRows+2*step] = x ^ y ^ z;
+        rows[ProdRows+2*step+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+
+      ex1_rows[j].sum   = rows[3*ProdSteps];
+      ex1_rows[j].carry = rows[3*ProdSteps+1];
     end
   end
 
-  // Register the partial products
+  // Register the product rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex2_valid_q <= 1'b0;
@@ -305,15 +332,15 @@ module gj_vmac_slot
   end
 
   always_ff @(posedge clk_i) begin
-    ex2_q       <= ex1_ctl;
-    ex2_parts_q <= ex1_parts;
+    ex2_q      <= ex1_ctl;
+    ex2_rows_q <= ex1_rows;
   end
 
   // Read the accumulator in EX2
   assign ex2_thread_o = ex2_q.thread;
   assign ex2_acc_o = ex2_q.acc;
 
-  // Add the partial products and register the full products
+  // Pass the pair rows to EX3
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex3_valid_q <= 1'b0;
@@ -322,61 +349,96 @@ module gj_vmac_slot
     end
   end
 
-  always_comb begin
-    for (int j = 0; j < Lanes; j++) begin
-      ex2_prod[j] = (prod_t'($signed(ex2_parts_q[j].high_high)) <<< 16) +
-          (prod_t'($signed(ex2_parts_q[j].high_low)) <<< 8) +
-          (prod_t'($signed(ex2_parts_q[j].low_high)) <<< 8) + prod_t'(ex2_parts_q[j].low_low);
-    end
-  end
+  // Give the constant row of a lane from its signs alone
+  function automatic acc_t pair_term(input logic negate_first, input logic negate_second,
+                                     input logic paired);
+    case ({
+      paired, negate_first, negate_second
+    })
+      3'b000, 3'b001: return AddTerm;
+      3'b010, 3'b011: return SubtractTerm;
+      3'b100: return AddTerm + AddTerm;
+      3'b101, 3'b110: return AddTerm + SubtractTerm;
+      default: return SubtractTerm + SubtractTerm;
+    endcase
+  endfunction
 
-  // Pair and sign the products in EX2, so that EX3 adds one term to the accumulator
+  // Pair and sign the products in carry-save form. A subtracted product enters as its
+  // complemented rows, and the lane's constant row takes out the offsets and adds the twos.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      sum_t first;
-      sum_t second;
-      logic odd;
+      acc_t        rows          [PairRows + 2*PairSteps];
+      prod_rows_t  first;
+      prod_rows_t  second;
+      logic        negate_first;
+      logic        negate_second;
+      prod_row_t   first_mask;
+      prod_row_t   second_mask;
+      logic        paired;
+      logic        odd;
       int unsigned m;
       odd = lane % 2 == 1;
-      m   = lane % HalfLanes;
-      if (ex2_q.kind == KindComplex) begin
-        first  = sum_t'(ex2_prod[2*m]);
-        second = sum_t'(ex2_prod[2*m+1]);
-      end else begin
-        first  = sum_t'(ex2_prod[lane]);
+      m = lane % HalfLanes;
+      paired = ex2_q.kind == KindComplex;
+      first = paired ? ex2_rows_q[2*m] : ex2_rows_q[lane];
+      second = ex2_rows_q[2*m+1];
+      negate_first = odd ? ex2_q.signs.odd_first : ex2_q.signs.even_first;
+      negate_second = odd ? ex2_q.signs.odd_second : ex2_q.signs.even_second;
+
+      first_mask = {ProdBits{negate_first}};
+      second_mask = paired ? {ProdBits{negate_second}} : '0;
+      if (!paired) begin
         second = '0;
       end
-      if (odd ? ex2_q.signs.odd_first : ex2_q.signs.even_first) begin
-        first = -first;
+      rows[0] = {ExtendBits'(0), first.sum ^ first_mask};
+      rows[1] = {ExtendBits'(0), first.carry ^ first_mask};
+      rows[2] = {ExtendBits'(0), second.sum ^ second_mask};
+      rows[3] = {ExtendBits'(0), second.carry ^ second_mask};
+      rows[4] = pair_term(negate_first, negate_second, paired);
+
+      for (int step = 0; step < PairSteps; step++) begin
+        acc_t x;
+        acc_t y;
+        acc_t z;
+        x = rows[3*step];
+        y = rows[3*step+1];
+        z = rows[3*step+2];
+        rows[PairRows+2*step] = x ^ y ^ z;
+        rows[PairRows+2*step+1] = ((x & y) | (x & z) | (y & z)) << 1;
       end
-      if (odd ? ex2_q.signs.odd_second : ex2_q.signs.even_second) begin
-        second = -second;
-      end
-      ex2_sum[lane] = first + second;
+
+      ex2_pair[lane].sum   = rows[3*PairSteps];
+      ex2_pair[lane].carry = rows[3*PairSteps+1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    ex3_q     <= ex2_q;
-    ex3_acc_q <= ex2_acc_i;
-    ex3_sum_q <= ex2_sum;
+    ex3_q      <= ex2_q;
+    ex3_acc_q  <= ex2_acc_i;
+    ex3_pair_q <= ex2_pair;
   end
 
   assign ex3_thread_o = ex3_q.thread;
   assign ex3_acc_o = ex3_q.acc;
 
-  // Accumulate
+  // Accumulate with one carry-propagate add
   always_comb begin
     acc_we_o = ex3_valid_q && ex3_q.kind != KindRead;
     for (int lane = 0; lane < Lanes; lane++) begin
-      acc_t base;
-      base = ex3_q.accumulate ? ex3_acc_q[lane] : '0;
+      acc_t rows  [AccRows];
+      acc_t sum;
+      acc_t carry;
+      rows[0] = ex3_q.accumulate ? ex3_acc_q[lane] : '0;
+      rows[1] = ex3_pair_q[lane].sum;
+      rows[2] = ex3_pair_q[lane].carry;
       if (ex3_q.kind == KindComplex) begin
         acc_lane_we_o[lane] = (lane >= HalfLanes) == ex3_q.half;
       end else begin
         acc_lane_we_o[lane] = 1'b1;
       end
-      acc_wdata_o[lane] = base + acc_t'(ex3_sum_q[lane]);
+      sum = rows[0] ^ rows[1] ^ rows[2];
+      carry = ((rows[0] & rows[1]) | (rows[0] & rows[2]) | (rows[1] & rows[2])) << 1;
+      acc_wdata_o[lane] = sum + carry;
     end
   end
 
