@@ -66,6 +66,11 @@ module gj_vrf
 
   vec_t    [Threads-1:0][NumVregs-1:0] regs_q;
 
+  // Turn a load return lane into a write port, which takes only vector loads
+  function automatic gj_vwb_t lane_port(input gj_lane_t lane);
+    return '{valid: lane.valid && lane.vector, thread: lane.thread, idx: lane.idx[3:0]};
+  endfunction
+
   // Gather the write ports
   always_comb begin
     trace_vwb[0]   = mac_wb_i[0];
@@ -77,11 +82,7 @@ module gj_vrf
     trace_vdata[2] = alu_wdata_i[0];
     trace_vdata[3] = alu_wdata_i[1];
     for (int k = 0; k < ReturnLanes; k++) begin
-      trace_vwb[4+k] = '{
-          valid: lane_i[k].valid && lane_i[k].vector,
-          thread: lane_i[k].thread,
-          idx: lane_i[k].idx[3:0]
-      };
+      trace_vwb[4+k]   = lane_port(lane_i[k]);
       trace_vdata[4+k] = lane_data_i[k];
     end
   end
@@ -95,11 +96,7 @@ module gj_vrf
     next_vwb[2] = alu_wb_next_i[0];
     next_vwb[3] = alu_wb_next_i[1];
     for (int k = 0; k < ReturnLanes; k++) begin
-      next_vwb[4+k] = '{
-          valid: lane_next_i[k].valid && lane_next_i[k].vector,
-          thread: lane_next_i[k].thread,
-          idx: lane_next_i[k].idx[3:0]
-      };
+      next_vwb[4+k] = lane_port(lane_next_i[k]);
     end
   end
 
