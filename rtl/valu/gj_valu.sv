@@ -91,6 +91,12 @@ module gj_valu
   lane_t      [      Lanes-1:0]                           va;
   lane_t      [      Lanes-1:0]                           vb;
   lane_t      [      Lanes-1:0]                           lat1_lanes;
+  logic                                                   ex1_subtract;
+  lane_t      [      Lanes-1:0]                           lane_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Signed results need no carry out
+  logic       [      Lanes-1:0]                           lane_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [GoldGenBits-1:0]                           gold_bits;
 
   logic       [      Lanes-1:0][IdxBits-1:0]              perm_index;
@@ -163,41 +169,64 @@ module gj_valu
       .gold_o       (gold_o)
   );
 
+  // Subtract for the differences and the compares, add otherwise
+  assign ex1_subtract = ex1_q.opc inside {ValSub, ValSubs, ValMin, ValMax, ValCmpgt};
+
+  // Add each lane through a kept prefix tree, because synthesis built a ripple chain here
+  for (genvar i = 0; i < Lanes; i++) begin : g_adder
+    gj_prefix_add #(
+        .Width(16)
+    ) u_add (
+        .a_i    (va[i]),
+        .b_i    (vb[i] ^ {16{ex1_subtract}}),
+        .carry_i(ex1_subtract),
+        .sum_o  (lane_sum[i]),
+        .carry_o(lane_carry[i])
+    );
+  end
+
   // Compute latency-1 lanes
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
       lane_t a;
       lane_t b;
       lane_t pair;
+      lane_t saturated;
+      logic  overflow;
+      logic  less;
       a = va[i];
       b = vb[i];
       pair = va[i^1];
+
+      // Find overflow and order from the one sum
+      overflow = (a[15] == (b[15] ^ ex1_subtract)) && (lane_sum[i][15] != a[15]);
+      saturated = overflow ? (a[15] ? 16'sh8000 : 16'sh7fff) : lane_sum[i];
+      less = lane_sum[i][15] ^ overflow;
+
       case (ex1_q.opc)
-        ValAdd:   lat1_lanes[i] = a + b;
-        ValSub:   lat1_lanes[i] = a - b;
-        ValAdds:  lat1_lanes[i] = sat16(17'(a) + 17'(b));
-        ValSubs:  lat1_lanes[i] = sat16(17'(a) - 17'(b));
-        ValAnd:   lat1_lanes[i] = a & b;
-        ValOr:    lat1_lanes[i] = a | b;
-        ValXor:   lat1_lanes[i] = a ^ b;
-        ValMin:   lat1_lanes[i] = (a < b) ? a : b;
-        ValMax:   lat1_lanes[i] = (a > b) ? a : b;
-        ValShli:  lat1_lanes[i] = a << ex1_q.imm[3:0];
-        ValSrai:  lat1_lanes[i] = a >>> ex1_q.imm[3:0];
-        ValSrli:  lat1_lanes[i] = lane_t'($unsigned(a) >> ex1_q.imm[3:0]);
-        ValCmpgt: lat1_lanes[i] = (a > b) ? 16'hffff : 16'h0000;
-        ValCmpeq: lat1_lanes[i] = (a == b) ? 16'hffff : 16'h0000;
-        ValSplat: lat1_lanes[i] = ex1_sa_i[Slot][15:0];
-        ValSwap:  lat1_lanes[i] = pair;
-        ValConj:  lat1_lanes[i] = i[0] ? sat16(-17'(a)) : a;
-        ValSflip: lat1_lanes[i] = vb[i/16][i%16] ? sat16(-17'(a)) : a;
+        ValAdd, ValSub:   lat1_lanes[i] = lane_sum[i];
+        ValAdds, ValSubs: lat1_lanes[i] = saturated;
+        ValAnd:           lat1_lanes[i] = a & b;
+        ValOr:            lat1_lanes[i] = a | b;
+        ValXor:           lat1_lanes[i] = a ^ b;
+        ValMin:           lat1_lanes[i] = less ? a : b;
+        ValMax:           lat1_lanes[i] = less ? b : a;
+        ValShli:          lat1_lanes[i] = a << ex1_q.imm[3:0];
+        ValSrai:          lat1_lanes[i] = a >>> ex1_q.imm[3:0];
+        ValSrli:          lat1_lanes[i] = lane_t'($unsigned(a) >> ex1_q.imm[3:0]);
+        ValCmpgt:         lat1_lanes[i] = (!less && a != b) ? 16'hffff : 16'h0000;
+        ValCmpeq:         lat1_lanes[i] = (a == b) ? 16'hffff : 16'h0000;
+        ValSplat:         lat1_lanes[i] = ex1_sa_i[Slot][15:0];
+        ValSwap:          lat1_lanes[i] = pair;
+        ValConj:          lat1_lanes[i] = i[0] ? sat16(-17'(a)) : a;
+        ValSflip:         lat1_lanes[i] = vb[i/16][i%16] ? sat16(-17'(a)) : a;
         ValGgen: begin
           lat1_lanes[i] = '0;
           if (i < GoldGenBits / 16) begin
             lat1_lanes[i] = gold_bits[(i%(GoldGenBits/16))*16+:16];
           end
         end
-        default:  lat1_lanes[i] = '0;
+        default:          lat1_lanes[i] = '0;
       endcase
     end
   end
