@@ -130,7 +130,15 @@ module gj_fetch_loopbuf
     end
   end
 
-  assign fifo_head = queue_q[queue_read_q];
+  // Read the head entry, entry 0 for the unused pointer value
+  always_comb begin
+    fifo_head = queue_q[0];
+    for (int i = 1; i < PrefetchDepth; i++) begin
+      if (queue_read_q == 2'(i)) begin
+        fifo_head = queue_q[i];
+      end
+    end
+  end
 
   // Read ahead while the prefetch queue has room
   assign read_room  = play_i && ({1'b0, fifo_count} + {1'b0, read_pending_q} < 3'(PrefetchDepth));

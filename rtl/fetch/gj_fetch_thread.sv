@@ -188,21 +188,24 @@ module gj_fetch_thread
   assign faulted = candidate.fault != FaultNone;
   assign take = candidate_valid && (!out_valid_q || bundle_ready_i);
 
-  // Find the innermost active loop level
+  // Find the innermost active loop level and read it, level 0 when none is active
   always_comb begin
     inner_active = 1'b0;
     inner_level  = 2'd0;
+    inner_start  = loops_q[0].start;
+    inner_end    = loops_q[0].end_pc;
+    inner_count  = loops_q[0].count;
     for (int l = 0; l < LoopLevels; l++) begin
       if (loops_q[l].active) begin
         inner_active = 1'b1;
         inner_level  = 2'(l);
+        inner_start  = loops_q[l].start;
+        inner_end    = loops_q[l].end_pc;
+        inner_count  = loops_q[l].count;
       end
     end
   end
 
-  assign inner_start = loops_q[inner_level].start;
-  assign inner_end = loops_q[inner_level].end_pc;
-  assign inner_count = loops_q[inner_level].count;
   assign loop_end = inner_active && !faulted && (playing_q ? play_last : queue_end);
   assign loop_again = loop_end && inner_count > 16'd1;
 
