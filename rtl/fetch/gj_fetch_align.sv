@@ -10,6 +10,7 @@ module gj_fetch_align
     output logic                                      complete_o,
     output logic                                      overrun_o,
     output logic [          3:0]                      num_ops_o,
+    output logic [PacketOps-1:0]                      last_o,
     output logic [PacketOps-1:0][         31:0]       ops_o
 );
 
@@ -41,6 +42,7 @@ module gj_fetch_align
     complete_o = 1'b0;
     overrun_o  = 1'b0;
     num_ops_o  = 4'd0;
+    last_o     = '0;
     for (int k = 0; k < PacketOps; k++) begin
       if (!done) begin
         if (beyond[k]) begin
@@ -51,6 +53,7 @@ module gj_fetch_align
         end else if (selected[k][StopBit] || k == PacketOps - 1) begin
           complete_o = 1'b1;
           num_ops_o  = 4'(k + 1);
+          last_o[k]  = 1'b1;
           done       = 1'b1;
         end
       end

@@ -59,6 +59,7 @@ module gj_fetch_thread
   logic                                               complete;
   logic                                               overrun;
   logic          [               3:0]                 num_ops;
+  logic          [     PacketOps-1:0]                 last_op;
   logic          [     PacketOps-1:0][          31:0] ops;
   logic          [        PcBits-1:0]                 queue_pc;
   logic                                               wrapped;
@@ -71,6 +72,7 @@ module gj_fetch_thread
   logic          [     PacketOps-1:0]                 end_match;
   logic                                               queue_end;
   gj_fe_bundle_t                                      candidate;
+  gj_fe_bundle_t                                      fill_bundle;
   logic                                               candidate_valid;
   logic                                               exec_ok;
   logic          [    NumRegions-1:0]                 exec_region_q;
@@ -113,6 +115,7 @@ module gj_fetch_thread
       .complete_o (complete),
       .overrun_o  (overrun),
       .num_ops_o  (num_ops),
+      .last_o     (last_op),
       .ops_o      (ops)
   );
 
@@ -153,7 +156,8 @@ module gj_fetch_thread
     assign end_match[k] = queue_pc + PcBits'(4 * (k + 1)) == inner_end;
   end
 
-  assign queue_end = num_ops != 4'd0 && end_match[num_ops[2:0]-3'd1];
+  // Match the loop end on the scan's one-hot last op, which skips the count and its decode
+  assign queue_end = |(last_op & end_match);
 
   // Pick the next bundle from the buffer or the queue
   always_comb begin
@@ -222,13 +226,25 @@ module gj_fetch_thread
   assign playing_next = begin_play || (playing_q && !end_play);
   assign buffer_flush = redirect_i.valid || (!filling_next && !playing_next);
 
+  // Fill from the align results without the candidate select. A fill write excludes playback
+  // and faults, so the candidate holds the same bundle whenever the buffer takes it.
+  always_comb begin
+    fill_bundle         = '0;
+    fill_bundle.valid   = 1'b1;
+    fill_bundle.pc      = queue_pc;
+    fill_bundle.next_pc = queue_next_pc[PcBits-1:0];
+    fill_bundle.num_ops = num_ops;
+    fill_bundle.ops     = ops;
+    fill_bundle.fault   = FaultNone;
+  end
+
   gj_fetch_loopbuf u_loopbuf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (buffer_flush),
       .write_i       (fill_write && !redirect_i.valid),
       .write_index_i (fill_index),
-      .write_bundle_i(candidate),
+      .write_bundle_i(fill_bundle),
       .length_i      ({1'b0, fill_index} + 6'd1),
       .play_i        (playing_q),
       .pop_i         (take && playing_q),
@@ -403,6 +419,8 @@ module gj_fetch_thread
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_gnt_i |-> fetch_req_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(filling_q && playing_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni) playing_q |-> inner_active);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_write |-> fill_bundle == candidate)
+  else $error("gj_fetch_thread: loop buffer fill differs from the taken bundle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) bundle_o.valid |->
     bundle_o.next_pc == bundle_o.pc + {10'd0, bundle_o.num_ops, 2'b00});
 `endif
