@@ -105,8 +105,8 @@ format's immediate, already sign- or zero-extended as the ISA says.
 
 Address registers and modifiers belong to ``u_agu``, accumulators to
 ``u_vmac`` and the Gold state to ``u_valu``. Each keeps its own bypass. The
-accumulator of a MAC is read in EX3, so back-to-back MACs into one
-accumulator never wait.
+accumulator of a MAC is read in EX2 and takes the EX3 writes of both MAC
+slots through a bypass, so back-to-back MACs into one accumulator never wait.
 
 Register write ports
 ~~~~~~~~~~~~~~~~~~~~
