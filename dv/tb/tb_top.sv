@@ -992,6 +992,8 @@ module tb_top;
     end
   endtask
 
+`include "dv/tb/gj_prot_stream_hooks.svh"
+
   initial begin
     string       name;
     int          seed;
@@ -1020,6 +1022,10 @@ module tb_top;
       run_fwd(name, seed);
     end else if (name.len() > 6 && name.substr(0, 5) == "verif_") begin
       run_verif(name, seed);
+    end else if (name.len() > 5 && name.substr(0, 4) == "prot_") begin
+      run_prot(name, seed);
+    end else if (name.len() > 7 && name.substr(0, 6) == "stream_") begin
+      run_stream(name, seed);
     end else if (name.substr(0, 4) == "kern_") begin
       calls.kernel_case(name, seed);
     end else begin
