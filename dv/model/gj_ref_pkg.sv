@@ -216,12 +216,15 @@ package gj_ref_pkg;
       endcase
     endfunction
 
-    // Region check of one byte address
+    // Region check of one byte address. Regions are whole lines, so the low bits of a base
+    // count as zero and those of a limit as one, whatever was written.
     function automatic bit granted(logic [31:0] at, int unsigned kind);
+      logic [31:0] line_low = 32'(vec_bytes - 1);
       foreach (regions[i]) begin
         bit grant;
         grant = (kind == 0) ? regions[i].read : (kind == 1) ? regions[i].write : regions[i].exec;
-        if (regions[i].enable && grant && at >= regions[i].base && at <= regions[i].limit)
+        if (regions[i].enable && grant && at >= (regions[i].base & ~line_low) &&
+            at <= (regions[i].limit | line_low))
           return 1'b1;
       end
       return 1'b0;
