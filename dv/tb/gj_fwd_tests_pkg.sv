@@ -867,6 +867,7 @@ package gj_fwd_tests_pkg;
     logic [31:0] scratch = line_addr(cfg, HotLine + HotBank + 64 * thread);
     logic [31:0] base;
     logic [31:0] limit;
+    logic [31:0] seam_top;
     bit          can_read = 1'b1;
     bit          can_write = 1'b1;
     int          lo;
@@ -910,6 +911,12 @@ package gj_fwd_tests_pkg;
       can_write = !ec.store;
     end
 
+    // Shrink every bound to whole lines, because the region registers keep only line bounds.
+    // Shrinking keeps the bytes that lie outside outside, so every faulting edge still faults.
+    base  = (base + vb - 1) / vb * vb;
+    limit = (limit + 1) / vb * vb - 1;
+    seam_top = (at + size + 65) / vb * vb - 1;
+
     lc.own_regions[thread] = 1'b1;
     foreach (lc.regions[thread][r]) lc.regions[thread][r] = '0;
     lc.regions[thread][0] = '{enable: 1'b1, read: 1'b0, write: 1'b0, exec: 1'b1,
@@ -920,7 +927,7 @@ package gj_fwd_tests_pkg;
                               limit: cfg.dmem_bytes / 4 - 1};
     if (ec.place == EdgeSeam)
       lc.regions[thread][3] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b0,
-                                base: limit + 1, limit: at + size + 64};
+                                base: limit + 1, limit: seam_top};
 
     // Registers, and P1 false for the guarded case
     zero_scalars(prog);
@@ -939,7 +946,7 @@ package gj_fwd_tests_pkg;
 
     // The first and the last permitted position, each way the region allows
     lo = round_up(int'(base) - int'(at), int'(align));
-    hi = round_down(int'(ec.place == EdgeSeam ? at + size + 64 : limit) - int'(at) - int'(size) + 1,
+    hi = round_down(int'(ec.place == EdgeSeam ? seam_top : limit) - int'(at) - int'(size) + 1,
                     int'(align));
     if (lo <= hi) begin
       if (can_read) begin
