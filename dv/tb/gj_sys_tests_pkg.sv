@@ -826,8 +826,10 @@ package gj_sys_tests_pkg;
       write_readback(env, treg(t, RegWaitBound), 32'd16, 32'd16, "WAIT_BOUND");
       for (int unsigned r = 0; r < NumRegions; r++) begin
         logic [15:0] at = treg(t, RegRegionBase + 16'(16 * r));
-        write_readback(env, at, 32'h1234_5670 + r, 32'h1234_5670 + r, "REGION_BASE");
-        write_readback(env, at + 4, 32'h89ab_cdef - r, 32'h89ab_cdef - r, "REGION_LIMIT");
+        logic [31:0] line_low = 32'(env.cfg.vec_bits / 8 - 1);
+        write_readback(env, at, 32'h1234_5670 + r, (32'h1234_5670 + r) & ~line_low, "REGION_BASE");
+        write_readback(env, at + 4, 32'h89ab_cdef - r, (32'h89ab_cdef - r) | line_low,
+                       "REGION_LIMIT");
         write_readback(env, at + 8, 32'h0000_000f, 32'h0000_000f, "REGION_CTRL");
         write_readback(env, at + 8, 32'h0000_0005, 32'h0000_0005, "REGION_CTRL");
         reg_wr(env, at, 0);
