@@ -801,8 +801,8 @@ package gj_sys_tests_pkg;
       reg_expect(env, treg(t, o), 0, "performance counter");
       for (int unsigned r = 0; r < NumRegions; r++) begin
         reg_expect(env, treg(t, RegRegionBase + 16'(16 * r)), 0, "REGION_BASE");
-        reg_expect(env, treg(t, RegRegionBase + 16'(16 * r + 4)), r == 0 ? 32'hffff_ffff : 0,
-                   "REGION_LIMIT");
+        reg_expect(env, treg(t, RegRegionBase + 16'(16 * r + 4)),
+                   r == 0 ? 32'hffff_ffff : 32'(env.cfg.vec_bits / 8 - 1), "REGION_LIMIT");
         reg_expect(env, treg(t, RegRegionBase + 16'(16 * r + 8)), r == 0 ? 32'hf : 0,
                    "REGION_CTRL");
       end
