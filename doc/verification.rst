@@ -693,9 +693,136 @@ chosen by the case. Loads of every reader kind land on lanes 0 to 2, and lane
 of thread 0 landed on lanes 0 and 1 only, because replayed loads claim lanes
 first and three replays landed in one cycle only in fwd_load_use_dma. An interrupt drains
 its thread rather than killing bundles, so the kills in fwd_credit come from
-withdrawn SEMTAKE and SEMGIVE bundles and from the fault. DMA_BEATS is read
-and cleared only while the DMA is idle, so a clear in mid-traffic is not
-checked.
+withdrawn SEMTAKE and SEMGIVE bundles and from the fault. These cases read
+and clear DMA_BEATS only while the DMA is idle. A clear in mid-traffic is
+checked by ``prot_dma_beats`` (next section).
+
+Line protection, DMA checks and replay streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/prot.list`` (``dv/tb/gj_prot_tests_pkg.sv``) check the
+line-granular protection regions, the DMA's protection check of channels
+started by a thread, and the DMA's error registers. The cases in
+``dv/tests/stream.list`` (``dv/tb/gj_stream_tests_pkg.sv``) check the replay
+credits and the replay targets beside DMA streams. Every case runs in both
+builds, and every thread that runs a program is compared with the model. The
+testbench services of these cases and their cycle monitor are in
+``dv/tb/gj_prot_stream_hooks.svh``, which ``tb_top`` includes.
+
+.. table:: Protection, DMA and stream cases
+
+   ==================== ================================================================ ======================
+   Case                 What it checks                                                   Rule or requirement
+   ==================== ================================================================ ======================
+   prot_regions         Thread 0 holds [0x0000, 0x0fff] and [0x1040, 0x1fff] (0x1020 in  Protection regions
+                        the small build) and thread 1 holds the line between them.       (control chapter),
+                        A vector store at 0x0ff8 faults with nothing written, after two  load-store section
+                        older stores and a load commit, and thread 1 commits for at      of the ISA
+                        least 20 more cycles. A vector load and store across two
+                        adjacent regions pass, also with the bounds written off the
+                        line. A load at the top of memory minus 6 passes under region
+                        0's reset value and under regions on the top and the bottom
+                        line, and faults with the top line alone
+   prot_readback        Unaligned base and limit values written to every region of       Protection regions
+                        every thread read back with the line bits forced, and aligned    (control chapter)
+                        values read back unchanged
+   prot_dma_guard       Thread 1, with read and write on 0x20000 to 0x2ffff (small       Protection (DMA
+                        0x10000 to 0x17fff) only, starts channel 5 by MTCR: inbound      chapter)
+                        and outbound at local address 0 (causes 6 and 5, no byte moved),
+                        from two lines below its region's end (the first line past it
+                        fails, the lines before it move) and wholly inside (DONE). The
+                        same descriptors started over APB complete. STATUS, ERR_CAUSE,
+                        ERR_ADDR, the channel event and every byte on both sides
+   prot_dma_errors      SLVERR and DECERR on R and on B: the cause, the failing burst's  Error registers (DMA
+                        address, the first error kept when two bursts fail on R, the     chapter)
+                        earlier bursts moved, the error beat not written, the event,
+                        and both registers cleared by a restart
+   prot_dma_beside      A DECERR on R, then on B, on one channel while another runs the  End of a transfer
+                        other direction, which must still be busy at the error and then  (DMA chapter)
+                        complete with cause 0 and every byte moved
+   prot_dma_beats       PERF_CTRL clears DMA_BEATS in a cycle that has a beat, after a   DMA_BEATS and the
+                        cycle that has one. After both channels end, DMA_BEATS must      counter clear
+                        equal the R and W beats from the clear's cycle on                (control chapter)
+   top_lsu_stream       Thread 0 issues two vector loads in every bundle for over 2,000  Credits (LSU
+                        cycles while an inbound stream forces bank losses. Any credit    chapter), 8 entries
+                        stall cycle while fewer than 8 of the thread's accesses wait     and 8 credits for IS
+                        fails, and PERF_CREDIT must equal the scheduler's stall reports  to EX2 per thread
+   kern_replay_full     Every thread runs the random vector program of ``kern_replay``   Replay targets of the
+                        for over 20,000 cycles while one channel streams inbound and     requirements
+                        another outbound. Any issue-stall cycle, a longest wait over 12
+                        cycles or a 99th percentile over 3 cycles fails
+   ==================== ================================================================ ======================
+
+The small-build lines end in ``_small`` or start with ``prot_small_`` and
+``top_small_``. The monitor counts a thread's waiting accesses from the LSU's
+loss and landing reports. An access counts from its loss report until three
+cycles after its landing report, because a landed entry is freed and returns
+its credit in the two cycles after its lane claim, and the scheduler reports
+a stall one cycle late. ``top_lsu_stream`` issues loads only, so that every
+entry has both reports.
+
+The wait bins (1 to 3, 4 to 12 and 13 or more cycles) give the 99th
+percentile only as a bin. ``kern_replay_full`` therefore prints the bin from
+the counters and also the exact 99th percentile of the replayed loads, whose
+wait runs from the loss report to the landing report of the same thread and
+destination register. It fails when either is over 3 cycles. Replayed stores
+are counted by the bins only.
+
+Results
+^^^^^^^
+
+Every line was run with ``tools/sim.sh`` as ``make test`` runs it, on branch
+verif (the RTL before the line rule and the DMA's checks) and on a trial
+merge of branch verif with the control, DMA and load-store branches of this
+round.
+
+.. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list`` in the simulator
+
+   ======================== ============ ============ ==============================================
+   Case                     Branch       Trial merge  Figures (trial merge)
+   ======================== ============ ============ ==============================================
+   prot_regions             fails        passes       thread 1 last commits 321 cycles after
+                                                      thread 0's fault (branch verif)
+   prot_readback            fails        passes       32 regions (16 small) read back
+   prot_dma_guard           fails        passes       causes 6, 5, 6, 5, then four DONE
+   prot_dma_errors          fails        passes       causes 1 to 4 at the failing burst
+   prot_dma_beside          fails        passes       the other channel busy at the error, DONE
+   prot_dma_beats           passes       passes       DMA_BEATS 314 (large), equal to the beats from
+                                                      the clear's cycle, against 316 and 312 from
+                                                      one cycle either side (branch verif)
+   top_lsu_stream           passes       passes       1,540 losses (small 1,314), no credit stall
+   kern_replay_full         fails        fails        see below
+   ======================== ============ ============ ==============================================
+
+.. table:: Replay targets beside two DMA streams (``kern_replay_full``)
+
+   ============ =================== ========= ============== ============= =============== ============
+   Build        Run                 Stalls    Within 3       Longest wait  99th pct. loads DMA R / W
+   ============ =================== ========= ============== ============= =============== ============
+   large        branch verif        0         97.3%          7             4               51.8% / 48.0%
+   small        branch verif        0         95.9%          7             5               50.1% / 46.6%
+   large        trial merge         0         90.2%          8             5               52.0% / 48.2%
+   small        trial merge         0         86.4%          8             5               50.3% / 46.9%
+   ============ =================== ========= ============== ============= =============== ============
+
+"Within 3" is WAIT_SHORT over REPLAYS, so every run puts the 99th percentile
+in the 4 to 12 bin and misses the target of 3 cycles. Stalls and the longest
+wait meet theirs. The DMA columns are the shares of cycles with an R or a W
+beat while the threads ran. The memory answers every beat at once after its
+latency, so the streams ran as fast as the banks let them beside the threads.
+``kern_replay_full`` and ``kern_replay_full_small`` are listed in
+``dv/known_issues.txt``.
+
+Limitations
+^^^^^^^^^^^
+
+``top_lsu_stream`` held at most two waiting loads and saw no credit stall, so
+it checks the rule at low occupancy only and never drives a thread's buffer
+full. The first error is checked to be kept on R only, because B responses of
+different write slots return in any order and the first failing B response
+is not known in advance. The protection check of the DMA is run with aligned
+system and local offsets only, so a failing line reached by a beat that
+straddles two lines is not covered.
 
 Kernels and targets
 -------------------
