@@ -736,7 +736,8 @@ testbench services of these cases and their cycle monitor are in
    prot_dma_errors      SLVERR and DECERR on R and on B: the cause, the failing burst's  Error registers (DMA
                         address, the first error kept when two bursts fail on R, the     chapter)
                         earlier bursts moved, the error beat not written, the event,
-                        and both registers cleared by a restart
+                        writes to the error registers refused, and both registers
+                        cleared by a restart
    prot_dma_beside      A DECERR on R, then on B, on one channel while another runs the  End of a transfer
                         other direction, which must still be busy at the error and then  (DMA chapter)
                         complete with cause 0 and every byte moved

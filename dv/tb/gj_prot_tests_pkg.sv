@@ -512,7 +512,14 @@ package gj_prot_tests_pkg;
       end
     dma_job_event(env, job, what);
 
-    // The cause stays through reads, and a restart clears it
+    // Refuse writes to the error registers, keep the cause, and clear it by a restart
+    for (int unsigned index = 0; index < 3; index++) begin
+      logic [31:0] unused;
+      logic        error;
+      env.apb(err_reg(channel, index), 1'b1, 32'h5a5a_5a5a, 4'hf, unused, error);
+      if (!error)
+        env.fail($sformatf("%s: a write to error register %0d was not refused", what, index));
+    end
     check_err(env, channel, cause, job.burst_addr(burst), {what, ", read again"});
     probe.mem_errors(1'b0, 1'b1, 1'b1, AxiSlvErr, 0, 0);
     if (outbound) begin
