@@ -772,39 +772,60 @@ are counted by the bins only.
 Results
 ^^^^^^^
 
-Every line was run with ``tools/sim.sh`` as ``make test`` runs it, on branch
-verif (the RTL before the line rule and the DMA's checks) and on a trial
-merge of branch verif with the control, DMA and load-store branches of this
-round.
+Every line was run in the simulator with ``tools/sim.sh`` as ``make test``
+runs it, and in Verilator with ``dv/coverage/run.py`` given the two lists, as
+``make coverage`` runs them. Each was run on branch verif, whose RTL predates
+the line rule and the DMA's checks, and on a trial merge of branch verif with
+the control, DMA and load-store branches of this round. The first trial merge
+took the branches at ctrl bb974f2, dma 83bf473 and lsu 8b6bc6f, and the
+second at ctrl c549988, dma 46f963d and lsu dcf1246. The simulator ran the
+protection cases on the first and the stream cases on both, and Verilator ran
+every case on the second.
 
-.. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list`` in the simulator
+.. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list``, both builds
 
-   ======================== ============ ============ ==============================================
-   Case                     Branch       Trial merge  Figures (trial merge)
-   ======================== ============ ============ ==============================================
-   prot_regions             fails        passes       thread 1 last commits 321 cycles after
-                                                      thread 0's fault (branch verif)
-   prot_readback            fails        passes       32 regions (16 small) read back
-   prot_dma_guard           fails        passes       causes 6, 5, 6, 5, then four DONE
-   prot_dma_errors          fails        passes       causes 1 to 4 at the failing burst
-   prot_dma_beside          fails        passes       the other channel busy at the error, DONE
-   prot_dma_beats           passes       passes       DMA_BEATS 314 (large), equal to the beats from
-                                                      the clear's cycle, against 316 and 312 from
-                                                      one cycle either side (branch verif)
-   top_lsu_stream           passes       passes       1,540 losses (small 1,314), no credit stall
-   kern_replay_full         fails        fails        see below
-   ======================== ============ ============ ==============================================
+   ================ ============ ============ ============ ==========================================
+   Case             Branch       Trial merge  Trial merge  Figures
+                    verif        simulator    Verilator
+   ================ ============ ============ ============ ==========================================
+   prot_regions     fails        passes       passes       thread 1 commits for 321 cycles after
+                                                           thread 0's fault (large, branch verif)
+   prot_readback    fails        passes       passes       32 regions (small 16) read back
+   prot_dma_guard   fails        passes       passes       causes 6, 5, 6, 5, then four DONE
+   prot_dma_errors  fails        passes       passes       causes 1 to 4 at the failing burst
+   prot_dma_beside  fails        passes       passes       the other channel busy at the error
+   prot_dma_beats   passes       passes       passes       DMA_BEATS 316 (small 324), equal to the
+                                                           beats from the clear's cycle and 2 off
+                                                           from one cycle either side (Verilator,
+                                                           second merge)
+   top_lsu_stream   passes       passes       passes       1,546 losses (small 1,314), at most 2
+                                                           loads waiting, no credit stall
+                                                           (Verilator, second merge)
+   kern_replay_full fails        fails        fails        below
+   ================ ============ ============ ============ ==========================================
+
+The protection cases fail on branch verif in the simulator and in Verilator
+alike, because its RTL has neither the line rule nor the DMA's error
+registers, and they pass once the control and DMA branches are merged.
+The check that writes to the DMA error registers are refused was added to
+``prot_dma_errors`` after the Verilator run of branch verif, so it ran on the
+second merge only, in both tools.
 
 .. table:: Replay targets beside two DMA streams (``kern_replay_full``)
 
-   ============ =================== ========= ============== ============= =============== ============
-   Build        Run                 Stalls    Within 3       Longest wait  99th pct. loads DMA R / W
-   ============ =================== ========= ============== ============= =============== ============
-   large        branch verif        0         97.3%          7             4               51.8% / 48.0%
-   small        branch verif        0         95.9%          7             5               50.1% / 46.6%
-   large        trial merge         0         90.2%          8             5               52.0% / 48.2%
-   small        trial merge         0         86.4%          8             5               50.3% / 46.9%
-   ============ =================== ========= ============== ============= =============== ============
+   ====== ========================= ====== ========= ======= ========== ==============
+   Build  Run                       Stalls Within 3  Longest 99th pct.  DMA R / W
+                                                     wait    of loads
+   ====== ========================= ====== ========= ======= ========== ==============
+   large  branch verif, simulator   0      97.3%     7       4          51.8% / 48.0%
+   small  branch verif, simulator   0      95.9%     7       5          50.1% / 46.6%
+   large  branch verif, Verilator   0      97.3%     7       4          51.8% / 48.0%
+   small  branch verif, Verilator   0      95.9%     7       5          50.2% / 46.6%
+   large  first merge, simulator    0      90.2%     8       5          52.0% / 48.2%
+   small  first merge, simulator    0      86.4%     8       5          50.3% / 46.9%
+   large  second merge, Verilator   0      89.8%     9       5          52.5% / 48.3%
+   small  second merge, Verilator   0      85.8%     9       5          50.0% / 46.6%
+   ====== ========================= ====== ========= ======= ========== ==============
 
 "Within 3" is WAIT_SHORT over REPLAYS, so every run puts the 99th percentile
 in the 4 to 12 bin and misses the target of 3 cycles. Stalls and the longest
