@@ -640,7 +640,9 @@ Each case also checks the following:
   every thread, that the faulting bundle's other store was not written, and
   that every thread took at least one fault. The model decides each outcome,
   and a case that does not fault where its edge says it should is itself an
-  error.
+  error. The case shrinks every region bound to whole lines, because the
+  region registers keep line bounds only, so an edge that would straddle an
+  access inside one line leaves the access wholly outside the region.
 * fwd_dma checks the STATUS of every channel (DONE, or ERROR alone for the
   failing one), that no burst is open when BUSY falls, the moved bytes, the
   bytes between rows, that no byte of the error beat is written, the channel
@@ -823,6 +825,8 @@ second merge only, in both tools.
    small  branch verif, Verilator   0      95.9%     7       5          50.2% / 46.6%
    large  first merge, simulator    0      90.2%     8       5          52.0% / 48.2%
    small  first merge, simulator    0      86.4%     8       5          50.3% / 46.9%
+   large  second merge, simulator   0      89.8%     8       5          51.9% / 48.1%
+   small  second merge, simulator   0      85.8%     9       5          50.0% / 46.6%
    large  second merge, Verilator   0      89.8%     9       5          52.5% / 48.3%
    small  second merge, Verilator   0      85.8%     9       5          50.0% / 46.6%
    ====== ========================= ====== ========= ======= ========== ==============
