@@ -646,6 +646,8 @@ module tb_top;
     endtask
   endclass
 
+`include "dv/tb/gj_prot_stream_hooks.svh"
+
   // Name up to and including its first underscore
   function automatic string name_prefix(string name);
     for (int i = 0; i < name.len(); i++) if (name[i] == "_") return name.substr(0, i);
@@ -660,6 +662,8 @@ module tb_top;
     tb_fwd_probe   fwd_probe = new();
     tb_verif_probe verif_probe = new();
     tb_cover_hooks cover_hooks = new();
+    tb_prot_probe  prot_probe = new();
+    tb_stream_probe stream_probe = new();
     bit            known;
     taken = 1'b1;
     case (name_prefix(name))
@@ -670,6 +674,9 @@ module tb_top;
       "cov_": gj_cover_tests_pkg::run_cover_case(name, env, cover_hooks, seed, known);
       "fwd_": gj_fwd_tests_pkg::run_fwd_case(name, env, lsu_probe, fwd_probe, seed, known);
       "verif_": gj_verif_tests_pkg::run_verif_case(name, env, verif_probe, lsu_probe, seed, known);
+      "prot_":
+      gj_prot_tests_pkg::run_prot_case(name, env, lsu_probe, verif_probe, prot_probe, seed, known);
+      "stream_": gj_stream_tests_pkg::run_stream_case(name, env, lsu_probe, stream_probe, seed, known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;
