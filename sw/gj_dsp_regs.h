@@ -69,6 +69,54 @@
 #define GJ_DMA_BASE          0x8000u
 #define GJ_DMA_SIZE          0x1000u
 
+/* DMA channel registers, offsets in the DMA window */
+#define GJ_DMA_CHAN_STRIDE      0x20u
+#define GJ_DMA_CTRL(c)          (GJ_DMA_CHAN_STRIDE * (c) + 0x00u)
+#define GJ_DMA_STATUS(c)        (GJ_DMA_CHAN_STRIDE * (c) + 0x04u)
+#define GJ_DMA_SYS_ADDR_LO(c)   (GJ_DMA_CHAN_STRIDE * (c) + 0x08u)
+#define GJ_DMA_SYS_ADDR_HI(c)   (GJ_DMA_CHAN_STRIDE * (c) + 0x0cu)
+#define GJ_DMA_LOCAL_ADDR(c)    (GJ_DMA_CHAN_STRIDE * (c) + 0x10u)
+#define GJ_DMA_SIZE_REG(c)      (GJ_DMA_CHAN_STRIDE * (c) + 0x14u)
+#define GJ_DMA_SYS_STRIDE(c)    (GJ_DMA_CHAN_STRIDE * (c) + 0x18u)
+#define GJ_DMA_LOCAL_STRIDE(c)  (GJ_DMA_CHAN_STRIDE * (c) + 0x1cu)
+
+/* DMA error registers, read-only, reached only through APB */
+#define GJ_DMA_ERR_BASE         0x100u
+#define GJ_DMA_ERR_STRIDE       0x10u
+#define GJ_DMA_ERR_CAUSE(c)     (GJ_DMA_ERR_BASE + GJ_DMA_ERR_STRIDE * (c) + 0x0u)
+#define GJ_DMA_ERR_ADDR_LO(c)   (GJ_DMA_ERR_BASE + GJ_DMA_ERR_STRIDE * (c) + 0x4u)
+#define GJ_DMA_ERR_ADDR_HI(c)   (GJ_DMA_ERR_BASE + GJ_DMA_ERR_STRIDE * (c) + 0x8u)
+
+/* DMA control register number of channel c, word i, for MTCR */
+#define GJ_CR_DMA(c, i)         (0x40u + 8u * (c) + (i))
+
+/* DMA CTRL fields */
+#define GJ_DMA_CTRL_START       0x00000001u
+#define GJ_DMA_CTRL_ABORT       0x00000002u
+#define GJ_DMA_CTRL_OUTBOUND    0x00000004u
+#define GJ_DMA_CTRL_EVT_EN      0x00000008u
+#define GJ_DMA_CTRL_THREAD_SHIFT 4u
+#define GJ_DMA_CTRL_THREAD_MASK 0x00000030u
+#define GJ_DMA_CTRL_LEN_SHIFT   8u
+#define GJ_DMA_CTRL_LEN_MASK    0x0000ff00u
+
+/* DMA STATUS bits */
+#define GJ_DMA_STATUS_BUSY      0x00000001u
+#define GJ_DMA_STATUS_DONE      0x00000002u
+#define GJ_DMA_STATUS_ERROR     0x00000004u
+#define GJ_DMA_STATUS_CFG_ERROR 0x00000008u
+#define GJ_DMA_STATUS_ABORTED   0x00000010u
+
+/* DMA ERR_CAUSE values */
+#define GJ_DMA_ERR_NONE         0u
+#define GJ_DMA_ERR_R_SLVERR     1u
+#define GJ_DMA_ERR_R_DECERR     2u
+#define GJ_DMA_ERR_B_SLVERR     3u
+#define GJ_DMA_ERR_B_DECERR     4u
+#define GJ_DMA_ERR_PROT_READ    5u
+#define GJ_DMA_ERR_PROT_WRITE   6u
+#define GJ_DMA_ERR_CAUSE_MASK   0x00000007u
+
 /* RUN_CTRL bits, write one at a time */
 #define GJ_RUN_START         0x00000001u
 #define GJ_RUN_HALT          0x00000002u

@@ -26,6 +26,7 @@ Ports
    ``reg_req_i``    in     ``gj_regbus_req_t``               register access from the APB block, one cycle each
    ``reg_rsp_o``    out    ``gj_regbus_rsp_t``               read data and error, combinational in the same cycle
    ``crw_i``        in     ``gj_crw_t``                      control register write of a thread's MTCR
+   ``regions_i``    in     ``gj_region_t [threads][8]``      protection regions of every thread, from the control unit
    ``wr_req_o``     out    ``gj_bank_req_t``                 inbound stream, one line write
    ``wr_mask_o``    out    ``logic [line bytes]``            byte mask of the line write
    ``wr_data_o``    out    ``logic [line bits]``             line write data
@@ -45,11 +46,13 @@ small one.
 Registers
 ---------
 
-Each channel has eight 32-bit registers. Channel ``c`` starts at offset
-``0x20 * c`` of the DMA window of the APB map, and register ``i`` of it is at
-``0x20 * c + 4 * i``. A thread writes the same register with MTCR to control
-register ``0x40 + 8 * c + i``. Offsets from ``0x100`` to the end of the window
-return an error.
+Each channel has eight 32-bit descriptor registers and three read-only error
+registers. Descriptor register ``i`` of channel ``c`` is at offset
+``0x20 * c + 4 * i`` of the DMA window of the APB map, and a thread writes it
+with MTCR to control register ``0x40 + 8 * c + i``. The error registers of
+channel ``c`` are at ``0x100 + 0x10 * c`` and are reached only through APB.
+Every other offset of the window returns an error, and so does every write to
+an error register.
 
 .. table:: Registers of one channel
 
@@ -86,7 +89,7 @@ return an error.
    ===== ========== ===========================================================
    0     BUSY       the channel is checking, transferring or draining
    1     DONE       the last transfer completed without error or abort
-   2     ERROR      an AXI error response was received
+   2     ERROR      an AXI error response was received or a protection check failed
    3     CFG_ERROR  the descriptor was refused and nothing was transferred
    4     ABORTED    the last transfer was aborted
    ===== ========== ===========================================================
@@ -94,6 +97,36 @@ return an error.
 Bits of a register above the listed fields are ignored on write and read as
 zero. DONE, ERROR, CFG_ERROR and ABORTED keep their values until the next
 start clears them.
+
+.. table:: Error registers of channel ``c``
+
+   ================== ============ ====== ===== ==========================================================
+   Offset             Name         Access Reset Contents
+   ================== ============ ====== ===== ==========================================================
+   0x100 + 0x10 * c   ERR_CAUSE    RO     0     cause of the first error of the transfer, bits 2 to 0
+   0x104 + 0x10 * c   ERR_ADDR_LO  RO     0     address of the first error, bits 31 to 0
+   0x108 + 0x10 * c   ERR_ADDR_HI  RO     0     address of the first error, bits 39 to 32 in bits 7 to 0
+   ================== ============ ====== ===== ==========================================================
+
+.. table:: ERR_CAUSE values
+
+   ===== ======================================== ==================================================
+   Value Cause                                    ERR_ADDR holds
+   ===== ======================================== ==================================================
+   0     no error                                 0
+   1     SLVERR on R                              AxADDR of the failing read burst
+   2     DECERR on R                              AxADDR of the failing read burst
+   3     SLVERR on B                              AxADDR of the failing write burst
+   4     DECERR on B                              AxADDR of the failing write burst
+   5     protection, outbound local line read     data memory byte address of the failing line
+   6     protection, inbound local line write     data memory byte address of the failing line
+   ===== ======================================== ==================================================
+
+The first error of a transfer is kept, and later errors of the same transfer
+leave both registers unchanged. When two errors of one channel arrive in the
+same cycle, the lower cause is kept. Starting the channel clears both
+registers to zero, also when the descriptor is then refused. An abort does
+not write them.
 
 Writes to a busy channel
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -114,10 +147,12 @@ Descriptors
 The channel moves ``row count`` rows. Row ``r`` copies ``row length`` bytes
 between system address ``SYS_ADDR + r * SYS_STRIDE`` and data memory address
 ``LOCAL_ADDR + r * LOCAL_STRIDE``. System addresses wrap at 2\ :sup:`40`.
-Strides are unsigned, and rows may overlap. Overlapping rows are written in row
-order, so the later row's bytes remain.
+Strides are unsigned, and rows may overlap. On an inbound transfer,
+overlapping rows are written in row order, so the later row's bytes remain in
+the data memory. On an outbound transfer each write burst has its own AWID,
+so the order in which overlapping bytes reach system memory is free.
 
-When you start a channel, it checks the descriptor for two cycles and refuses
+When you start a channel, it checks the descriptor for three cycles and refuses
 it with CFG_ERROR if any of these holds:
 
 - SYS_ADDR, LOCAL_ADDR, the row length or either stride is not a multiple of 4,
@@ -135,8 +170,14 @@ Each row is cut into INCR bursts of full bus width. A burst ends at the end of
 the row, at a 4 KiB boundary of the system address, or after ``MAX_LEN + 1``
 beats, whichever comes first. The first beat of a burst may start inside a
 bus word, and its WSTRB (outbound) or its unused bytes (inbound) cover only the
-row. The AXI ID is the channel number. Up to 16 read bursts and 8 write bursts
-are in flight over all channels. Among channels that have a burst ready, the
+row. Up to 16 read bursts and 8 write bursts are in flight over all channels.
+
+A write burst takes one of 8 write slots, and its AWID is the slot number
+(0 to 7). The slot is free again when its B response arrives, and B responses
+may arrive in any order. A read burst's ARID is the channel number, so the
+read bursts of one channel return in order. The read side keeps one ID per
+channel because inbound rows are written to the data memory in row order and a
+line that spans two R beats is merged within its burst. Among channels that have a burst ready, the
 AR and AW channels each take them in round-robin order. A burst is taken
 only into an empty address register, so each direction takes at most one
 burst every second cycle. A channel prepares its next burst in the cycle
@@ -164,8 +205,9 @@ A transfer ends in one of three ways:
 
 - It completes. The last inbound line has been written to the data memory,
   or the last outbound B response has arrived. DONE is set.
-- An R or B response is SLVERR or DECERR. ERROR is set and the channel
-  issues no new bursts. Beats with an error response are not written to the
+- An R or B response is SLVERR or DECERR, or a local line fails the
+  protection check (see below). ERROR is set and the channel issues no new
+  bursts. Beats with an error response are not written to the
   data memory, and other beats of the transfer are. The channel waits for
   every burst it has issued to finish.
 - ABORT is written. ABORTED is set and the channel stops in the same way as
@@ -173,11 +215,47 @@ A transfer ends in one of three ways:
 
 After an error or an abort, the bursts issued before the channel stopped
 have all completed when BUSY falls, and the data they moved is in place. At
-most two bursts are issued after the error response or the abort write,
+most two bursts are issued after the error response, the failing protection
+check or the abort write,
 because one can sit in the address register and one can be taken in the same
 cycle. When the transfer ends, and when a descriptor is refused, the channel
 raises ``evt_o[EVT_THREAD][c]`` for one cycle if EVT_EN is set. An
 EVT_THREAD at or above the build's thread count raises no event.
+
+Protection
+----------
+
+A channel started by a thread's MTCR is checked against that thread's
+protection regions. The channel records the thread (``crw_i.thread``) of the
+MTCR that set START. A channel started over APB is not checked. When an APB
+write and an MTCR set START in the same cycle, the channel is checked against
+the MTCR's thread.
+
+Every data memory line that a checked channel reads (outbound) or writes
+(inbound) is checked before its bank request. The line is allowed when an
+enabled region of the thread with read permission (outbound) or write
+permission (inbound) contains every byte of the line, with REGIONr_BASE and
+REGIONr_LIMIT as the first and the last byte of the region. The regions are
+read from ``regions_i`` when the line is checked, so a change to them applies
+to the lines checked after it. The check keeps up with one line per cycle on
+each stream and adds no cycle to the transfer.
+
+The first line that fails stops the channel like an error response. ERROR is
+set, ERR_CAUSE and ERR_ADDR take the cause and the line's byte address, the
+channel issues no new bursts, and the bursts already issued complete on AXI.
+
+- Inbound, the failing line and every later line of the transfer are not
+  written to the data memory. Lines written before the failing line stay
+  written.
+- Outbound, the failing line and every later line of the transfer are not
+  read from the data memory. Every W beat that would carry bytes of such a
+  line is sent with all WSTRB bits low, so the bursts already issued finish
+  with the right number of beats.
+
+The channel raises its event when BUSY falls, as after any other ending.
+
+Beat strobes
+------------
 
 ``beat_o`` counts for the AXI busy measurement in the control unit. Bit 0 is
 high in every cycle in which an R beat is taken, and bit 1 in every cycle in
