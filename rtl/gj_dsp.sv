@@ -363,6 +363,7 @@ module gj_dsp
       .reg_req_i (dma_reg_req),
       .reg_rsp_o (dma_reg_rsp),
       .crw_i     (crw),
+      .regions_i (regions),
       .wr_req_o  (dma_wr_req),
       .wr_mask_o (dma_wr_mask),
       .wr_data_o (dma_wr_data),

@@ -13,10 +13,8 @@ module gj_dma
     input  axi_rsp_t                                             axi_rsp_i,
     input  gj_regbus_req_t                                       reg_req_i,
     output gj_regbus_rsp_t                                       reg_rsp_o,
-    // Control registers are per channel, not per thread, so the thread field is unused
-    /* verilator lint_off UNUSEDSIGNAL */
     input  gj_crw_t                                              crw_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  gj_region_t     [   Cfg.threads-1:0][ NumRegions-1:0] regions_i,
     output gj_bank_req_t                                         wr_req_o,
     output logic           [Cfg.vec_bits/8-1:0]                  wr_mask_o,
     output logic           [  Cfg.vec_bits-1:0]                  wr_data_o,
@@ -33,6 +31,9 @@ module gj_dma
   localparam int unsigned BeatBytes = DataBits / 8;
   localparam int unsigned WordBits = $clog2(DataBits / 32);
   localparam int unsigned ChanBits = $clog2(DmaChannels);
+  localparam int unsigned WriteSlots = DmaMaxWrites;
+  localparam int unsigned WriteSlotBits = $clog2(WriteSlots);
+  localparam int unsigned LineOffBits = $clog2(Cfg.vec_bits / 8);
 
   typedef logic [WordBits-1:0] word_idx_t;
 
@@ -42,6 +43,9 @@ module gj_dma
   logic                                                              reg_hit;
   logic       [          ChanBits-1:0]                               reg_chan;
   logic       [                   2:0]                               reg_idx;
+  logic                                                              err_hit;
+  logic       [          ChanBits-1:0]                               err_chan;
+  logic       [                   1:0]                               err_idx;
   logic                                                              crw_hit;
   logic       [          ChanBits-1:0]                               crw_chan;
   logic       [                   2:0]                               crw_idx;
@@ -62,6 +66,13 @@ module gj_dma
   logic       [       DmaChannels-1:0]                               offer_pre;
   logic       [       DmaChannels-1:0]                               offer_take;
   logic       [       DmaChannels-1:0]                               chan_error;
+  logic       [       DmaChannels-1:0]                               chan_record;
+  logic       [       DmaChannels-1:0][                   2:0]       chan_error_cause;
+  logic       [       DmaChannels-1:0][       DmaAddrBits-1:0]       chan_error_addr;
+  logic       [       DmaChannels-1:0][                   2:0][31:0] chan_error_regs;
+  logic       [       DmaChannels-1:0]                               chan_start;
+  logic       [       DmaChannels-1:0]                               chan_checked;
+  logic       [       DmaChannels-1:0][        ThreadBits-1:0]       chan_thread;
   logic       [       DmaChannels-1:0]                               chan_idle;
   logic       [       DmaChannels-1:0]                               chan_evt;
   logic       [       DmaChannels-1:0][        ThreadBits-1:0]       chan_evt_thread;
@@ -84,6 +95,12 @@ module gj_dma
   logic       [$clog2(DmaMaxWrites):0]                               writes_q;
   logic       [       DmaChannels-1:0][$clog2(DmaMaxWrites):0]       chan_writes_q;
   logic                                                              tx_full;
+  logic       [        WriteSlots-1:0]                               write_busy_q;
+  logic       [        WriteSlots-1:0][          ChanBits-1:0]       write_chan_q;
+  logic       [        WriteSlots-1:0][       DmaAddrBits-1:0]       write_addr_q;
+  logic       [     WriteSlotBits-1:0]                               write_free;
+  logic       [     WriteSlotBits-1:0]                               b_slot;
+  logic       [          ChanBits-1:0]                               b_chan;
 
   // AXI data channels
   logic                                                              r_ready;
@@ -95,6 +112,29 @@ module gj_dma
   logic                                                              b_error;
   logic       [       DmaChannels-1:0]                               rx_error;
   logic       [       DmaChannels-1:0]                               rx_idle;
+  logic       [       DmaAddrBits-1:0]                               rx_error_addr;
+  logic                                                              rx_prot;
+  logic       [          ChanBits-1:0]                               rx_prot_chan;
+  logic       [          LineBits-1:0]                               rx_prot_line;
+  logic                                                              tx_prot;
+  logic                                                              r_error;
+  logic       [          ChanBits-1:0]                               r_error_chan;
+  logic                                                              r_record_q;
+  logic       [          ChanBits-1:0]                               r_record_chan_q;
+  logic                                                              r_record_decode_q;
+  logic       [       DmaAddrBits-1:0]                               r_record_addr_q;
+  logic                                                              b_record_q;
+  logic       [          ChanBits-1:0]                               b_record_chan_q;
+  logic                                                              b_record_decode_q;
+  logic       [       DmaAddrBits-1:0]                               b_record_addr_q;
+  logic                                                              rx_record_q;
+  logic       [          ChanBits-1:0]                               rx_record_chan_q;
+  logic       [          LineBits-1:0]                               rx_record_line_q;
+  logic                                                              tx_record_q;
+  logic       [          ChanBits-1:0]                               tx_record_chan_q;
+  logic       [          LineBits-1:0]                               tx_record_line_q;
+  logic       [          ChanBits-1:0]                               tx_prot_chan;
+  logic       [          LineBits-1:0]                               tx_prot_line;
 
   // Hold every ready low until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,19 +143,26 @@ module gj_dma
   end
 
   // Decode register accesses
-  assign reg_hit  = reg_req_i.valid && reg_req_i.addr[11:8] == 4'h0;
+  assign reg_hit = reg_req_i.valid && reg_req_i.addr[11:8] == 4'h0;
   assign reg_chan = reg_req_i.addr[7:5];
-  assign reg_idx  = reg_req_i.addr[4:2];
-  assign crw_hit  = crw_i.valid && crw_i.crn[7:6] == CrDmaBase[7:6];
+  assign reg_idx = reg_req_i.addr[4:2];
+  assign crw_hit = crw_i.valid && crw_i.crn[7:6] == CrDmaBase[7:6];
   assign crw_chan = crw_i.crn[5:3];
-  assign crw_idx  = crw_i.crn[2:0];
+  assign crw_idx = crw_i.crn[2:0];
+  assign err_hit  = reg_req_i.valid && reg_req_i.addr[11:7] == 5'b00010 &&
+      reg_req_i.addr[3:2] != 2'd3;
+  assign err_chan = reg_req_i.addr[6:4];
+  assign err_idx = reg_req_i.addr[3:2];
 
-  // Refuse writes to the status register and to a busy channel's descriptor
+  // Refuse writes to the status and error registers and to a busy channel's descriptor
   always_comb begin
     reg_rsp_o.rdata = '0;
     reg_rsp_o.error = 1'b0;
-    if (reg_req_i.valid && !reg_hit) begin
+    if (reg_req_i.valid && !reg_hit && !err_hit) begin
       reg_rsp_o.error = 1'b1;
+    end else if (err_hit) begin
+      reg_rsp_o.rdata = chan_error_regs[err_chan][err_idx];
+      reg_rsp_o.error = reg_req_i.write;
     end else if (reg_hit) begin
       reg_rsp_o.rdata = chan_regs[reg_chan][reg_idx];
       if (reg_req_i.write) begin
@@ -137,6 +184,7 @@ module gj_dma
         .move_en_i    (crw_hit && crw_chan == ChanBits'(c)),
         .move_idx_i   (crw_idx),
         .move_data_i  (crw_i.data),
+        .move_thread_i(crw_i.thread),
         .regs_o       (chan_regs[c]),
         .busy_o       (chan_busy[c]),
         .outbound_o   (chan_out[c]),
@@ -152,6 +200,13 @@ module gj_dma
         .offer_pre_o  (offer_pre[c]),
         .offer_take_i (offer_take[c]),
         .error_i      (chan_error[c]),
+        .record_i     (chan_record[c]),
+        .error_cause_i(chan_error_cause[c]),
+        .error_addr_i (chan_error_addr[c]),
+        .error_regs_o (chan_error_regs[c]),
+        .start_o      (chan_start[c]),
+        .checked_o    (chan_checked[c]),
+        .thread_o     (chan_thread[c]),
         .idle_i       (chan_idle[c]),
         .evt_o        (chan_evt[c]),
         .evt_thread_o (chan_evt_thread[c])
@@ -180,9 +235,15 @@ module gj_dma
   // late and would otherwise reach the channel state through the pick, at the cost of one
   // idle cycle between requests of a direction.
   assign ar_take = ar_pick_valid && slot_free && !ar_valid_q;
-  assign aw_take = aw_pick_valid && writes_q < ($clog2(
-      DmaMaxWrites
-  ) + 1)'(DmaMaxWrites) && !tx_full && !aw_valid_q;
+  assign aw_take = aw_pick_valid && !(&write_busy_q) && !tx_full && !aw_valid_q;
+
+  // Pick the lowest free write slot, whose number is the AWID
+  always_comb begin
+    write_free = '0;
+    for (int i = WriteSlots - 1; i >= 0; i--) begin
+      if (!write_busy_q[i]) write_free = WriteSlotBits'(i);
+    end
+  end
 
   always_comb begin
     offer_take = '0;
@@ -220,7 +281,7 @@ module gj_dma
       ar_q.burst <= AxiIncr;
     end
     if (aw_take) begin
-      aw_q.id    <= aw_pick;
+      aw_q.id    <= DmaIdBits'(write_free);
       aw_q.addr  <= offer_addr[aw_pick];
       aw_q.len   <= offer_len[aw_pick];
       aw_q.size  <= 3'($clog2(BeatBytes));
@@ -228,9 +289,27 @@ module gj_dma
     end
   end
 
-  // Write responses
+  // Write responses, completing their slot in any order
   assign b_fire  = axi_rsp_i.b_valid && enable_q;
   assign b_error = axi_rsp_i.b.resp != AxiOkay;
+  assign b_slot  = WriteSlotBits'(axi_rsp_i.b.id);
+  assign b_chan  = write_chan_q[b_slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_busy_q <= '0;
+    end else begin
+      if (b_fire) write_busy_q[b_slot] <= 1'b0;
+      if (aw_take) write_busy_q[write_free] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      write_chan_q[write_free] <= aw_pick;
+      write_addr_q[write_free] <= offer_addr[aw_pick];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,15 +324,91 @@ module gj_dma
       for (int c = 0; c < DmaChannels; c++) begin
         chan_writes_q[c] <=
             chan_writes_q[c] + ($clog2(DmaMaxWrites) + 1)'(aw_take && aw_pick == ChanBits'(c)) -
-            ($clog2(DmaMaxWrites) + 1)'(b_fire && axi_rsp_i.b.id == ChanBits'(c));
+            ($clog2(DmaMaxWrites) + 1)'(b_fire && b_chan == ChanBits'(c));
       end
+    end
+  end
+
+  // Stop a channel in the cycle of its error
+  assign r_error = |rx_error;
+
+  always_comb begin
+    r_error_chan = '0;
+    for (int c = 0; c < DmaChannels; c++) begin
+      if (rx_error[c]) r_error_chan = ChanBits'(c);
     end
   end
 
   always_comb begin
     for (int c = 0; c < DmaChannels; c++) begin
-      chan_error[c] = rx_error[c] || (b_fire && b_error && axi_rsp_i.b.id == ChanBits'(c));
-      chan_idle[c]  = rx_idle[c] && chan_writes_q[c] == '0;
+      chan_error[c] = rx_error[c] || (b_fire && b_error && b_chan == ChanBits'(c)) ||
+          (rx_prot && rx_prot_chan == ChanBits'(c)) || (tx_prot && tx_prot_chan == ChanBits'(c));
+      chan_idle[c] = rx_idle[c] && chan_writes_q[c] == '0;
+    end
+  end
+
+  // Register the error records, because the responses arrive late in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_record_q  <= 1'b0;
+      b_record_q  <= 1'b0;
+      rx_record_q <= 1'b0;
+      tx_record_q <= 1'b0;
+    end else begin
+      r_record_q  <= r_error;
+      b_record_q  <= b_fire && b_error;
+      rx_record_q <= rx_prot;
+      tx_record_q <= tx_prot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_error) begin
+      r_record_chan_q   <= r_error_chan;
+      r_record_decode_q <= axi_rsp_i.r.resp[0];
+      r_record_addr_q   <= rx_error_addr;
+    end
+    if (b_fire && b_error) begin
+      b_record_chan_q   <= b_chan;
+      b_record_decode_q <= axi_rsp_i.b.resp[0];
+      b_record_addr_q   <= write_addr_q[b_slot];
+    end
+    if (rx_prot) begin
+      rx_record_chan_q <= rx_prot_chan;
+      rx_record_line_q <= rx_prot_line;
+    end
+    if (tx_prot) begin
+      tx_record_chan_q <= tx_prot_chan;
+      tx_record_line_q <= tx_prot_line;
+    end
+  end
+
+  // Give each channel its record, the lowest cause first
+  always_comb begin
+    for (int c = 0; c < DmaChannels; c++) begin
+      chan_record[c] = 1'b0;
+      chan_error_cause[c] = '0;
+      chan_error_addr[c] = '0;
+      if (tx_record_q && tx_record_chan_q == ChanBits'(c)) begin
+        chan_record[c] = 1'b1;
+        chan_error_cause[c] = 3'd5;
+        chan_error_addr[c] = DmaAddrBits'({tx_record_line_q, LineOffBits'(0)});
+      end
+      if (rx_record_q && rx_record_chan_q == ChanBits'(c)) begin
+        chan_record[c] = 1'b1;
+        chan_error_cause[c] = 3'd6;
+        chan_error_addr[c] = DmaAddrBits'({rx_record_line_q, LineOffBits'(0)});
+      end
+      if (b_record_q && b_record_chan_q == ChanBits'(c)) begin
+        chan_record[c] = 1'b1;
+        chan_error_cause[c] = b_record_decode_q ? 3'd4 : 3'd3;
+        chan_error_addr[c] = b_record_addr_q;
+      end
+      if (r_record_q && r_record_chan_q == ChanBits'(c)) begin
+        chan_record[c] = 1'b1;
+        chan_error_cause[c] = r_record_decode_q ? 3'd2 : 3'd1;
+        chan_error_addr[c] = r_record_addr_q;
+      end
     end
   end
 
@@ -271,6 +426,7 @@ module gj_dma
       .alloc_head_i(offer_head[ar_pick]),
       .alloc_tail_i(offer_tail[ar_pick]),
       .alloc_len_i (offer_len[ar_pick]),
+      .alloc_addr_i(offer_addr[ar_pick]),
       .slot_free_o (slot_free),
       .slots_used_o(slots_used),
       .r_valid_i   (axi_rsp_i.r_valid),
@@ -280,7 +436,15 @@ module gj_dma
       .r_resp_i    (axi_rsp_i.r.resp),
       .r_last_i    (axi_rsp_i.r.last),
       .error_o     (rx_error),
+      .error_addr_o(rx_error_addr),
       .idle_o      (rx_idle),
+      .start_i     (chan_start),
+      .checked_i   (chan_checked),
+      .thread_i    (chan_thread),
+      .regions_i   (regions_i),
+      .prot_o      (rx_prot),
+      .prot_chan_o (rx_prot_chan),
+      .prot_line_o (rx_prot_line),
       .wr_req_o    (wr_req_o),
       .wr_mask_o   (wr_mask_o),
       .wr_data_o   (wr_data_o),
@@ -301,7 +465,15 @@ module gj_dma
       .push_tail_i (offer_tail[aw_pick]),
       .push_len_i  (offer_len[aw_pick]),
       .push_pre_i  (offer_pre[aw_pick]),
+      .push_chan_i (aw_pick),
       .full_o      (tx_full),
+      .start_i     (chan_start),
+      .checked_i   (chan_checked),
+      .thread_i    (chan_thread),
+      .regions_i   (regions_i),
+      .prot_o      (tx_prot),
+      .prot_chan_o (tx_prot_chan),
+      .prot_line_o (tx_prot_line),
       .rd_req_o    (rd_req_o),
       .rd_gnt_i    (rd_gnt_i),
       .rd_valid_i  (rd_valid_i),
@@ -381,7 +553,13 @@ module gj_dma
   ) + 1)'(DmaMaxWrites));
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_rsp_i.b_valid && axi_req_o.b_ready |-> chan_writes_q[axi_rsp_i.b.id] != '0);
+      axi_rsp_i.b_valid && axi_req_o.b_ready |-> write_busy_q[b_slot]);
+  a_write_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_q == ($clog2(
+      DmaMaxWrites
+  ) + 1)'($countones(
+      write_busy_q
+  )));
   a_ar_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_req_o.ar_valid |-> (axi_req_o.ar.addr[11:0] >> $clog2(

@@ -13,6 +13,7 @@ module gj_dma_chan
     input  logic                                          move_en_i,
     input  logic [                             2:0]       move_idx_i,
     input  logic [                            31:0]       move_data_i,
+    input  logic [                  ThreadBits-1:0]       move_thread_i,
     output logic [                             7:0][31:0] regs_o,
     output logic                                          busy_o,
     output logic                                          outbound_o,
@@ -28,6 +29,13 @@ module gj_dma_chan
     output logic                                          offer_pre_o,
     input  logic                                          offer_take_i,
     input  logic                                          error_i,
+    input  logic                                          record_i,
+    input  logic [                             2:0]       error_cause_i,
+    input  logic [                 DmaAddrBits-1:0]       error_addr_i,
+    output logic [                             2:0][31:0] error_regs_o,
+    output logic                                          start_o,
+    output logic                                          checked_o,
+    output logic [                  ThreadBits-1:0]       thread_o,
     input  logic                                          idle_i,
     output logic                                          evt_o,
     output logic [                  ThreadBits-1:0]       evt_thread_o
@@ -53,6 +61,7 @@ module gj_dma_chan
   typedef enum logic [2:0] {
     StIdle,
     StCheck,
+    StSum,
     StLimit,
     StRun,
     StDrain
@@ -77,6 +86,10 @@ module gj_dma_chan
   logic                      error_q;
   logic                      cfg_error_q;
   logic                      aborted_q;
+  logic   [             2:0] error_cause_q;
+  logic   [ DmaAddrBits-1:0] error_addr_q;
+  logic                      checked_q;
+  logic   [  ThreadBits-1:0] thread_q;
 
   // Walker
   logic   [ DmaAddrBits-1:0] cur_sys_q;
@@ -85,12 +98,14 @@ module gj_dma_chan
   logic   [   LocalBits-1:0] row_local_q;
   logic   [            15:0] row_left_q;
   logic   [            15:0] rows_left_q;
-  logic   [LocalBits+8-1:0]  extent_low_q;
-  logic   [LocalBits+8-1:0]  extent_high_q;
+  logic   [ LocalBits+8-1:0] extent_low_q;
+  logic   [ LocalBits+8-1:0] extent_high_q;
   logic   [LocalBits+17-1:0] end_base_q;
+  logic   [LocalBits+17-1:0] local_end_q;
 
   logic                      stop;
   logic                      start;
+  logic                      move_start;
   logic                      abort;
   logic                      desc_write;
   logic                      desc_move;
@@ -126,8 +141,11 @@ module gj_dma_chan
   // Decode register writes, the APB write first and the thread's move second
   assign desc_write = wr_en_i && !busy_o;
   assign desc_move = move_en_i && !busy_o;
-  assign start = (desc_write && wr_idx_i == RegCtrl && wr_data_i[0]) ||
-      (desc_move && move_idx_i == RegCtrl && move_data_i[0]);
+  assign move_start = desc_move && move_idx_i == RegCtrl && move_data_i[0];
+  assign start = (desc_write && wr_idx_i == RegCtrl && wr_data_i[0]) || move_start;
+  assign start_o = start;
+  assign checked_o = checked_q;
+  assign thread_o = thread_q;
   assign abort = busy_o && ((wr_en_i && wr_idx_i == RegCtrl && wr_data_i[1]) ||
       (move_en_i && move_idx_i == RegCtrl && move_data_i[1]));
 
@@ -193,6 +211,10 @@ module gj_dma_chan
     regs_o[RegSize] = {row_count_q, row_len_q};
     regs_o[RegSysStride] = sys_stride_q;
     regs_o[RegLocalStride][LocalBits-1:0] = local_stride_q;
+    error_regs_o = '0;
+    error_regs_o[0][2:0] = error_cause_q;
+    error_regs_o[1] = error_addr_q[31:0];
+    error_regs_o[2][DmaAddrBits-33:0] = error_addr_q[DmaAddrBits-1:32];
   end
 
   // Check the descriptor
@@ -201,7 +223,8 @@ module gj_dma_chan
       row_len_q == '0 || row_count_q == '0;
   // The extent holds every row's stride, and the last stride comes off the base, to keep the
   // decrement out of the multiply. A row count of 0 is caught by bad_desc either way. The
-  // extent is kept as two byte products of the row count, which the check adds in StLimit.
+  // extent is kept as two byte products of the row count. StSum adds them and StLimit compares,
+  // so no product or sum feeds the compare in its own cycle.
   assign local_end = end_base_q + (LocalBits + 17)'(extent_low_q) +
       ((LocalBits + 17)'(extent_high_q) << 8);
 
@@ -244,11 +267,21 @@ module gj_dma_chan
       error_q       <= 1'b0;
       cfg_error_q   <= 1'b0;
       aborted_q     <= 1'b0;
+      error_cause_q <= '0;
+      error_addr_q  <= '0;
+      checked_q     <= 1'b0;
+      thread_q      <= '0;
       offer_valid_o <= 1'b0;
       evt_o         <= 1'b0;
     end else begin
       evt_o <= 1'b0;
       if (error_i && busy_o) error_q <= 1'b1;
+
+      // Keep the first error of the transfer
+      if (record_i && busy_o && error_cause_q == '0) begin
+        error_cause_q <= error_cause_i;
+        error_addr_q  <= error_addr_i;
+      end
       if (abort) aborted_q <= 1'b1;
       if (offer_take_i || stop) offer_valid_o <= 1'b0;
       if (load_offer) offer_valid_o <= 1'b1;
@@ -256,16 +289,21 @@ module gj_dma_chan
       case (state_q)
         StIdle: begin
           if (start) begin
-            done_q      <= 1'b0;
-            error_q     <= 1'b0;
-            cfg_error_q <= 1'b0;
-            aborted_q   <= 1'b0;
-            state_q     <= StCheck;
+            done_q        <= 1'b0;
+            error_q       <= 1'b0;
+            cfg_error_q   <= 1'b0;
+            aborted_q     <= 1'b0;
+            error_cause_q <= '0;
+            error_addr_q  <= '0;
+            checked_q     <= move_start;
+            thread_q      <= move_thread_i;
+            state_q       <= StCheck;
           end
         end
-        StCheck: state_q <= StLimit;
+        StCheck: state_q <= StSum;
+        StSum:   state_q <= StLimit;
         StLimit: begin
-          if (bad_desc || local_end > (LocalBits + 17)'(Cfg.dmem_bytes)) begin
+          if (bad_desc || local_end_q > (LocalBits + 17)'(Cfg.dmem_bytes)) begin
             cfg_error_q <= 1'b1;
             evt_o       <= evt_en_q;
             state_q     <= StIdle;
@@ -301,15 +339,17 @@ module gj_dma_chan
 
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
-      cur_sys_q     <= sys_addr_q;
-      row_sys_q     <= sys_addr_q;
-      cur_local_q   <= local_addr_q;
-      row_local_q   <= local_addr_q;
-      row_left_q    <= row_len_q;
-      extent_low_q  <= (LocalBits + 8)'(row_count_q[7:0]) * (LocalBits + 8)'(local_stride_q);
+      cur_sys_q <= sys_addr_q;
+      row_sys_q <= sys_addr_q;
+      cur_local_q <= local_addr_q;
+      row_local_q <= local_addr_q;
+      row_left_q <= row_len_q;
+      extent_low_q <= (LocalBits + 8)'(row_count_q[7:0]) * (LocalBits + 8)'(local_stride_q);
       extent_high_q <= (LocalBits + 8)'(row_count_q[15:8]) * (LocalBits + 8)'(local_stride_q);
       end_base_q    <= (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(row_len_q) -
           (LocalBits + 17)'(local_stride_q);
+    end else if (state_q == StSum) begin
+      local_end_q <= local_end;
     end else if (load_offer) begin
       if (row_end) begin
         cur_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);

@@ -5,33 +5,42 @@ module gj_dma_rx
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            enable_i,
-    input  logic                                            alloc_i,
-    input  logic         [                   DmaIdBits-1:0] alloc_ch_i,
-    input  logic         [                    LineBits-1:0] alloc_line_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] alloc_rot_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] alloc_head_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] alloc_tail_i,
-    input  logic         [                             7:0] alloc_len_i,
-    output logic                                            slot_free_o,
-    output logic         [           $clog2(DmaMaxReads):0] slots_used_o,
-    input  logic                                            r_valid_i,
-    output logic                                            r_ready_o,
-    input  logic         [                   DmaIdBits-1:0] r_id_i,
-    input  logic         [           Cfg.axi_data_bits-1:0] r_data_i,
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic                                                            enable_i,
+    input  logic                                                            alloc_i,
+    input  logic         [                   DmaIdBits-1:0]                 alloc_ch_i,
+    input  logic         [                    LineBits-1:0]                 alloc_line_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 alloc_rot_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 alloc_head_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 alloc_tail_i,
+    input  logic         [                             7:0]                 alloc_len_i,
+    input  logic         [                 DmaAddrBits-1:0]                 alloc_addr_i,
+    output logic                                                            slot_free_o,
+    output logic         [           $clog2(DmaMaxReads):0]                 slots_used_o,
+    input  logic                                                            r_valid_i,
+    output logic                                                            r_ready_o,
+    input  logic         [                   DmaIdBits-1:0]                 r_id_i,
+    input  logic         [           Cfg.axi_data_bits-1:0]                 r_data_i,
     // EXOKAY is never asked for, so only the error bit of the response is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [                             1:0] r_resp_i,
+    input  logic         [                             1:0]                 r_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                            r_last_i,
-    output logic         [                 DmaChannels-1:0] error_o,
-    output logic         [                 DmaChannels-1:0] idle_o,
-    output gj_bank_req_t                                    wr_req_o,
-    output logic         [              Cfg.vec_bits/8-1:0] wr_mask_o,
-    output logic         [                Cfg.vec_bits-1:0] wr_data_o,
-    input  logic                                            wr_gnt_i
+    input  logic                                                            r_last_i,
+    output logic         [                 DmaChannels-1:0]                 error_o,
+    output logic         [                 DmaAddrBits-1:0]                 error_addr_o,
+    output logic         [                 DmaChannels-1:0]                 idle_o,
+    input  logic         [                 DmaChannels-1:0]                 start_i,
+    input  logic         [                 DmaChannels-1:0]                 checked_i,
+    input  logic         [                 DmaChannels-1:0][ThreadBits-1:0] thread_i,
+    input  gj_region_t   [                 Cfg.threads-1:0][NumRegions-1:0] regions_i,
+    output logic                                                            prot_o,
+    output logic         [                   DmaIdBits-1:0]                 prot_chan_o,
+    output logic         [                    LineBits-1:0]                 prot_line_o,
+    output gj_bank_req_t                                                    wr_req_o,
+    output logic         [              Cfg.vec_bits/8-1:0]                 wr_mask_o,
+    output logic         [                Cfg.vec_bits-1:0]                 wr_data_o,
+    input  logic                                                            wr_gnt_i
 );
 
   localparam int unsigned DataBits = Cfg.axi_data_bits;
@@ -46,67 +55,81 @@ module gj_dma_rx
   typedef logic [SlotBits-1:0] slot_idx_t;
 
   // Read burst slots, linked per channel in issue order
-  logic      [      Slots-1:0]                slot_busy_q;
-  slot_idx_t [      Slots-1:0]                slot_next_q;
-  logic      [      Slots-1:0][ LineBits-1:0] slot_line_q;
-  word_idx_t [      Slots-1:0]                slot_rot_q;
-  word_idx_t [      Slots-1:0]                slot_head_q;
-  word_idx_t [      Slots-1:0]                slot_tail_q;
-  logic      [      Slots-1:0][          7:0] slot_len_q;
-  slot_idx_t [DmaChannels-1:0]                list_head_q;
-  slot_idx_t [DmaChannels-1:0]                list_tail_q;
-  logic      [DmaChannels-1:0][   SlotBits:0] list_count_q;
-  logic      [DmaChannels-1:0][          7:0] beat_index_q;
-  slot_idx_t                                  free_slot;
+  logic      [      Slots-1:0]                  slot_busy_q;
+  slot_idx_t [      Slots-1:0]                  slot_next_q;
+  logic      [      Slots-1:0][   LineBits-1:0] slot_line_q;
+  word_idx_t [      Slots-1:0]                  slot_rot_q;
+  word_idx_t [      Slots-1:0]                  slot_head_q;
+  word_idx_t [      Slots-1:0]                  slot_tail_q;
+  logic      [      Slots-1:0][            7:0] slot_len_q;
+  logic      [      Slots-1:0][DmaAddrBits-1:0] slot_addr_q;
+  slot_idx_t                                    error_slot;
+  slot_idx_t [DmaChannels-1:0]                  list_head_q;
+  slot_idx_t [DmaChannels-1:0]                  list_tail_q;
+  logic      [DmaChannels-1:0][     SlotBits:0] list_count_q;
+  logic      [DmaChannels-1:0][            7:0] beat_index_q;
+  slot_idx_t                                    free_slot;
 
   // Beat stage
-  logic                                       beat_valid_q;
-  logic      [  DmaIdBits-1:0]                beat_id_q;
-  logic      [   DataBits-1:0]                beat_data_q;
-  logic                                       beat_error_q;
-  logic                                       beat_last_q;
-  logic                                       beat_advance;
-  slot_idx_t                                  beat_slot;
-  logic      [            7:0]                beat_index;
-  logic                                       beat_end;
-  logic                                       beat_error;
-  logic      [      Words-1:0]                beat_mask;
+  logic                                         beat_valid_q;
+  logic      [  DmaIdBits-1:0]                  beat_id_q;
+  logic      [   DataBits-1:0]                  beat_data_q;
+  logic                                         beat_error_q;
+  logic                                         beat_last_q;
+  logic                                         beat_advance;
+  slot_idx_t                                    beat_slot;
+  logic      [            7:0]                  beat_index;
+  logic                                         beat_end;
+  logic                                         beat_error;
+  logic      [      Words-1:0]                  beat_mask;
+  logic      [   LineBits-1:0]                  beat_line;
+  logic                                         beat_checked;
+  logic                                         beat_main_allowed;
+  logic                                         beat_spill_allowed;
 
   // Rotate stage
-  logic                                       rot_valid_q;
-  logic      [  DmaIdBits-1:0]                rot_ch_q;
-  logic      [   LineBits-1:0]                rot_line_q;
-  logic      [   DataBits-1:0]                rot_data_q;
-  logic      [      Words-1:0]                rot_mask_q;
-  logic      [      Words-1:0]                rot_low_q;
-  logic                                       rot_last_q;
-  logic                                       rot_advance;
+  logic                                         rot_valid_q;
+  logic      [  DmaIdBits-1:0]                  rot_ch_q;
+  logic      [   LineBits-1:0]                  rot_line_q;
+  logic      [   DataBits-1:0]                  rot_data_q;
+  logic      [      Words-1:0]                  rot_mask_q;
+  logic      [      Words-1:0]                  rot_low_q;
+  logic                                         rot_last_q;
+  logic                                         rot_main_ok_q;
+  logic                                         rot_spill_ok_q;
+  logic                                         rot_advance;
   // Only the upper half of each doubled vector holds the rotation
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [ 2*DataBits-1:0]                data_shifted;
-  logic      [    2*Words-1:0]                mask_shifted;
+  logic      [ 2*DataBits-1:0]                  data_shifted;
+  logic      [    2*Words-1:0]                  mask_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [      Words-1:0]                low_words;
+  logic      [      Words-1:0]                  low_words;
 
   // Carry of the words that belong to the next line, per channel
-  logic      [DmaChannels-1:0][ DataBits-1:0] carry_data_q;
-  logic      [DmaChannels-1:0][    Words-1:0] carry_mask_q;
-  logic      [   DataBits-1:0]                merge_data;
-  logic      [      Words-1:0]                merge_mask;
-  logic      [      Words-1:0]                spill_mask;
-  logic                                       push_main;
-  logic                                       push_spill;
+  logic      [DmaChannels-1:0][   DataBits-1:0] carry_data_q;
+  logic      [DmaChannels-1:0][      Words-1:0] carry_mask_q;
+  logic      [   DataBits-1:0]                  merge_data;
+  logic      [      Words-1:0]                  merge_mask;
+  logic      [      Words-1:0]                  spill_mask;
+  logic                                         push_main;
+  logic                                         push_spill;
+  logic                                         want_main;
+  logic                                         want_spill;
+  logic                                         rot_blocked;
+  logic                                         fail_main;
+  logic                                         fail_spill;
+  logic      [DmaChannels-1:0]                  prot_stop_q;
 
   // Bank write queue
-  logic      [      Depth-1:0][ LineBits-1:0] queue_line_q;
-  logic      [      Depth-1:0][    Words-1:0] queue_mask_q;
-  logic      [      Depth-1:0][ DataBits-1:0] queue_data_q;
-  logic      [      Depth-1:0][DmaIdBits-1:0] queue_ch_q;
-  logic      [    PtrBits-1:0]                queue_wr_q;
-  logic      [    PtrBits-1:0]                queue_rd_q;
-  logic      [      PtrBits:0]                queue_count_q;
-  logic      [    PtrBits-1:0]                spill_ptr;
-  logic                                       queue_pop;
+  logic      [      Depth-1:0][   LineBits-1:0] queue_line_q;
+  logic      [      Depth-1:0][      Words-1:0] queue_mask_q;
+  logic      [      Depth-1:0][   DataBits-1:0] queue_data_q;
+  logic      [      Depth-1:0][  DmaIdBits-1:0] queue_ch_q;
+  logic      [    PtrBits-1:0]                  queue_wr_q;
+  logic      [    PtrBits-1:0]                  queue_rd_q;
+  logic      [      PtrBits:0]                  queue_count_q;
+  logic      [    PtrBits-1:0]                  spill_ptr;
+  logic                                         queue_pop;
 
   // Allocate a free slot
   always_comb begin
@@ -137,6 +160,31 @@ module gj_dma_rx
     end
   end
 
+  assign beat_line = slot_line_q[beat_slot] + LineBits'(beat_index);
+
+  // Check the beat's line and the line after it, ahead of the bank queue
+  assign beat_checked = checked_i[beat_id_q];
+
+  gj_dma_prot #(
+      .Cfg(Cfg)
+  ) u_prot_main (
+      .regions_i(regions_i),
+      .thread_i (thread_i[beat_id_q]),
+      .line_i   (beat_line),
+      .write_i  (1'b1),
+      .allowed_o(beat_main_allowed)
+  );
+
+  gj_dma_prot #(
+      .Cfg(Cfg)
+  ) u_prot_spill (
+      .regions_i(regions_i),
+      .thread_i (thread_i[beat_id_q]),
+      .line_i   (beat_line + LineBits'(1)),
+      .write_i  (1'b1),
+      .allowed_o(beat_spill_allowed)
+  );
+
   assign data_shifted = {beat_data_q, beat_data_q} << (32 * slot_rot_q[beat_slot]);
   assign mask_shifted = {beat_mask, beat_mask} << slot_rot_q[beat_slot];
 
@@ -163,11 +211,13 @@ module gj_dma_rx
       beat_last_q <= r_last_i;
     end
     if (beat_advance) begin
-      rot_ch_q   <= beat_id_q;
-      rot_line_q <= slot_line_q[beat_slot] + LineBits'(beat_index);
+      rot_ch_q <= beat_id_q;
+      rot_line_q <= beat_line;
+      rot_main_ok_q <= !beat_checked || beat_main_allowed;
+      rot_spill_ok_q <= !beat_checked || beat_spill_allowed;
       rot_data_q <= data_shifted[2*DataBits-1-:DataBits];
       rot_mask_q <= mask_shifted[2*Words-1-:Words];
-      rot_low_q  <= low_words;
+      rot_low_q <= low_words;
       rot_last_q <= beat_end;
     end
   end
@@ -180,6 +230,12 @@ module gj_dma_rx
     error_o = '0;
     if (r_ready_o && r_valid_i && r_resp_i[1]) error_o[r_id_i] = 1'b1;
   end
+
+  // Find the burst of the accepted beat. When the beat stage retires the last beat of a burst
+  // of the same channel in this cycle, the list head has not moved yet.
+  assign error_slot = beat_valid_q && beat_id_q == r_id_i && beat_end ? slot_next_q[beat_slot] :
+      list_head_q[r_id_i];
+  assign error_addr_o = slot_addr_q[error_slot];
 
   // Slot lists
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,6 +271,7 @@ module gj_dma_rx
       slot_head_q[free_slot]  <= alloc_head_i;
       slot_tail_q[free_slot]  <= alloc_tail_i;
       slot_len_q[free_slot]   <= alloc_len_i;
+      slot_addr_q[free_slot]  <= alloc_addr_i;
       list_tail_q[alloc_ch_i] <= free_slot;
       // Link only behind a live tail, because an empty list keeps a stale tail that may now
       // belong to another channel
@@ -240,9 +297,30 @@ module gj_dma_rx
     end
   end
 
-  assign spill_mask = rot_mask_q & rot_low_q;
-  assign push_main  = rot_advance && merge_mask != '0;
-  assign push_spill = rot_advance && rot_last_q && spill_mask != '0;
+  assign spill_mask  = rot_mask_q & rot_low_q;
+
+  // Drop the failing line and every later line of a channel stopped by protection
+  assign want_main   = rot_advance && merge_mask != '0;
+  assign want_spill  = rot_advance && rot_last_q && spill_mask != '0;
+  assign rot_blocked = prot_stop_q[rot_ch_q];
+  assign fail_main   = want_main && !rot_blocked && !rot_main_ok_q;
+  assign fail_spill  = want_spill && !rot_blocked && !fail_main && !rot_spill_ok_q;
+  assign push_main   = want_main && !rot_blocked && rot_main_ok_q;
+  assign push_spill  = want_spill && !rot_blocked && !fail_main && rot_spill_ok_q;
+  assign prot_o      = fail_main || fail_spill;
+  assign prot_chan_o = rot_ch_q;
+  assign prot_line_o = fail_main ? rot_line_q : rot_line_q + LineBits'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prot_stop_q <= '0;
+    end else begin
+      for (int c = 0; c < DmaChannels; c++) begin
+        if (start_i[c]) prot_stop_q[c] <= 1'b0;
+      end
+      if (prot_o) prot_stop_q[rot_ch_q] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,26 +5,34 @@ module gj_dma_tx
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            push_i,
-    input  logic         [                    LineBits-1:0] push_first_i,
-    input  logic         [                             8:0] push_lines_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] push_rot_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] push_head_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0] push_tail_i,
-    input  logic         [                             7:0] push_len_i,
-    input  logic                                            push_pre_i,
-    output logic                                            full_o,
-    output gj_bank_req_t                                    rd_req_o,
-    input  logic                                            rd_gnt_i,
-    input  logic                                            rd_valid_i,
-    input  logic         [                Cfg.vec_bits-1:0] rd_data_i,
-    output logic                                            w_valid_o,
-    input  logic                                            w_ready_i,
-    output logic         [           Cfg.axi_data_bits-1:0] w_data_o,
-    output logic         [         Cfg.axi_data_bits/8-1:0] w_strb_o,
-    output logic                                            w_last_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic                                                            push_i,
+    input  logic         [                    LineBits-1:0]                 push_first_i,
+    input  logic         [                             8:0]                 push_lines_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 push_rot_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 push_head_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 push_tail_i,
+    input  logic         [                             7:0]                 push_len_i,
+    input  logic                                                            push_pre_i,
+    input  logic         [                   DmaIdBits-1:0]                 push_chan_i,
+    output logic                                                            full_o,
+    input  logic         [                 DmaChannels-1:0]                 start_i,
+    input  logic         [                 DmaChannels-1:0]                 checked_i,
+    input  logic         [                 DmaChannels-1:0][ThreadBits-1:0] thread_i,
+    input  gj_region_t   [                 Cfg.threads-1:0][NumRegions-1:0] regions_i,
+    output logic                                                            prot_o,
+    output logic         [                   DmaIdBits-1:0]                 prot_chan_o,
+    output logic         [                    LineBits-1:0]                 prot_line_o,
+    output gj_bank_req_t                                                    rd_req_o,
+    input  logic                                                            rd_gnt_i,
+    input  logic                                                            rd_valid_i,
+    input  logic         [                Cfg.vec_bits-1:0]                 rd_data_i,
+    output logic                                                            w_valid_o,
+    input  logic                                                            w_ready_i,
+    output logic         [           Cfg.axi_data_bits-1:0]                 w_data_o,
+    output logic         [         Cfg.axi_data_bits/8-1:0]                 w_strb_o,
+    output logic                                                            w_last_o
 );
 
   localparam int unsigned DataBits = Cfg.axi_data_bits;
@@ -38,55 +46,73 @@ module gj_dma_tx
   typedef logic [WordBits-1:0] word_idx_t;
 
   // Write burst jobs in AW order
-  logic      [      Jobs-1:0][LineBits-1:0] job_first_q;
-  logic      [      Jobs-1:0][         8:0] job_lines_q;
-  word_idx_t [      Jobs-1:0]               job_rot_q;
-  word_idx_t [      Jobs-1:0]               job_head_q;
-  word_idx_t [      Jobs-1:0]               job_tail_q;
-  logic      [      Jobs-1:0][         7:0] job_len_q;
-  logic      [      Jobs-1:0]               job_pre_q;
-  logic      [     JobBits:0]               job_wr_q;
-  logic      [     JobBits:0]               job_read_q;
-  logic      [     JobBits:0]               job_asm_q;
-  logic      [   JobBits-1:0]               read_job;
-  logic      [   JobBits-1:0]               asm_job;
+  logic      [       Jobs-1:0][ LineBits-1:0] job_first_q;
+  logic      [       Jobs-1:0][          8:0] job_lines_q;
+  word_idx_t [       Jobs-1:0]                job_rot_q;
+  word_idx_t [       Jobs-1:0]                job_head_q;
+  word_idx_t [       Jobs-1:0]                job_tail_q;
+  logic      [       Jobs-1:0][          7:0] job_len_q;
+  logic      [       Jobs-1:0]                job_pre_q;
+  logic      [       Jobs-1:0][DmaIdBits-1:0] job_chan_q;
+  logic      [      JobBits:0]                job_wr_q;
+  logic      [      JobBits:0]                job_read_q;
+  logic      [      JobBits:0]                job_asm_q;
+  logic      [    JobBits-1:0]                read_job;
+  logic      [    JobBits-1:0]                asm_job;
 
   // Line reader
-  logic      [           8:0]               read_line_q;
-  logic      [           1:0]               inflight_q;
-  logic                                     read_fire;
-  logic                                     read_next;
-  logic                                     read_load;
-  logic                                     req_valid_q;
-  logic      [  LineBits-1:0]               req_line_q;
+  logic      [            8:0]                read_line_q;
+  logic      [            1:0]                inflight_q;
+  logic                                       read_fire;
+  logic                                       read_next;
+  logic                                       read_load;
+  logic                                       req_valid_q;
+  logic      [   LineBits-1:0]                req_line_q;
+  logic                                       req_skip_q;
+  logic                                       req_done;
+  logic                                       skip_fire;
+  logic      [            1:0]                skip_pipe_q;
+  logic      [            1:0]                grant_pipe_q;
+  logic                                       line_push;
+  logic      [   LineBits-1:0]                next_line;
+  logic      [  DmaIdBits-1:0]                read_chan;
+  logic                                       next_allowed;
+  logic                                       next_fail;
+  logic                                       next_skip;
+  logic      [DmaChannels-1:0]                prot_stop_q;
 
   // Line data queue
-  logic      [     Depth-1:0][DataBits-1:0] line_q;
-  logic      [   PtrBits-1:0]               line_wr_q;
-  logic      [   PtrBits-1:0]               line_rd_q;
-  logic      [     PtrBits:0]               line_count_q;
-  logic      [  DataBits-1:0]               line_head;
-  logic      [  DataBits-1:0]               line_next;
+  logic      [      Depth-1:0][ DataBits-1:0] line_q;
+  logic      [      Depth-1:0]                line_skip_q;
+  logic                                       hold_skip_q;
+  logic                                       low_skip;
+  logic                                       high_skip;
+  logic                                       blank;
+  logic      [    PtrBits-1:0]                line_wr_q;
+  logic      [    PtrBits-1:0]                line_rd_q;
+  logic      [      PtrBits:0]                line_count_q;
+  logic      [   DataBits-1:0]                line_head;
+  logic      [   DataBits-1:0]                line_next;
 
   // Beat assembler
-  logic      [           7:0]               beat_q;
-  logic      [           8:0]               used_q;
-  logic      [  DataBits-1:0]               hold_q;
-  logic                                     asm_valid;
-  logic                                     first;
-  logic                                     last;
-  logic                                     rotated;
-  logic                                     low_pop;
-  logic                                     high_pop;
-  logic      [           1:0]               pops;
-  logic      [  DataBits-1:0]               low_line;
-  logic      [  DataBits-1:0]               high_line;
+  logic      [            7:0]                beat_q;
+  logic      [            8:0]                used_q;
+  logic      [   DataBits-1:0]                hold_q;
+  logic                                       asm_valid;
+  logic                                       first;
+  logic                                       last;
+  logic                                       rotated;
+  logic                                       low_pop;
+  logic                                       high_pop;
+  logic      [            1:0]                pops;
+  logic      [   DataBits-1:0]                low_line;
+  logic      [   DataBits-1:0]                high_line;
   // The upper half of the shifted window is never sent
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [2*DataBits-1:0]               window;
+  logic      [ 2*DataBits-1:0]                window;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [     Words-1:0]               strb_words;
-  logic                                     asm_fire;
+  logic      [      Words-1:0]                strb_words;
+  logic                                       asm_fire;
 
   assign read_job = job_read_q[JobBits-1:0];
   assign asm_job  = job_asm_q[JobBits-1:0];
@@ -102,6 +128,7 @@ module gj_dma_tx
       job_tail_q[job_wr_q[JobBits-1:0]]  <= push_tail_i;
       job_len_q[job_wr_q[JobBits-1:0]]   <= push_len_i;
       job_pre_q[job_wr_q[JobBits-1:0]]   <= push_pre_i;
+      job_chan_q[job_wr_q[JobBits-1:0]]  <= push_chan_i;
     end
   end
 
@@ -110,16 +137,55 @@ module gj_dma_tx
   // same cycle. The waiting request holds a place in the line queue, like a granted one.
   assign read_next = job_read_q != job_wr_q && (PtrBits + 1)'(line_count_q) +
       (PtrBits + 1)'(inflight_q) + (PtrBits + 1)'(req_valid_q) < (PtrBits + 1)'(Depth);
-  assign read_load = read_next && (!req_valid_q || rd_gnt_i);
-  assign read_fire = req_valid_q && rd_gnt_i;
+  assign req_done = req_valid_q && (req_skip_q || rd_gnt_i);
+  assign read_load = read_next && (!req_valid_q || req_done);
+  assign read_fire = req_valid_q && !req_skip_q && rd_gnt_i;
+  assign skip_fire = req_valid_q && req_skip_q;
 
-  assign rd_req_o.valid = req_valid_q;
+  assign rd_req_o.valid = req_valid_q && !req_skip_q;
   assign rd_req_o.write = 1'b0;
   assign rd_req_o.line = req_line_q;
 
+  // Check the next line before it is requested
+  assign next_line = job_first_q[read_job] + LineBits'(read_line_q);
+  assign read_chan = job_chan_q[read_job];
+
+  gj_dma_prot #(
+      .Cfg(Cfg)
+  ) u_prot (
+      .regions_i(regions_i),
+      .thread_i (thread_i[read_chan]),
+      .line_i   (next_line),
+      .write_i  (1'b0),
+      .allowed_o(next_allowed)
+  );
+
+  assign next_fail   = checked_i[read_chan] && !next_allowed && !prot_stop_q[read_chan];
+  assign next_skip   = prot_stop_q[read_chan] || (checked_i[read_chan] && !next_allowed);
+  assign prot_o      = read_load && next_fail;
+  assign prot_chan_o = read_chan;
+  assign prot_line_o = next_line;
+
   always_ff @(posedge clk_i) begin
-    if (read_load) req_line_q <= job_first_q[read_job] + LineBits'(read_line_q);
+    if (read_load) begin
+      req_line_q <= next_line;
+      req_skip_q <= next_skip;
+    end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prot_stop_q <= '0;
+    end else begin
+      for (int c = 0; c < DmaChannels; c++) begin
+        if (start_i[c]) prot_stop_q[c] <= 1'b0;
+      end
+      if (prot_o) prot_stop_q[read_chan] <= 1'b1;
+    end
+  end
+
+  // A skipped line enters the line queue two cycles after its turn, like the bank's data
+  assign line_push = rd_valid_i || skip_pipe_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,9 +195,13 @@ module gj_dma_tx
       read_line_q <= '0;
       inflight_q  <= '0;
       req_valid_q <= 1'b0;
+      skip_pipe_q <= '0;
+      grant_pipe_q <= '0;
     end else begin
       if (push_i) job_wr_q <= job_wr_q + 1'b1;
-      if (!req_valid_q || rd_gnt_i) req_valid_q <= read_next;
+      if (!req_valid_q || req_done) req_valid_q <= read_next;
+      skip_pipe_q  <= {skip_pipe_q[0], skip_fire};
+      grant_pipe_q <= {grant_pipe_q[0], read_fire};
       if (read_load) begin
         if (read_line_q + 9'd1 == job_lines_q[read_job]) begin
           read_line_q <= '0;
@@ -140,7 +210,7 @@ module gj_dma_tx
           read_line_q <= read_line_q + 9'd1;
         end
       end
-      inflight_q <= inflight_q + 2'(read_fire) - 2'(rd_valid_i);
+      inflight_q <= inflight_q + 2'(read_fire || skip_fire) - 2'(line_push);
       if (asm_fire && last) job_asm_q <= job_asm_q + 1'b1;
     end
   end
@@ -149,6 +219,7 @@ module gj_dma_tx
   for (genvar e = 0; e < Depth; e++) begin : g_line
     always_ff @(posedge clk_i) begin
       if (rd_valid_i && line_wr_q == PtrBits'(e)) line_q[e] <= rd_data_i;
+      if (line_push && line_wr_q == PtrBits'(e)) line_skip_q[e] <= skip_pipe_q[1];
     end
   end
 
@@ -161,9 +232,9 @@ module gj_dma_tx
       line_rd_q    <= '0;
       line_count_q <= '0;
     end else begin
-      line_wr_q <= line_wr_q + PtrBits'(rd_valid_i);
+      line_wr_q <= line_wr_q + PtrBits'(line_push);
       line_rd_q <= line_rd_q + PtrBits'(asm_fire ? pops : 2'd0);
-      line_count_q <= line_count_q + (PtrBits + 1)'(rd_valid_i) -
+      line_count_q <= line_count_q + (PtrBits + 1)'(line_push) -
           (PtrBits + 1)'(asm_fire ? pops : 2'd0);
     end
   end
@@ -179,6 +250,11 @@ module gj_dma_tx
   assign low_line = (first || !rotated) ? line_head : hold_q;
   assign high_line = low_pop ? line_next : line_head;
   assign window = {high_line, low_line} >> (32 * job_rot_q[asm_job]);
+
+  // Send a beat that carries any byte of a skipped line with every strobe low
+  assign low_skip = (first || !rotated) ? line_skip_q[line_rd_q] : hold_skip_q;
+  assign high_skip = low_pop ? line_skip_q[line_rd_q+PtrBits'(1)] : line_skip_q[line_rd_q];
+  assign blank = low_skip || (high_pop && high_skip);
 
   always_comb begin
     for (int w = 0; w < Words; w++) begin
@@ -206,10 +282,11 @@ module gj_dma_tx
 
   always_ff @(posedge clk_i) begin
     if (asm_fire) begin
-      hold_q   <= high_line;
-      w_data_o <= window[DataBits-1:0];
-      w_last_o <= last;
-      for (int w = 0; w < Words; w++) w_strb_o[4*w+:4] <= {4{strb_words[w]}};
+      hold_q      <= high_line;
+      hold_skip_q <= high_skip;
+      w_data_o    <= window[DataBits-1:0];
+      w_last_o    <= last;
+      for (int w = 0; w < Words; w++) w_strb_o[4*w+:4] <= {4{strb_words[w] && !blank}};
     end
   end
 
@@ -220,6 +297,8 @@ module gj_dma_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_count_q <= (PtrBits + 1)'(Depth));
   a_valid_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> inflight_q != '0);
+  a_read_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i == grant_pipe_q[1]);
   a_lines_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       asm_fire && last |-> used_q + 9'(pops) == job_lines_q[asm_job]);

@@ -35,6 +35,7 @@ module tb_gj_dma
   typedef struct {
     int unsigned          tag;
     logic [DmaIdBits-1:0] id;
+    int unsigned          chan;
     addr_t                addr;
     int unsigned          len;
     int unsigned          beat;
@@ -49,6 +50,7 @@ module tb_gj_dma
   gj_regbus_req_t                                     reg_req = '0;
   gj_regbus_rsp_t                                     reg_rsp;
   gj_crw_t                                            crw = '0;
+  gj_region_t     [     Threads-1:0][ NumRegions-1:0] regions;
   gj_bank_req_t                                       wr_req;
   logic           [   LineBytes-1:0]                  wr_mask;
   logic           [Cfg.vec_bits-1:0]                  wr_data;
@@ -74,6 +76,7 @@ module tb_gj_dma
       .reg_req_i (reg_req),
       .reg_rsp_o (reg_rsp),
       .crw_i     (crw),
+      .regions_i (regions),
       .wr_req_o  (wr_req),
       .wr_mask_o (wr_mask),
       .wr_data_o (wr_data),
@@ -100,22 +103,24 @@ module tb_gj_dma
   bit                                 error_en = 1'b0;
   addr_t                              error_lo;
   addr_t                              error_hi;
+  logic            [             1:0] error_resp = AxiSlvErr;
+  int                                 crw_thread = -1;
 
   // Model state and statistics
   longint unsigned                    now = 0;
   int unsigned                        next_tag = 0;
-  burst_t                             ar_list             [          $];
-  burst_t                             aw_list             [          $];
-  burst_t                             b_list              [          $];
+  burst_t                             ar_list                [          $];
+  burst_t                             aw_list                [          $];
+  burst_t                             b_list                 [          $];
   int unsigned                        r_tag;
   int unsigned                        b_tag;
   int unsigned                        reads_out = 0;
   int unsigned                        writes_out = 0;
   int unsigned                        max_reads_seen = 0;
   int unsigned                        max_writes_seen = 0;
-  int unsigned                        ar_count            [DmaChannels];
-  int unsigned                        aw_count            [DmaChannels];
-  int unsigned                        max_len             [DmaChannels];
+  int unsigned                        ar_count               [DmaChannels];
+  int unsigned                        aw_count               [DmaChannels];
+  int unsigned                        max_len                [DmaChannels];
   longint unsigned                    r_beats = 0;
   longint unsigned                    w_beats = 0;
   longint unsigned                    r_first = 0;
@@ -123,16 +128,23 @@ module tb_gj_dma
   longint unsigned                    w_first = 0;
   longint unsigned                    w_last = 0;
   int unsigned                        errors = 0;
-  longint unsigned                    stop_time           [DmaChannels];
-  int unsigned                        after_stop          [DmaChannels];
-  int unsigned                        evt_count           [ MaxThreads] [DmaChannels];
+  longint unsigned                    stop_time              [DmaChannels];
+  int unsigned                        after_stop             [DmaChannels];
+  int unsigned                        evt_count              [ MaxThreads] [DmaChannels];
+  desc_t                              chan_desc              [DmaChannels];
+  bit                                 chan_desc_valid        [DmaChannels];
+  int unsigned                        first_cause            [DmaChannels];
+  addr_t                              first_addr             [DmaChannels];
+  int unsigned                        b_out_of_order = 0;
+  int unsigned                        r_out_of_order = 0;
+  int unsigned                        r_done_tag             [DmaChannels];
 
   // Memories and their expected images
-  byte unsigned                       smem                [     addr_t];
-  byte unsigned                       exp_smem            [     addr_t];
-  logic            [Cfg.vec_bits-1:0] dmem                [      Lines];
-  byte unsigned                       exp_dmem            [   MemBytes];
-  logic            [             1:0] r_resp              [     addr_t];
+  byte unsigned                       smem                   [     addr_t];
+  byte unsigned                       exp_smem               [     addr_t];
+  logic            [Cfg.vec_bits-1:0] dmem                   [      Lines];
+  byte unsigned                       exp_dmem               [   MemBytes];
+  logic            [             1:0] r_resp                 [     addr_t];
 
   function automatic void fail(string what);
     errors++;
@@ -172,6 +184,17 @@ module tb_gj_dma
   endfunction
 
   // Oldest due burst of a list that is also the oldest of its ID
+  // Channel whose descriptor covers a system address, because AWID names a write slot
+  function automatic int unsigned chan_of(addr_t addr);
+    for (int c = 0; c < DmaChannels; c++) begin
+      if (chan_desc_valid[c] && addr >= chan_desc[c].sys && addr < chan_desc[c].sys +
+          addr_t'(chan_desc[c].rows - 1) * chan_desc[c].sys_stride + chan_desc[c].row_len)
+        return c;
+    end
+    fail($sformatf("burst at %h belongs to no programmed channel", addr));
+    return 0;
+  endfunction
+
   function automatic int pick(ref burst_t list[$], input int unsigned prefer, input bit any);
     int found[$];
     for (int i = 0; i < list.size(); i++) begin
@@ -198,9 +221,9 @@ module tb_gj_dma
     if (b.addr[1:0] != 2'b00) fail($sformatf("%s address %h not word aligned", channel, b.addr));
     if ((last_byte >> 12) != (b.addr >> 12))
       fail($sformatf("%s burst at %h crosses 4 KiB", channel, b.addr));
-    if (b.len > max_len[b.id])
+    if (b.len > max_len[b.chan])
       fail($sformatf(
-           "%s length %0d over the channel maximum %0d", channel, b.len + 1, max_len[b.id] + 1));
+           "%s length %0d over the channel maximum %0d", channel, b.len + 1, max_len[b.chan] + 1));
   endfunction
 
   // AXI4 memory model
@@ -225,6 +248,7 @@ module tb_gj_dma
         b = '{
             tag: next_tag,
             id: axi_req.ar.id,
+            chan: axi_req.ar.id,
             addr: axi_req.ar.addr,
             len: axi_req.ar.len,
             beat: 0,
@@ -232,12 +256,12 @@ module tb_gj_dma
             resp: AxiOkay
         };
         next_tag++;
-        if (now > stop_time[b.id]) after_stop[b.id]++;
+        if (now > stop_time[b.chan]) after_stop[b.chan]++;
         check_ax(b, "AR");
         if (axi_req.ar.size != 3'($clog2(BeatBytes)) || axi_req.ar.burst != AxiIncr)
           fail("AR not a full-width INCR");
         ar_list.push_back(b);
-        ar_count[b.id]++;
+        ar_count[b.chan]++;
         reads_out++;
         if (reads_out > max_reads_seen) max_reads_seen = reads_out;
         if (reads_out > DmaMaxReads) fail("more than 16 read bursts in flight");
@@ -246,6 +270,7 @@ module tb_gj_dma
         b = '{
             tag: next_tag,
             id: axi_req.aw.id,
+            chan: chan_of(axi_req.aw.addr),
             addr: axi_req.aw.addr,
             len: axi_req.aw.len,
             beat: 0,
@@ -253,12 +278,14 @@ module tb_gj_dma
             resp: AxiOkay
         };
         next_tag++;
-        if (now > stop_time[b.id]) after_stop[b.id]++;
+        if (now > stop_time[b.chan]) after_stop[b.chan]++;
+        foreach (aw_list[k]) if (aw_list[k].id == b.id) fail($sformatf("AWID %0d reused", b.id));
+        foreach (b_list[k]) if (b_list[k].id == b.id) fail($sformatf("AWID %0d reused", b.id));
         check_ax(b, "AW");
         if (axi_req.aw.size != 3'($clog2(BeatBytes)) || axi_req.aw.burst != AxiIncr)
           fail("AW not a full-width INCR");
         aw_list.push_back(b);
-        aw_count[b.id]++;
+        aw_count[b.chan]++;
         writes_out++;
         if (writes_out > max_writes_seen) max_writes_seen = writes_out;
         if (writes_out > DmaMaxWrites) fail("more than 8 write bursts in flight");
@@ -270,10 +297,16 @@ module tb_gj_dma
         r_resp[beat_base(ar_list[i])] = axi_rsp.r.resp;
         if (axi_rsp.r.resp != AxiOkay && now < stop_time[axi_rsp.r.id])
           stop_time[axi_rsp.r.id] = now;
+        if (axi_rsp.r.resp != AxiOkay && first_cause[axi_rsp.r.id] == 0) begin
+          first_cause[axi_rsp.r.id] = axi_rsp.r.resp == AxiDecErr ? 2 : 1;
+          first_addr[axi_rsp.r.id]  = ar_list[i].addr;
+        end
         if (r_beats == 0) r_first = now;
         r_beats++;
         r_last = now;
         if (ar_list[i].beat == ar_list[i].len) begin
+          // Count a burst that ends before an older burst of another channel
+          for (int k = 0; k < i; k++) if (ar_list[k].chan != ar_list[i].chan) r_out_of_order++;
           ar_list.delete(i);
           reads_out--;
         end else begin
@@ -290,7 +323,7 @@ module tb_gj_dma
           nx.r_valid = 1'b1;
           nx.r.id = b.id;
           nx.r.last = b.beat == b.len;
-          nx.r.resp = hits_error(base, base + BeatBytes - 1) ? AxiSlvErr : AxiOkay;
+          nx.r.resp = hits_error(base, base + BeatBytes - 1) ? error_resp : AxiOkay;
           for (int k = 0; k < BeatBytes; k++) nx.r.data[8*k+:8] = sys_byte(base + k);
         end
       end
@@ -310,7 +343,7 @@ module tb_gj_dma
         end
         if (axi_req.w.last != (aw_list[0].beat == aw_list[0].len))
           fail("WLAST does not match AWLEN");
-        if (hits_error(base, base + BeatBytes - 1)) aw_list[0].resp = AxiSlvErr;
+        if (hits_error(base, base + BeatBytes - 1)) aw_list[0].resp = error_resp;
         if (aw_list[0].beat == aw_list[0].len) begin
           b = aw_list.pop_front();
           b.due = now + latency();
@@ -323,8 +356,13 @@ module tb_gj_dma
       // Write responses
       if (axi_rsp.b_valid && axi_req.b_ready) begin
         i = find_tag(b_list, b_tag);
-        if (axi_rsp.b.resp != AxiOkay && now < stop_time[axi_rsp.b.id])
-          stop_time[axi_rsp.b.id] = now;
+        if (axi_rsp.b.resp != AxiOkay && now < stop_time[b_list[i].chan])
+          stop_time[b_list[i].chan] = now;
+        if (axi_rsp.b.resp != AxiOkay && first_cause[b_list[i].chan] == 0) begin
+          first_cause[b_list[i].chan] = axi_rsp.b.resp == AxiDecErr ? 4 : 3;
+          first_addr[b_list[i].chan]  = b_list[i].addr;
+        end
+        for (int k = 0; k < i; k++) if (b_list[k].chan == b_list[i].chan) b_out_of_order++;
         b_list.delete(i);
         writes_out--;
         nx.b_valid = 1'b0;
@@ -448,12 +486,56 @@ module tb_gj_dma
     if (error) fail($sformatf("read of channel %0d register %0d refused", ch, idx));
   endtask
 
+  task automatic read_error_regs(input int unsigned ch, output int unsigned cause,
+                                 output addr_t addr);
+    logic [31:0] data  [3];
+    bit          error;
+    for (int k = 0; k < 3; k++) begin
+      reg_access(1'b0, 12'h100 + ch * 16 + k * 4, '0, data[k], error);
+      if (error) fail($sformatf("read of channel %0d error register %0d refused", ch, k));
+    end
+    cause = data[0];
+    addr  = {data[2][7:0], data[1]};
+    if (data[2][31:8] != '0) fail("ERR_ADDR_HI reads ones above bit 7");
+  endtask
+
+  task automatic check_error_regs(input string what, input int unsigned ch,
+                                  input int unsigned cause, input addr_t addr);
+    int unsigned seen_cause;
+    addr_t       seen_addr;
+    read_error_regs(ch, seen_cause, seen_addr);
+    if (seen_cause != cause || seen_addr != addr)
+      fail($sformatf(
+           "%s: channel %0d ERR_CAUSE %0d ERR_ADDR %h, expected %0d and %h",
+           what,
+           ch,
+           seen_cause,
+           seen_addr,
+           cause,
+           addr
+           ));
+  endtask
+
+  // Every thread may read and write the whole memory through region 0
+  function automatic void open_regions();
+    regions = '0;
+    for (int t = 0; t < Threads; t++) begin
+      regions[t][0].enable = 1'b1;
+      regions[t][0].read   = 1'b1;
+      regions[t][0].write  = 1'b1;
+      regions[t][0].exec   = 1'b1;
+      regions[t][0].base   = '0;
+      regions[t][0].limit  = '1;
+    end
+  endfunction
+
   task automatic crw_write(input int unsigned ch, input int unsigned idx, input logic [31:0] data);
     @(negedge clk);
-    crw.valid  = 1'b1;
-    crw.thread = ThreadBits'($urandom_range(Threads - 1, 0));
-    crw.crn    = CrDmaBase + 8'(ch * 8 + idx);
-    crw.data   = data;
+    crw.valid = 1'b1;
+    crw.thread = crw_thread < 0 ? ThreadBits'($urandom_range(Threads - 1, 0)) :
+        ThreadBits'(crw_thread);
+    crw.crn = CrDmaBase + 8'(ch * 8 + idx);
+    crw.data = data;
     @(negedge clk);
     crw = '0;
   endtask
@@ -465,6 +547,10 @@ module tb_gj_dma
   task automatic program_channel(input int unsigned ch, input desc_t d, input bit via_crw);
     logic [31:0] words[8];
     max_len[ch] = d.max_len;
+    chan_desc[ch] = d;
+    chan_desc_valid[ch] = 1'b1;
+    first_cause[ch] = 0;
+    first_addr[ch] = '0;
     words[2] = d.sys[31:0];
     words[3] = 32'(d.sys[39:32]);
     words[4] = d.local_addr;
@@ -549,8 +635,14 @@ module tb_gj_dma
           if (data != exp_dmem[l]) visible++;
           if (local_byte(l) != exp_dmem[l]) begin
             if (bad < 8)
-              fail($sformatf("local byte %h of an error beat is %h, expected its old value %h", l,
-                             local_byte(l), exp_dmem[l]));
+              fail($sformatf(
+                   "local byte %h of an error beat is %h, expected its old value %h",
+                   l,
+                   local_byte(
+                       l
+                   ),
+                   exp_dmem[l]
+                   ));
             bad++;
           end
         end
@@ -679,7 +771,9 @@ module tb_gj_dma
     bit                 active [DmaChannels];
     logic        [31:0] status;
     int unsigned        after  [DmaChannels];
-    for (int dir = 0; dir < 2; dir++) begin
+    for (int round = 0; round < 4; round++) begin
+      int dir = round % 2;
+      error_resp = round < 2 ? AxiSlvErr : AxiDecErr;
       for (int c = 0; c < DmaChannels; c++) begin
         d[c]       = random_desc(c, c % 2 == 1, 256);
         via_crw[c] = 1'b0;
@@ -697,7 +791,8 @@ module tb_gj_dma
       error_lo = d[2+dir].sys + 2 * 2048 + 256;
       error_hi = error_lo + 3;
       error_en = 1'b1;
-      $display("[%0t] %s error response on channel %0d", $time, dir ? "write" : "read", 2 + dir);
+      $display("[%0t] %s %s response on channel %0d", $time, dir ? "write" : "read",
+               round < 2 ? "SLVERR" : "DECERR", 2 + dir);
       for (int c = 0; c < DmaChannels; c++) program_channel(c, d[c], via_crw[c]);
       for (int c = 0; c < DmaChannels; c++) begin
         wait_idle(c, status);
@@ -707,15 +802,27 @@ module tb_gj_dma
           foreach (ar_list[i])
           if (ar_list[i].id == c) fail("read burst still open when the channel stopped");
           foreach (aw_list[i])
-          if (aw_list[i].id == c) fail("write burst still open when the channel stopped");
+          if (aw_list[i].chan == c) fail("write burst still open when the channel stopped");
           foreach (b_list[i])
-          if (b_list[i].id == c) fail("write response still open when the channel stopped");
+          if (b_list[i].chan == c) fail("write response still open when the channel stopped");
           after[c] = dir ? aw_count[c] : ar_count[c];
+          if (first_cause[c] == 0) fail("the model saw no error response taken");
+          check_error_regs("error channel", c, first_cause[c], first_addr[c]);
+          $display("  channel %0d: ERR_CAUSE %0d at %h", c, first_cause[c], first_addr[c]);
         end else begin
           if (status[4:1] != 4'b0001)
             fail($sformatf("channel %0d status %b, expected done", c, status[4:0]));
+          check_error_regs("other channel", c, 0, '0);
           apply_expected(d[c]);
         end
+      end
+      begin
+        logic [31:0] data;
+        bit          error;
+        reg_access(1'b1, 12'h100 + (2 + dir) * 16, 32'h0, data, error);
+        if (!error) fail("write to ERR_CAUSE accepted");
+        reg_access(1'b1, 12'h104 + (2 + dir) * 16, 32'h0, data, error);
+        if (!error) fail("write to ERR_ADDR_LO accepted");
       end
       // Allow the burst already in the address register and one taken in the same cycle
       if (stop_time[2+dir] == '1) fail("no error response was given");
@@ -731,6 +838,122 @@ module tb_gj_dma
       check_memories($sformatf("%s error", dir ? "write" : "read"));
       clear_stats();
     end
+    error_resp = AxiSlvErr;
+
+    // Starting the channel again clears both error registers
+    d[2] = random_desc(2, 1'b0, 256);
+    program_channel(2, d[2], 1'b0);
+    wait_idle(2, status);
+    if (status[4:1] != 4'b0001) fail($sformatf("restarted channel status %b", status[4:0]));
+    check_error_regs("restarted channel", 2, 0, '0);
+    apply_expected(d[2]);
+    check_memories("restart after error");
+  endtask
+
+  // Write responses out of AW order and read bursts of different channels out of AR order
+  task automatic test_order();
+    b_out_of_order = 0;
+    r_out_of_order = 0;
+    test_basic(4);
+    $display("  %0d B responses passed an older burst of their channel", b_out_of_order);
+    $display("  %0d read bursts ended before an older burst of another channel", r_out_of_order);
+    if (b_out_of_order == 0) fail("no B response returned out of order within a channel");
+    if (r_out_of_order == 0) fail("no read burst returned out of order across channels");
+  endtask
+
+  // Protection stop of a thread-started channel, and an APB-started channel left unchecked
+  logic        prot_watch = 1'b0;
+  int unsigned prot_line_lo;
+  int unsigned prot_line_hi;
+  int unsigned prot_reads = 0;
+  int unsigned prot_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && prot_watch) begin
+      if (rd_gnt && rd_req.line >= prot_line_lo && rd_req.line < prot_line_hi) prot_reads++;
+      if (wr_gnt && wr_req.line >= prot_line_lo && wr_req.line < prot_line_hi) prot_writes++;
+    end
+  end
+
+  task automatic test_prot();
+    desc_t              d;
+    logic        [31:0] status;
+    int unsigned        fail_byte;
+    int unsigned        evt_before;
+    int unsigned        thread;
+    thread = 1;
+    for (int kind = 0; kind < 3; kind++) begin
+      bit outbound = kind == 1;
+      bit via_crw = kind != 2;
+      d.outbound     = outbound;
+      d.row_len      = 8 * LineBytes;
+      d.rows         = 8;
+      d.local_addr   = 5 * SliceBytes;
+      d.local_stride = d.row_len;
+      d.sys          = addr_t'(6) << 32;
+      d.sys_stride   = 2 * d.row_len;
+      d.evt_en       = 1'b1;
+      d.evt_thread   = thread;
+      d.max_len      = 15;
+      fail_byte      = d.local_addr + 3 * d.row_len + 2 * LineBytes;
+
+      // Thread 1 may reach only the lines below the failing line
+      open_regions();
+      regions[thread][0].base = d.local_addr;
+      regions[thread][0].limit = fail_byte - 1;
+      regions[thread][0].read = outbound;
+      regions[thread][0].write = !outbound;
+      regions[thread][1].enable = 1'b1;
+      regions[thread][1].read = !outbound;
+      regions[thread][1].write = outbound;
+      regions[thread][1].base = fail_byte;
+      regions[thread][1].limit = '1;
+
+      prot_line_lo = fail_byte / LineBytes;
+      prot_line_hi = (d.local_addr + d.rows * d.row_len) / LineBytes;
+      prot_reads = 0;
+      prot_writes = 0;
+      prot_watch = 1'b1;
+      evt_before = evt_count[thread][5];
+      clear_stats();
+      crw_thread = thread;
+      $display("[%0t] %s transfer started %s, region ends at %h", $time,
+               outbound ? "outbound" : "inbound", via_crw ? "by thread 1" : "over APB", fail_byte);
+      program_channel(5, d, via_crw);
+      wait_idle(5, status);
+      crw_thread = -1;
+      prot_watch = 1'b0;
+      repeat (2) @(posedge clk);
+      if (evt_count[thread][5] != evt_before + 1) fail("protection case raised no event");
+      foreach (ar_list[i]) if (ar_list[i].chan == 5) fail("read burst still open after the stop");
+      foreach (aw_list[i]) if (aw_list[i].chan == 5) fail("write burst still open after the stop");
+      foreach (b_list[i]) if (b_list[i].chan == 5) fail("write response still open after the stop");
+
+      if (!via_crw) begin
+        if (status[4:1] != 4'b0001) fail($sformatf("APB-started channel status %b", status[4:0]));
+        check_error_regs("APB-started channel", 5, 0, '0);
+        apply_expected(d);
+      end else begin
+        if (status[4:1] != 4'b0010) fail($sformatf("protection stop status %b", status[4:0]));
+        check_error_regs("protection stop", 5, outbound ? 5 : 6, addr_t'(fail_byte));
+        if (prot_reads != 0) fail($sformatf("%0d lines read from the failing line on", prot_reads));
+        if (prot_writes != 0)
+          fail($sformatf("%0d lines written from the failing line on", prot_writes));
+        $display("  stopped at line %h, %0d bursts issued in all", fail_byte,
+                 outbound ? aw_count[5] : ar_count[5]);
+        for (int unsigned r = 0; r < d.rows; r++) begin
+          for (int unsigned j = 0; j < d.row_len; j++) begin
+            addr_t       a = d.sys + addr_t'(r) * d.sys_stride + j;
+            int unsigned l = d.local_addr + r * d.local_stride + j;
+            if (l >= fail_byte) continue;
+            if (outbound) exp_smem[a] = exp_dmem[l];
+            else exp_dmem[l] = exp_smem.exists(a) ? exp_smem[a] : fill_byte(a);
+          end
+        end
+      end
+      check_memories($sformatf("protection case %0d", kind));
+    end
+    open_regions();
   endtask
 
   // Abort in mid-transfer, both directions
@@ -756,8 +979,8 @@ module tb_gj_dma
       wait_idle(5, status);
       if (status[4:1] != 4'b1000) fail($sformatf("aborted channel status %b", status[4:0]));
       foreach (ar_list[i]) if (ar_list[i].id == 5) fail("read burst still open after abort");
-      foreach (aw_list[i]) if (aw_list[i].id == 5) fail("write burst still open after abort");
-      foreach (b_list[i]) if (b_list[i].id == 5) fail("write response still open after abort");
+      foreach (aw_list[i]) if (aw_list[i].chan == 5) fail("write burst still open after abort");
+      foreach (b_list[i]) if (b_list[i].chan == 5) fail("write response still open after abort");
       if (after_stop[5] > 2)
         fail($sformatf("channel issued %0d bursts after the abort", after_stop[5]));
       $display("  channel issued %0d bursts after the abort", after_stop[5]);
@@ -832,8 +1055,14 @@ module tb_gj_dma
     if (data != 32'hffff_ffff) fail($sformatf("system stride reads %h", data));
     reg_access(1'b1, 7 * 32 + 4, 32'h0, data, error);
     if (!error) fail("write to the status register accepted");
-    reg_access(1'b0, 12'h100, 32'h0, data, error);
+    reg_access(1'b0, 12'h10c, 32'h0, data, error);
+    if (!error) fail("read of the unused word of the error registers accepted");
+    reg_access(1'b0, 12'h180, 32'h0, data, error);
     if (!error) fail("read outside the register window accepted");
+    reg_access(1'b0, 12'h170, 32'h0, data, error);
+    if (error || data != 32'h0) fail("ERR_CAUSE of channel 7 refused or not zero");
+    reg_access(1'b1, 12'h178, 32'h0, data, error);
+    if (!error) fail("write to ERR_ADDR_HI accepted");
     program_channel(1, d, 1'b0);
     reg_access(1'b1, 1 * 32 + 16, 32'h40, data, error);
     if (!error) fail("descriptor write to a busy channel accepted");
@@ -917,22 +1146,33 @@ module tb_gj_dma
   endtask
 
   // Share of busy beats on long 2D transfers
-  task automatic measure(input bit outbound, input int unsigned len, output real share);
+  task automatic measure(input bit outbound, input int unsigned len, input bit rows_of_burst,
+                         output real share);
     desc_t                  d;
     logic            [31:0] status;
     longint unsigned        beats;
     longint unsigned        first;
     longint unsigned        last;
-    d.outbound     = outbound;
-    d.row_len      = 4096;
-    d.rows         = MemBytes / 4096;
-    d.local_addr   = 0;
-    d.local_stride = 4096;
-    d.sys          = 40'h12_0000_0044;
-    d.sys_stride   = 8192;
-    d.evt_en       = 1'b0;
-    d.evt_thread   = 0;
-    d.max_len      = len - 1;
+    d.outbound   = outbound;
+    d.local_addr = 0;
+    d.evt_en     = 1'b0;
+    d.evt_thread = 0;
+    d.max_len    = len - 1;
+    if (rows_of_burst) begin
+      // One aligned burst per row
+      d.row_len      = len * BeatBytes;
+      d.rows         = MemBytes / d.row_len;
+      d.local_stride = d.row_len;
+      d.sys          = 40'h12_0000_0000;
+      d.sys_stride   = 2 * d.row_len;
+    end else begin
+      // 4 KiB rows starting 4 bytes past a bus word, so every burst is rotated
+      d.row_len      = 4096;
+      d.rows         = MemBytes / 4096;
+      d.local_stride = 4096;
+      d.sys          = 40'h12_0000_0044;
+      d.sys_stride   = 8192;
+    end
     clear_stats();
     program_channel(0, d, 1'b0);
     wait_idle(0, status);
@@ -942,13 +1182,15 @@ module tb_gj_dma
     first = outbound ? w_first : r_first;
     last  = outbound ? w_last : r_last;
     share = 100.0 * real'(beats) / real'(last - first + 1);
-    $display("  %s, %0d-beat bursts: %0d beats in %0d cycles, %5.1f%% busy", outbound ? "W" : "R",
-             len, beats, last - first + 1, share);
+    $display("  %s, %0d-beat %s: %0d beats in %0d cycles, %5.1f%% busy", outbound ? "W" : "R", len,
+             rows_of_burst ? "rows" : "bursts in 4 KiB rows", beats, last - first + 1, share);
   endtask
 
   task automatic test_perf();
-    real share;
-    int unsigned lens[2];
+    real         share;
+    real         bound;
+    real         mean;
+    int unsigned lens  [4];
     ar_ready_pct = 100;
     aw_ready_pct = 100;
     w_ready_pct = 100;
@@ -957,21 +1199,37 @@ module tb_gj_dma
     wr_gnt_pct = 100;
     rd_gnt_pct = 100;
     interleave = 1'b0;
-    lens[0] = 16;
-    lens[1] = 4096 / BeatBytes;
+    lens = '{4, 8, 16, 64};
+    mean = (latency_min + latency_max) / 2.0;
     $display("[%0t] busy share, latency %0d to %0d cycles, no backpressure", $time, latency_min,
              latency_max);
     foreach (lens[i]) begin
-      measure(1'b0, lens[i], share);
-      if (share < 90.0)
-        fail($sformatf("R busy share %5.1f%% with %0d-beat bursts is under 90%%", share, lens[i]));
-      measure(1'b1, lens[i], share);
-      if (i == 0) begin
-        $display(
-            "  W with 16-beat bursts is a measurement only: 8 write bursts of 16 beats cover too little latency");
-      end else if (share < 90.0) begin
-        fail($sformatf("W busy share %5.1f%% with %0d-beat bursts is under 90%%", share, lens[i]));
+      for (int dir = 0; dir < 2; dir++) begin
+        measure(dir == 1, lens[i], 1'b1, share);
+        bound = (dir == 1 ? DmaMaxWrites : DmaMaxReads) * lens[i] / (lens[i] + mean);
+        if (bound > 1.0) bound = 1.0;
+        $display("  PERF %s %0d-beat rows: %5.1f%% busy, bound %5.1f%%", dir ? "W" : "R", lens[i],
+                 share, 100.0 * bound);
+        // Writes of 16 beats miss the target and are listed as a known issue, not failed here
+        if (share < 90.0 && (lens[i] == 64 || (lens[i] == 16 && dir == 0)))
+          fail($sformatf(
+               "%s busy share %5.1f%% with %0d-beat rows is under 90%%",
+               dir ? "W" : "R",
+               share,
+               lens[i]
+               ));
+        else if (share < 90.0 && lens[i] == 16)
+          $display("  W with 16-beat rows misses the 90%% target");
       end
+    end
+    for (int dir = 0; dir < 2; dir++) begin
+      measure(dir == 1, 16, 1'b0, share);
+      if (dir == 0 && share < 90.0)
+        fail($sformatf(
+             "%s busy share %5.1f%% with rotated 16-beat bursts is under 90%%",
+             dir ? "W" : "R",
+             share
+             ));
     end
     check_memories("measurement");
   endtask
@@ -991,6 +1249,7 @@ module tb_gj_dma
     $display("tb_gj_dma: test %s, %0d-bit AXI, %0d KiB local memory", test, DataBits,
              MemBytes / 1024);
     for (int c = 0; c < DmaChannels; c++) max_len[c] = 15;
+    open_regions();
     clear_stats();
     init_memories();
     reset_dut(5);
@@ -1002,6 +1261,8 @@ module tb_gj_dma
       "registers": test_registers();
       "reset": test_reset();
       "perf": test_perf();
+      "order": test_order();
+      "prot": test_prot();
       default: fail($sformatf("unknown test %s", test));
     endcase
     repeat (10) @(posedge clk);
