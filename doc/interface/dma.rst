@@ -273,28 +273,41 @@ Throughput
 ----------
 
 The target is at least 90% of AXI beats busy on 2D transfers, with the
-system memory adding 20 to 200 cycles of random latency to each burst. The
-``dma_perf`` and ``dma_perf_small`` tests of ``make test`` measure it on one
-channel. The transfer fills the whole data memory with 4 KiB rows, and its
-system rows start 4 bytes past a bus word, so every burst is rotated. The AXI
-port has no backpressure, the bank streams are granted every cycle, and the
-busy share is the number of beats over the cycles from the first beat to the
-last.
+system memory adding 20 to 200 cycles of random latency to each burst, at the
+reset burst length of 16 beats. The ``dma_perf`` and ``dma_perf_small`` tests
+of ``make test`` measure it on one channel with no AXI backpressure and with
+both bank streams granted in every cycle. Each transfer fills the whole data
+memory with rows of one burst each, and the busy share is the number of beats
+over the cycles from the first beat to the last.
 
-.. table:: Busy share of AXI beats, measured by ``make test``
+The bursts in flight bound the share. With ``n`` bursts of ``L`` beats in
+flight and a mean latency of 110 cycles, at most ``n * L / (L + 110)`` of the
+cycles can carry a beat, where ``n`` is 8 for writes and 16 for reads. The
+bound is capped at 100%.
 
-   ======== =============== ======== ========
-   Build    Longest burst   R busy   W busy
-   ======== =============== ======== ========
-   large    16 beats        92.6%    57.7%
-   large    64 beats        100.0%   99.1%
-   small    16 beats        93.6%    61.7%
-   small    128 beats       100.0%   100.0%
-   ======== =============== ======== ========
+.. table:: Busy share of AXI beats with one burst per row, measured by ``make test`` (``dma_perf``, ``dma_perf_small``)
 
-With the reset value of MAX_LEN, outbound transfers miss the target. Eight
-write bursts of 16 beats hold 128 beats, and B responses of one ID return in
-order, so each burst waits for the slowest response issued before it. Set
-MAX_LEN to 63 (large build) or 127 (small build) for outbound transfers, so
-that bursts run to the 4 KiB boundary. Inbound transfers meet the target
-with 16-beat bursts, because 16 reads in flight hold 256 beats.
+   ============ ======== ======== ========= ======== ======== =========
+   Row length   R large  R small  R bound   W large  W small  W bound
+   ============ ======== ======== ========= ======== ======== =========
+   4 beats      36.4%    36.1%    56.1%     26.4%    26.3%    28.1%
+   8 beats      68.2%    66.9%    100.0%    50.0%    50.1%    54.2%
+   16 beats     98.2%    100.0%   100.0%    85.7%    84.9%    100.0%
+   64 beats     100.0%   100.0%   100.0%    100.0%   100.0%   100.0%
+   ============ ======== ======== ========= ======== ======== =========
+
+Rows of 64 beats meet the target in both directions, and so do inbound rows of
+16 beats. Outbound rows of 16 beats miss it (85.7% in the large build and
+84.9% in the small one, the best figures measured), although the bound allows
+100%. The bound counts only the memory latency, while a write slot is also
+held for the burst's W beats, for the line reads ahead of them and for the B
+handshake, and bursts that wait behind a slow response leave the W channel
+idle. Rows shorter than 16 beats miss the target in both directions, and
+inbound rows of 8 beats stay well below their bound, because the read
+bursts of one channel share one ID and return in order. Set MAX_LEN to 63 for
+outbound transfers whose rows are 64 beats or longer.
+
+The same tests also measure 4 KiB rows that start 4 bytes past a bus word, so
+that every burst is rotated and each row is cut at a 4 KiB boundary, which
+leaves a short burst in every row. With 16-beat bursts, R is 93.3% busy and W 73.9% in the large build,
+and 94.4% and 77.8% in the small one.

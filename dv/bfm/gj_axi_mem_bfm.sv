@@ -32,56 +32,59 @@ module gj_axi_mem_bfm
   } burst_t;
 
   // Knobs, set by the testbench
-  int unsigned     aw_ready_pct = 70;
-  int unsigned     w_ready_pct = 70;
-  int unsigned     ar_ready_pct = 70;
-  int unsigned     r_valid_pct = 80;
-  int unsigned     b_valid_pct = 80;
-  int unsigned     latency_min = 20;
-  int unsigned     latency_max = 200;
-  bit              error_en = 1'b0;
-  addr_t           error_lo = '0;
-  addr_t           error_hi = '0;
-  logic [1:0]      error_resp = AxiSlvErr;
-  int unsigned     max_reads = 64;
-  int unsigned     max_writes = 64;
-  bit              error_reads = 1'b1;
-  bit              error_writes = 1'b1;
-  bit              log_en = 1'b0;
+  int unsigned                  aw_ready_pct = 70;
+  int unsigned                  w_ready_pct = 70;
+  int unsigned                  ar_ready_pct = 70;
+  int unsigned                  r_valid_pct = 80;
+  int unsigned                  b_valid_pct = 80;
+  int unsigned                  latency_min = 20;
+  int unsigned                  latency_max = 200;
+  bit                           error_en = 1'b0;
+  addr_t                        error_lo = '0;
+  addr_t                        error_hi = '0;
+  logic            [       1:0] error_resp = AxiSlvErr;
+  int unsigned                  max_reads = 64;
+  int unsigned                  max_writes = 64;
+  bit                           error_reads = 1'b1;
+  bit                           error_writes = 1'b1;
+  bit                           log_en = 1'b0;
 
   // Statistics
-  longint unsigned cycles = 0;
-  longint unsigned read_beats = 0;
-  longint unsigned write_beats = 0;
-  longint unsigned read_bursts = 0;
-  longint unsigned write_bursts = 0;
-  longint unsigned error_bursts = 0;
-  int unsigned     protocol_errors = 0;
+  longint unsigned              cycles = 0;
+  longint unsigned              read_beats = 0;
+  longint unsigned              write_beats = 0;
+  longint unsigned              read_bursts = 0;
+  longint unsigned              write_bursts = 0;
+  longint unsigned              error_bursts = 0;
+  int unsigned                  protocol_errors = 0;
 
   // Burst log: address handshakes, completions and error responses taken, with their cycle
-  logic [IdBits-1:0] ar_ids[$];
-  addr_t             ar_addrs[$];
-  int unsigned       ar_lens[$];
-  longint unsigned   ar_cycles[$];
-  logic [IdBits-1:0] aw_ids[$];
-  addr_t             aw_addrs[$];
-  int unsigned       aw_lens[$];
-  longint unsigned   aw_cycles[$];
-  logic [IdBits-1:0] done_ids[$];
-  bit                done_writes[$];
-  longint unsigned   done_cycles[$];
-  logic [IdBits-1:0] error_ids[$];
-  bit                error_writes_seen[$];
-  logic [1:0]        error_resps[$];
-  longint unsigned   error_cycles[$];
+  logic            [IdBits-1:0] ar_ids                 [     $];
+  addr_t                        ar_addrs               [     $];
+  int unsigned                  ar_lens                [     $];
+  longint unsigned              ar_cycles              [     $];
+  logic            [IdBits-1:0] aw_ids                 [     $];
+  addr_t                        aw_addrs               [     $];
+  int unsigned                  aw_lens                [     $];
+  longint unsigned              aw_cycles              [     $];
+  logic            [IdBits-1:0] done_ids               [     $];
+  addr_t                        done_addrs             [     $];
+  addr_t                        error_addrs            [     $];
+  bit                           done_writes            [     $];
+  longint unsigned              done_cycles            [     $];
+  logic            [IdBits-1:0] error_ids              [     $];
+  bit                           error_writes_seen      [     $];
+  logic            [       1:0] error_resps            [     $];
+  longint unsigned              error_cycles           [     $];
 
-  byte unsigned    mem                 [addr_t];
+  byte unsigned                 mem                    [addr_t];
 
-  burst_t          aw_queue            [     $];
-  burst_t          b_queue             [     $];
-  burst_t          ar_list             [     $];
-  int              r_active;
-  rsp_t            rsp_q;
+  burst_t                       aw_queue               [     $];
+  burst_t                       b_queue                [     $];
+  burst_t                       ar_list                [     $];
+  int                           r_active;
+  int                           b_active;
+  rsp_t                         rsp_q;
 
   assign rsp_o = rsp_q;
 
@@ -124,6 +127,8 @@ module gj_axi_mem_bfm
     aw_lens.delete();
     aw_cycles.delete();
     done_ids.delete();
+    done_addrs.delete();
+    error_addrs.delete();
     done_writes.delete();
     done_cycles.delete();
     error_ids.delete();
@@ -238,6 +243,18 @@ module gj_axi_mem_bfm
     return -1;
   endfunction
 
+  // Pick a random due write response among those that are the oldest of their ID
+  function automatic int pick_write(longint unsigned now);
+    int found[$];
+    for (int i = 0; i < b_queue.size(); i++) begin
+      bit blocked = 1'b0;
+      for (int j = 0; j < i; j++) if (b_queue[j].id == b_queue[i].id) blocked = 1'b1;
+      if (!blocked && b_queue[i].due <= now) found.push_back(i);
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(found.size()-1, 0)];
+  endfunction
+
   // Channel behaviour
   always @(posedge clk_i or negedge rst_ni) begin
     burst_t b;
@@ -247,6 +264,7 @@ module gj_axi_mem_bfm
       b_queue.delete();
       ar_list.delete();
       r_active = -1;
+      b_active = -1;
     end else begin
       cycles++;
 
@@ -278,8 +296,13 @@ module gj_axi_mem_bfm
           protocol_error("W beat without a write address");
         end else begin
           write_beat(aw_queue[0], req_i.w.data, req_i.w.strb);
-          if (write_error(beat_addr(aw_queue[0], aw_queue[0].beat),
-                          beat_bytes(aw_queue[0], aw_queue[0].beat)))
+          if (write_error(
+                  beat_addr(
+                      aw_queue[0], aw_queue[0].beat
+                  ),
+                  beat_bytes(
+                      aw_queue[0], aw_queue[0].beat)
+              ))
             aw_queue[0].resp = error_resp;
           write_beats++;
           if (req_i.w.last != (aw_queue[0].beat == aw_queue[0].len))
@@ -302,17 +325,20 @@ module gj_axi_mem_bfm
       // Retire write responses
       if (rsp_q.b_valid && req_i.b_ready) begin
         if (log_en) begin
+          done_addrs.push_back(b_queue[b_active].addr);
           done_ids.push_back(rsp_q.b.id);
           done_writes.push_back(1'b1);
           done_cycles.push_back(cycles);
         end
         if (log_en && rsp_q.b.resp != AxiOkay) begin
+          error_addrs.push_back(b_queue[b_active].addr);
           error_ids.push_back(rsp_q.b.id);
           error_writes_seen.push_back(1'b1);
           error_resps.push_back(rsp_q.b.resp);
           error_cycles.push_back(cycles);
         end
-        void'(b_queue.pop_front());
+        b_queue.delete(b_active);
+        b_active = -1;
         rsp_q.b_valid <= 1'b0;
       end
 
@@ -342,12 +368,14 @@ module gj_axi_mem_bfm
       if (rsp_q.r_valid && req_i.r_ready) begin
         read_beats++;
         if (log_en && rsp_q.r.resp != AxiOkay) begin
+          error_addrs.push_back(ar_list[r_active].addr);
           error_ids.push_back(rsp_q.r.id);
           error_writes_seen.push_back(1'b0);
           error_resps.push_back(rsp_q.r.resp);
           error_cycles.push_back(cycles);
         end
         if (log_en && rsp_q.r.last) begin
+          done_addrs.push_back(ar_list[r_active].addr);
           done_ids.push_back(rsp_q.r.id);
           done_writes.push_back(1'b0);
           done_cycles.push_back(cycles);
@@ -364,11 +392,12 @@ module gj_axi_mem_bfm
       end
 
       // Offer a write response unless one is still waiting
-      if (!(rsp_q.b_valid && !req_i.b_ready) && b_queue.size() > 0) begin
-        if (b_queue[0].due <= cycles && $urandom_range(99) < b_valid_pct) begin
+      if (!(rsp_q.b_valid && !req_i.b_ready) && $urandom_range(99) < b_valid_pct) begin
+        b_active = pick_write(cycles);
+        if (b_active >= 0) begin
           rsp_q.b_valid <= 1'b1;
-          rsp_q.b.id    <= b_queue[0].id;
-          rsp_q.b.resp  <= b_queue[0].resp;
+          rsp_q.b.id    <= b_queue[b_active].id;
+          rsp_q.b.resp  <= b_queue[b_active].resp;
         end
       end
 
@@ -380,11 +409,12 @@ module gj_axi_mem_bfm
           if (read_error(beat_addr(b, b.beat), beat_bytes(b, b.beat)))
             ar_list[r_active].resp = error_resp;
           rsp_q.r_valid <= 1'b1;
-          rsp_q.r.id    <= b.id;
-          rsp_q.r.data  <= read_beat(b);
-          rsp_q.r.resp  <= read_error(beat_addr(b, b.beat), beat_bytes(b, b.beat)) ? error_resp :
-              AxiOkay;
-          rsp_q.r.last  <= (b.beat == b.len);
+          rsp_q.r.id <= b.id;
+          rsp_q.r.data <= read_beat(b);
+          rsp_q.r.resp <= read_error(
+              beat_addr(b, b.beat), beat_bytes(b, b.beat)
+          ) ? error_resp : AxiOkay;
+          rsp_q.r.last <= (b.beat == b.len);
         end
       end
 

@@ -43,25 +43,25 @@ module gj_dma_props
         axi_data_bits: DataBits
     }
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       ar_ready_i,
-    input logic                       aw_ready_i,
-    input logic                       w_ready_i,
-    input logic                       r_valid_i,
-    input logic       [DmaIdBits-1:0] r_id_i,
-    input logic       [ DataBits-1:0] r_data_i,
-    input logic       [          1:0] r_resp_i,
-    input logic                       r_last_i,
-    input logic                       b_valid_i,
-    input logic       [DmaIdBits-1:0] b_id_i,
-    input logic       [          1:0] b_resp_i,
-    input gj_regbus_req_t             reg_req_i,
-    input gj_crw_t                    crw_i,
-    input logic                       wr_gnt_i,
-    input logic                       rd_gnt_i,
-    input logic                       rd_valid_i,
-    input logic       [ DataBits-1:0] rd_data_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           ar_ready_i,
+    input logic                           aw_ready_i,
+    input logic                           w_ready_i,
+    input logic                           r_valid_i,
+    input logic           [DmaIdBits-1:0] r_id_i,
+    input logic           [ DataBits-1:0] r_data_i,
+    input logic           [          1:0] r_resp_i,
+    input logic                           r_last_i,
+    input logic                           b_valid_i,
+    input logic           [DmaIdBits-1:0] b_id_i,
+    input logic           [          1:0] b_resp_i,
+    input gj_regbus_req_t                 reg_req_i,
+    input gj_crw_t                        crw_i,
+    input logic                           wr_gnt_i,
+    input logic                           rd_gnt_i,
+    input logic                           rd_valid_i,
+    input logic           [ DataBits-1:0] rd_data_i
 );
 
   localparam int unsigned ReadBits = $clog2(DmaMaxReads) + 1;
@@ -81,9 +81,9 @@ module gj_dma_props
   localparam int unsigned LayerChannels = 6;
 
   // Channel states in the channel's own encoding
-  localparam logic [2:0] StateLimit = 3'd2;
-  localparam logic [2:0] StateRun = 3'd3;
-  localparam logic [2:0] StateDrain = 3'd4;
+  localparam logic [2:0] StateLimit = 3'd3;
+  localparam logic [2:0] StateRun = 3'd4;
+  localparam logic [2:0] StateDrain = 3'd5;
 
   // AXI channels at the width of this proof
   typedef struct packed {
@@ -111,24 +111,25 @@ module gj_dma_props
   } axi_req_t;
 
   typedef struct packed {
-    logic       aw_ready;
-    logic       w_ready;
-    gj_dma_b_t  b;
-    logic       b_valid;
-    logic       ar_ready;
-    r_t         r;
-    logic       r_valid;
+    logic      aw_ready;
+    logic      w_ready;
+    gj_dma_b_t b;
+    logic      b_valid;
+    logic      ar_ready;
+    r_t        r;
+    logic      r_valid;
   } axi_rsp_t;
 
-  axi_req_t                                         axi_req;
-  axi_rsp_t                                         axi_rsp_i;
-  gj_regbus_rsp_t                                   reg_rsp;
-  gj_bank_req_t                                     wr_req;
-  logic           [DataBits/8-1:0]                  wr_mask;
-  logic           [  DataBits-1:0]                  wr_data;
-  gj_bank_req_t                                     rd_req;
-  logic           [   Cfg.threads-1:0][DmaChannels-1:0] evt;
-  logic           [             1:0]                beat;
+  axi_req_t                                          axi_req;
+  axi_rsp_t                                          axi_rsp_i;
+  gj_regbus_rsp_t                                    reg_rsp;
+  gj_region_t     [Cfg.threads-1:0][ NumRegions-1:0] regions;
+  gj_bank_req_t                                      wr_req;
+  logic           [ DataBits/8-1:0]                  wr_mask;
+  logic           [   DataBits-1:0]                  wr_data;
+  gj_bank_req_t                                      rd_req;
+  logic           [Cfg.threads-1:0][DmaChannels-1:0] evt;
+  logic           [            1:0]                  beat;
 
   assign axi_rsp_i = '{
           aw_ready: aw_ready_i,
@@ -152,6 +153,7 @@ module gj_dma_props
       .reg_req_i (reg_req_i),
       .reg_rsp_o (reg_rsp),
       .crw_i     (crw_i),
+      .regions_i (regions),
       .wr_req_o  (wr_req),
       .wr_mask_o (wr_mask),
       .wr_data_o (wr_data),
@@ -163,6 +165,17 @@ module gj_dma_props
       .evt_o     (evt),
       .beat_o    (beat)
   );
+
+  // Open every region to every thread, so that no protection stop occurs in these proofs
+  always_comb begin
+    regions = '0;
+    for (int t = 0; t < Cfg.threads; t++) begin
+      regions[t][0].enable = 1'b1;
+      regions[t][0].read   = 1'b1;
+      regions[t][0].write  = 1'b1;
+      regions[t][0].limit  = '1;
+    end
+  end
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -185,17 +198,36 @@ module gj_dma_props
   assign r_end   = r_fire && axi_rsp_i.r.last;
   assign b_fire  = axi_rsp_i.b_valid && axi_req.b_ready;
 
-  // Bursts in flight per channel, counted from the ports
-  logic [DmaChannels-1:0][ReadBits-1:0]  reads_q;
-  logic [DmaChannels-1:0][WriteBits-1:0] writes_q;
-  logic [TotalBits-1:0]                  reads_total;
-  logic [TotalBits-1:0]                  writes_total;
+  // Bursts in flight per channel and per write ID, counted from the ports
+  logic [ DmaChannels-1:0][ ReadBits-1:0] reads_q;
+  logic [ DmaChannels-1:0][WriteBits-1:0] writes_q;
+  logic [DmaMaxWrites-1:0][WriteBits-1:0] slot_writes_q;
+  logic [    ChanBits-1:0]                aw_chan;
+  logic [    ChanBits-1:0]                b_chan;
+
+  // A write ID names a slot, and the DMA's slot table gives its channel
+  assign aw_chan = u_dut.write_chan_q[axi_req.aw.id];
+  assign b_chan  = u_dut.write_chan_q[axi_rsp_i.b.id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_writes_q <= '0;
+    end else begin
+      for (int s = 0; s < DmaMaxWrites; s++) begin
+        slot_writes_q[s] <= slot_writes_q[s] +
+            WriteBits'(aw_fire && axi_req.aw.id == DmaIdBits'(s)) -
+            WriteBits'(b_fire && axi_rsp_i.b.id == DmaIdBits'(s));
+      end
+    end
+  end
+  logic [TotalBits-1:0] reads_total;
+  logic [TotalBits-1:0] writes_total;
 
   always_comb begin
     reads_total  = '0;
     writes_total = '0;
     for (int c = 0; c < DmaChannels; c++) begin
-      reads_total  += TotalBits'(reads_q[c]);
+      reads_total += TotalBits'(reads_q[c]);
       writes_total += TotalBits'(writes_q[c]);
     end
   end
@@ -217,29 +249,28 @@ module gj_dma_props
   assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.r_valid || axi_rsp_i.r.last);
 
   // The subordinate answers only bursts it holds
-  assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.r_valid ||
-      reads_q[axi_rsp_i.r.id] != '0);
+  assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.r_valid || reads_q[axi_rsp_i.r.id] != '0);
   assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.b_valid ||
-      writes_q[axi_rsp_i.b.id] != '0);
+      slot_writes_q[axi_rsp_i.b.id] != '0);
 
   // Number every read slot in its channel's issue order, and count the pops per channel, so
   // that a slot's place in its list is its number less the channel's pops
-  logic                               pop;
-  logic [ChanBits-1:0]                pop_chan;
-  logic [Slots-1:0]                   slot_busy;
-  logic [Slots-1:0][SlotBits-1:0]     slot_next;
-  logic [DmaChannels-1:0][SlotBits:0] list_count;
-  logic [TotalBits-1:0]               listed_total;
-  logic [TotalBits-1:0]               slots_held;
-  logic [Slots-1:0][ChanBits-1:0]     slot_channel_q;
-  logic [Slots-1:0][SlotBits-1:0]     slot_order_q;
+  logic                                 pop;
+  logic [   ChanBits-1:0]               pop_chan;
+  logic [      Slots-1:0]               slot_busy;
+  logic [      Slots-1:0][SlotBits-1:0] slot_next;
+  logic [DmaChannels-1:0][  SlotBits:0] list_count;
+  logic [  TotalBits-1:0]               listed_total;
+  logic [  TotalBits-1:0]               slots_held;
+  logic [      Slots-1:0][ChanBits-1:0] slot_channel_q;
+  logic [      Slots-1:0][SlotBits-1:0] slot_order_q;
   logic [DmaChannels-1:0][SlotBits-1:0] head_order_q;
 
-  assign pop         = u_dut.u_rx.beat_advance && u_dut.u_rx.beat_end;
-  assign pop_chan    = u_dut.u_rx.beat_id_q;
-  assign slot_busy   = u_dut.u_rx.slot_busy_q;
-  assign slot_next   = u_dut.u_rx.slot_next_q;
-  assign list_count  = u_dut.u_rx.list_count_q;
+  assign pop        = u_dut.u_rx.beat_advance && u_dut.u_rx.beat_end;
+  assign pop_chan   = u_dut.u_rx.beat_id_q;
+  assign slot_busy  = u_dut.u_rx.slot_busy_q;
+  assign slot_next  = u_dut.u_rx.slot_next_q;
+  assign list_count = u_dut.u_rx.list_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) head_order_q <= '0;
@@ -267,27 +298,27 @@ module gj_dma_props
   logic [DmaChannels-1:0][1:0] after_stop_q;
 
   for (genvar c = 0; c < DmaChannels; c++) begin : g_chan
-    logic                 ar_here;
-    logic                 aw_here;
-    logic                 ar_wait;
-    logic                 aw_wait;
-    logic                 r_here;
-    logic                 b_here;
-    logic                 beat_held;
-    logic                 stop_event;
-    logic [ReadBits:0]    read_book;
-    logic [WriteBits:0]   write_book;
-    logic                 write_retired;
-    logic                 read_retired;
-    logic                 nothing_left;
-    logic                 stop_kept;
+    logic               ar_here;
+    logic               aw_here;
+    logic               ar_wait;
+    logic               aw_wait;
+    logic               r_here;
+    logic               b_here;
+    logic               beat_held;
+    logic               stop_event;
+    logic [ ReadBits:0] read_book;
+    logic [WriteBits:0] write_book;
+    logic               write_retired;
+    logic               read_retired;
+    logic               nothing_left;
+    logic               stop_kept;
 
     assign ar_here = ar_fire && axi_req.ar.id == ChanBits'(c);
-    assign aw_here = aw_fire && axi_req.aw.id == ChanBits'(c);
+    assign aw_here = aw_fire && aw_chan == ChanBits'(c);
     assign ar_wait = axi_req.ar_valid && axi_req.ar.id == ChanBits'(c);
-    assign aw_wait = axi_req.aw_valid && axi_req.aw.id == ChanBits'(c);
-    assign r_here  = r_end && axi_rsp_i.r.id == ChanBits'(c);
-    assign b_here  = b_fire && axi_rsp_i.b.id == ChanBits'(c);
+    assign aw_wait = axi_req.aw_valid && aw_chan == ChanBits'(c);
+    assign r_here = r_end && axi_rsp_i.r.id == ChanBits'(c);
+    assign b_here = b_fire && b_chan == ChanBits'(c);
     assign busy[c] = u_dut.chan_busy[c];
 
     // A last beat taken but not yet retired by the DMA
@@ -328,9 +359,9 @@ module gj_dma_props
     // The sums carry one bit more than the counts, so that a wrapped count cannot match.
     assign read_book     = (ReadBits + 1)'(reads_q[c]) + (ReadBits + 1)'(ar_wait) +
                            (ReadBits + 1)'(beat_held);
-    assign write_book    = (WriteBits + 1)'(writes_q[c]) + (WriteBits + 1)'(aw_wait);
+    assign write_book = (WriteBits + 1)'(writes_q[c]) + (WriteBits + 1)'(aw_wait);
     assign write_retired = (WriteBits + 1)'(u_dut.chan_writes_q[c]) == write_book;
-    assign read_retired  = (ReadBits + 1)'(list_count[c]) == read_book;
+    assign read_retired = (ReadBits + 1)'(list_count[c]) == read_book;
 
     // An idle channel has nothing in flight
     assign nothing_left = busy[c] ||
@@ -365,7 +396,7 @@ module gj_dma_props
     for (int c = 0; c < DmaChannels; c++) chan_writes_total += TotalBits'(u_dut.chan_writes_q[c]);
   end
 
-  assign reads_limited  = reads_total <= TotalBits'(DmaMaxReads);
+  assign reads_limited = reads_total <= TotalBits'(DmaMaxReads);
   assign writes_limited = writes_total <= TotalBits'(DmaMaxWrites);
   assign writes_summed  = chan_writes_total == TotalBits'(u_dut.writes_q) &&
                           TotalBits'(u_dut.writes_q) <= TotalBits'(DmaMaxWrites);
@@ -383,7 +414,7 @@ module gj_dma_props
   // unless it is the tail, links to the slot one place further.
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     logic [ChanBits-1:0] channel;
-    logic [SlotBits:0]   place;
+    logic [  SlotBits:0] place;
     logic [SlotBits-1:0] next;
     logic                one_beat;
     logic                place_held;
@@ -434,10 +465,10 @@ module gj_dma_props
   for (genvar c = 0; c < DmaChannels; c++) begin : g_chan_fact
     logic [SlotBits-1:0] head;
     logic [SlotBits-1:0] tail;
-    logic [2:0]          state;
-    logic [15:0]         row_len;
-    logic [15:0]         row_left;
-    logic [2:0]          stop_load;
+    logic [         2:0] state;
+    logic [        15:0] row_len;
+    logic [        15:0] row_left;
+    logic [         2:0] stop_load;
     logic                list_sane;
     logic                walker_sane;
     logic                active;
@@ -455,8 +486,8 @@ module gj_dma_props
          slot_order_q[tail] == head_order_q[c] + SlotBits'(list_count[c] - 1'b1)));
 
     // The walker offers one-beat bursts of at least one byte
-    assign state    = u_dut.g_chan[c].u_chan.state_q;
-    assign row_len  = u_dut.g_chan[c].u_chan.row_len_q;
+    assign state = u_dut.g_chan[c].u_chan.state_q;
+    assign row_len = u_dut.g_chan[c].u_chan.row_len_q;
     assign row_left = u_dut.g_chan[c].u_chan.row_left_q;
     assign walker_sane = state <= StateDrain &&
         (!busy[c] || u_dut.g_chan[c].u_chan.max_len_q == '0) &&

@@ -366,8 +366,10 @@ package gj_verif_tests_pkg;
     end
     if (issued <= error_row * RowBursts + error_burst)
       env.fail($sformatf("%s: the burst with the error was never issued", what));
-    // Bursts in flight are bounded over all channels, so this follows from the rule above
-    if (issued > error_row * RowBursts + error_burst + (outbound ? 8 : 16) + 2)
+    // Read bursts of one channel share an ID and return in order, so this follows from the rule
+    // above for reads. Write bursts have one ID per slot, so later ones may complete and free
+    // their slots before the error response, and no such bound holds for them.
+    if (!outbound && issued > error_row * RowBursts + error_burst + 16 + 2)
       env.fail($sformatf("%s: %0d bursts issued, more than the error allows", what, issued));
     dma_job_memory(env, job, issued, 1'b1, error_word, what);
     dma_job_registers(env, job, what);

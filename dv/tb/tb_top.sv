@@ -609,7 +609,7 @@ module tb_top;
     endfunction
 
     virtual function int unsigned mem_outstanding(int unsigned id);
-      return u_mem.outstanding(id);
+      return channel_outstanding(id);
     endfunction
   endclass
 
@@ -645,6 +645,29 @@ module tb_top;
     count_case("cover case", name, known, env.errors);
   endtask
 
+  // Channel whose programmed descriptor covers a system address, because a write burst's AWID
+  // names a write slot and not its channel
+  function automatic int write_channel(logic [39:0] addr);
+    for (int c = 0; c < DmaChannels; c++) begin
+      logic [39:0] low;
+      logic [39:0] high;
+      low  = {u_dut.u_dma.chan_regs[c][3][7:0], u_dut.u_dma.chan_regs[c][2]};
+      high = low + 40'(u_dut.u_dma.chan_regs[c][5][31:16] - 1) * u_dut.u_dma.chan_regs[c][6] +
+          40'(u_dut.u_dma.chan_regs[c][5][15:0]);
+      if (u_dut.u_dma.chan_regs[c][5][31:16] != 0 && addr >= low && addr < high) return c;
+    end
+    return -1;
+  endfunction
+
+  // Bursts of one channel still open in the memory model
+  function automatic int unsigned channel_outstanding(int unsigned id);
+    int unsigned count = 0;
+    foreach (u_mem.ar_list[i]) if (u_mem.ar_list[i].id == id) count++;
+    foreach (u_mem.aw_queue[i]) if (write_channel(u_mem.aw_queue[i].addr) == int'(id)) count++;
+    foreach (u_mem.b_queue[i]) if (write_channel(u_mem.b_queue[i].addr) == int'(id)) count++;
+    return count;
+  endfunction
+
   // Memory model services of the verification cases
   class tb_verif_probe extends gj_verif_tests_pkg::gj_verif_probe;
     virtual function void mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
@@ -669,8 +692,8 @@ module tb_top;
       lens.delete();
       cycles.delete();
       if (writes) begin
-        foreach (u_mem.aw_ids[i])
-          if (u_mem.aw_ids[i] == id) begin
+        foreach (u_mem.aw_addrs[i])
+          if (write_channel(u_mem.aw_addrs[i]) == int'(id)) begin
             addrs.push_back(u_mem.aw_addrs[i]);
             lens.push_back(u_mem.aw_lens[i]);
             cycles.push_back(u_mem.aw_cycles[i]);
@@ -689,7 +712,8 @@ module tb_top;
                                    output longint unsigned cycles[$]);
       cycles.delete();
       foreach (u_mem.done_ids[i])
-        if (u_mem.done_ids[i] == id && u_mem.done_writes[i] == writes)
+        if (u_mem.done_writes[i] == writes &&
+            (writes ? write_channel(u_mem.done_addrs[i]) == int'(id) : u_mem.done_ids[i] == id))
           cycles.push_back(u_mem.done_cycles[i]);
     endfunction
 
@@ -699,7 +723,8 @@ module tb_top;
       resps.delete();
       writes.delete();
       foreach (u_mem.error_ids[i])
-        if (u_mem.error_ids[i] == id) begin
+        if (u_mem.error_writes_seen[i] ? write_channel(u_mem.error_addrs[i]) == int'(id) :
+            u_mem.error_ids[i] == id) begin
           cycles.push_back(u_mem.error_cycles[i]);
           resps.push_back(u_mem.error_resps[i]);
           writes.push_back(u_mem.error_writes_seen[i]);
@@ -707,7 +732,7 @@ module tb_top;
     endfunction
 
     virtual function int unsigned mem_outstanding(int unsigned id);
-      return u_mem.outstanding(id);
+      return channel_outstanding(id);
     endfunction
 
     // Read the model's cycle at the falling edge after the handshake, because the model counts
