@@ -20,7 +20,7 @@ Environment
      - Contents
    * - AXI4 memory
      - ``dv/bfm/gj_axi_mem_bfm.sv``
-     - DMA subordinate at either width, random ready on AW, W and AR, random valid gaps on R and B, 20 to 200 cycles per burst, SLVERR on a chosen address range, out-of-order reads across IDs
+     - DMA subordinate at either width, random ready on AW, W and AR, random valid gaps on R and B, 20 to 200 cycles per burst, SLVERR or DECERR on a chosen address range, R and B responses of different IDs out of order with a latency of their own, same-ID order kept
    * - AXI4 host
      - ``dv/bfm/gj_axi_host_bfm.sv``
      - 64-bit manager with INCR, WRAP and FIXED bursts, narrow strobes and random BREADY and RREADY

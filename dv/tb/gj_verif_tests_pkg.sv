@@ -1174,10 +1174,10 @@ package gj_verif_tests_pkg;
     int unsigned bus = env.cfg.axi_data_bits / 8;
     logic [31:0] local_base = env.cfg.dmem_bytes / 2;
     logic [31:0] status;
-    logic [11:0] offsets[4] = '{12'h100, 12'h104, 12'h800, 12'hffc};
+    logic [11:0] offsets[4] = '{12'h10c, 12'h180, 12'h800, 12'hffc};
     gj_dma_job   job;
 
-    // Offsets from 0x100 to the end of the DMA window answer with an error
+    // Offsets past the channels and their error registers answer with an error
     $display("verif: DMA window past the channels");
     foreach (offsets[i]) begin
       apb_expect_error(env, RegDmaBase + 16'(offsets[i]), 1'b0, 0, 1'b1, "read past the channels");

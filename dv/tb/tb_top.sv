@@ -650,11 +650,12 @@ module tb_top;
   function automatic int write_channel(logic [39:0] addr);
     for (int c = 0; c < DmaChannels; c++) begin
       logic [39:0] low;
-      logic [39:0] high;
-      low  = {u_dut.u_dma.chan_regs[c][3][7:0], u_dut.u_dma.chan_regs[c][2]};
-      high = low + 40'(u_dut.u_dma.chan_regs[c][5][31:16] - 1) * u_dut.u_dma.chan_regs[c][6] +
+      logic [39:0] extent;
+      low    = {u_dut.u_dma.chan_regs[c][3][7:0], u_dut.u_dma.chan_regs[c][2]};
+      extent = 40'(u_dut.u_dma.chan_regs[c][5][31:16] - 1) * u_dut.u_dma.chan_regs[c][6] +
           40'(u_dut.u_dma.chan_regs[c][5][15:0]);
-      if (u_dut.u_dma.chan_regs[c][5][31:16] != 0 && addr >= low && addr < high) return c;
+      // Take the offset modulo 2^40, because a transfer may wrap over the top
+      if (u_dut.u_dma.chan_regs[c][5][31:16] != 0 && addr - low < extent) return c;
     end
     return -1;
   endfunction

@@ -882,15 +882,15 @@ module tb_gj_dma
     int unsigned        evt_before;
     int unsigned        thread;
     thread = 1;
-    for (int kind = 0; kind < 3; kind++) begin
-      bit outbound = kind == 1;
+    for (int kind = 0; kind < 4; kind++) begin
+      bit outbound = kind == 1 || kind == 3;
       bit via_crw = kind != 2;
       d.outbound     = outbound;
       d.row_len      = 8 * LineBytes;
       d.rows         = 8;
       d.local_addr   = 5 * SliceBytes;
       d.local_stride = d.row_len;
-      d.sys          = addr_t'(6) << 32;
+      d.sys          = (addr_t'(6) << 32) + (kind == 3 ? 4 : 0);
       d.sys_stride   = 2 * d.row_len;
       d.evt_en       = 1'b1;
       d.evt_thread   = thread;
@@ -943,8 +943,15 @@ module tb_gj_dma
                  outbound ? aw_count[5] : ar_count[5]);
         for (int unsigned r = 0; r < d.rows; r++) begin
           for (int unsigned j = 0; j < d.row_len; j++) begin
-            addr_t       a = d.sys + addr_t'(r) * d.sys_stride + j;
+            addr_t a = d.sys + addr_t'(r) * d.sys_stride + j;
             int unsigned l = d.local_addr + r * d.local_stride + j;
+            addr_t row_sys = d.sys + addr_t'(r) * d.sys_stride;
+            addr_t beat_end = (a / BeatBytes + 1) * BeatBytes;
+            int unsigned last_j = beat_end - row_sys > d.row_len ? d.row_len - 1 :
+                int'(beat_end - row_sys) - 1;
+
+            // A beat that carries any byte of the failing line or a later one writes nothing
+            if (outbound && d.local_addr + r * d.local_stride + last_j >= fail_byte) continue;
             if (l >= fail_byte) continue;
             if (outbound) exp_smem[a] = exp_dmem[l];
             else exp_dmem[l] = exp_smem.exists(a) ? exp_smem[a] : fill_byte(a);
