@@ -81,6 +81,7 @@ module gj_dma_props
   localparam int unsigned LayerChannels = 6;
 
   // Channel states in the channel's own encoding
+  localparam logic [2:0] StateSum = 3'd2;
   localparam logic [2:0] StateLimit = 3'd3;
   localparam logic [2:0] StateRun = 3'd4;
   localparam logic [2:0] StateDrain = 3'd5;
@@ -401,6 +402,36 @@ module gj_dma_props
   assign writes_summed  = chan_writes_total == TotalBits'(u_dut.writes_q) &&
                           TotalBits'(u_dut.writes_q) <= TotalBits'(DmaMaxWrites);
 
+  // Each write slot holds at most one burst, busy from its AW until its B response, and every
+  // channel counts exactly the busy slots that name it
+  for (genvar w = 0; w < DmaMaxWrites; w++) begin : g_write_slot
+    logic aw_here;
+    logic slot_sane;
+
+    assign aw_here = axi_req.aw_valid && axi_req.aw.id == DmaIdBits'(w);
+    assign slot_sane = slot_writes_q[w] <= WriteBits'(1) && !(slot_writes_q[w] != '0 && aw_here) &&
+        u_dut.write_busy_q[w] == (slot_writes_q[w] != '0 || aw_here);
+
+    `GJ_DMA_FACT(LayerWrites, slot_sane)
+  end
+
+  for (genvar c = 0; c < DmaChannels; c++) begin : g_write_chan
+    logic [WriteBits:0] slots_named;
+    logic               slots_counted;
+
+    always_comb begin
+      slots_named = '0;
+      for (int w = 0; w < DmaMaxWrites; w++) begin
+        slots_named += (WriteBits + 1)'(u_dut.write_busy_q[w] &&
+                                        u_dut.write_chan_q[w] == ChanBits'(c));
+      end
+    end
+
+    assign slots_counted = (WriteBits + 1)'(u_dut.chan_writes_q[c]) == slots_named;
+
+    `GJ_DMA_FACT(LayerWrites, slots_counted)
+  end
+
   `GJ_DMA_FACT(LayerLimits, reads_limited)
   `GJ_DMA_FACT(LayerWrites, writes_limited)
   `GJ_DMA_FACT(LayerWrites, writes_summed)
@@ -493,6 +524,7 @@ module gj_dma_props
         (!busy[c] || u_dut.g_chan[c].u_chan.max_len_q == '0) &&
         (!u_dut.offer_valid[c] ||
          (u_dut.offer_len[c] == '0 && (state == StateRun || state == StateDrain))) &&
+        (state != StateSum || row_left == row_len) &&
         (state != StateLimit || row_left == row_len) &&
         (state != StateRun || (row_len != '0 && row_left != '0));
     assign active = c < ActiveChannels || !busy[c];
