@@ -882,7 +882,7 @@ module tb_gj_dma
     int unsigned        evt_before;
     int unsigned        thread;
     thread = 1;
-    for (int kind = 0; kind < 4; kind++) begin
+    for (int kind = 0; kind < 5; kind++) begin
       bit outbound = kind == 1 || kind == 3;
       bit via_crw = kind != 2;
       d.outbound     = outbound;
@@ -890,7 +890,7 @@ module tb_gj_dma
       d.rows         = 8;
       d.local_addr   = 5 * SliceBytes;
       d.local_stride = d.row_len;
-      d.sys          = (addr_t'(6) << 32) + (kind == 3 ? 4 : 0);
+      d.sys          = (addr_t'(6) << 32) + (kind >= 3 ? 4 : 0);
       d.sys_stride   = 2 * d.row_len;
       d.evt_en       = 1'b1;
       d.evt_thread   = thread;
