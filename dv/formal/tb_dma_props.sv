@@ -8,26 +8,26 @@ module tb_dma_props;
   localparam int unsigned VecBits = GjSmallCfg.vec_bits;
   localparam int unsigned Ids = DmaChannels;
 
-  logic                           clk_i;
-  logic                           rst_ni;
-  gj_dma_rsp_small_t              axi_rsp;
-  gj_regbus_req_t                 reg_req;
-  gj_crw_t                        crw;
-  logic                           wr_gnt;
-  logic                           rd_gnt;
-  logic                           rd_valid;
+  logic                            clk_i;
+  logic                            rst_ni;
+  gj_dma_rsp_small_t               axi_rsp;
+  gj_regbus_req_t                  reg_req;
+  gj_crw_t                         crw;
+  logic                            wr_gnt;
+  logic                            rd_gnt;
+  logic                            rd_valid;
   logic              [VecBits-1:0] rd_data;
-  logic              [1:0]        grants_q;
+  logic              [        1:0] grants_q;
 
-  int unsigned                    cycles;
-  logic                           quiet;
-  logic                           done;
-  int unsigned                    transfers;
-  int unsigned                    errors;
-  int unsigned                    aborts;
-  int unsigned                    stops_in_flight;
-  int unsigned                    most_reads;
-  int unsigned                    most_writes;
+  int unsigned                     cycles;
+  logic                            quiet;
+  logic                            done;
+  int unsigned                     transfers;
+  int unsigned                     errors;
+  int unsigned                     aborts;
+  int unsigned                     stops_in_flight;
+  int unsigned                     most_reads;
+  int unsigned                     most_writes;
 
   gj_dma_props #(
       .ActiveChannels(Channels),
@@ -67,16 +67,19 @@ module tb_dma_props;
       .done_o  (done)
   );
 
-  // Subordinate state: read bursts per ID with their due cycle, write bursts in order
-  int unsigned read_due[Ids][$];
-  int unsigned write_id[$];
-  int unsigned write_len[$];
+  // Subordinate state: read bursts per ID with their due cycle, write responses in any order
+  // across IDs
+  int unsigned read_due           [Ids] [$];
+  int unsigned write_id           [  $];
+  int unsigned write_len          [  $];
   int unsigned write_beat;
-  int unsigned write_beats[$];
-  int unsigned b_id[$];
-  int unsigned b_due[$];
+  int unsigned write_beats        [  $];
+  int unsigned b_id               [  $];
+  int unsigned b_due              [  $];
   logic        r_hold;
   logic        b_hold;
+  int          b_pick;
+  int unsigned b_out_of_order = 0;
 
   // Answer at the negative edge, holding every response until it is taken
   always @(negedge clk_i) begin
@@ -91,6 +94,7 @@ module tb_dma_props;
       b_id.delete();
       b_due.delete();
       write_beat = 0;
+      b_pick = 0;
     end else begin
       axi_rsp.ar_ready = $urandom_range(0, 3) != 0;
       axi_rsp.aw_ready = $urandom_range(0, 3) != 0;
@@ -104,7 +108,9 @@ module tb_dma_props;
           int i;
           i = (start + k) % Ids;
           if (!axi_rsp.r_valid && read_due[i].size() != 0 && read_due[i][0] <= cycles &&
-              $urandom_range(0, 1) == 0) begin
+              $urandom_range(
+                  0, 1
+              ) == 0) begin
             axi_rsp.r_valid = 1'b1;
             axi_rsp.r.id    = DmaIdBits'(i);
             axi_rsp.r.last  = 1'b1;
@@ -114,11 +120,21 @@ module tb_dma_props;
         end
       end
 
+      // Offer a random due response that is the oldest of its ID
       if (!b_hold) begin
+        int due[$];
         axi_rsp.b_valid = 1'b0;
-        if (b_id.size() != 0 && b_due[0] <= cycles) begin
+        due.delete();
+        for (int i = 0; i < b_id.size(); i++) begin
+          bit blocked;
+          blocked = 1'b0;
+          for (int j = 0; j < i; j++) if (b_id[j] == b_id[i]) blocked = 1'b1;
+          if (!blocked && b_due[i] <= cycles) due.push_back(i);
+        end
+        if (due.size() != 0) begin
+          b_pick = due[$urandom_range(0, due.size() - 1)];
           axi_rsp.b_valid = 1'b1;
-          axi_rsp.b.id    = DmaIdBits'(b_id[0]);
+          axi_rsp.b.id    = DmaIdBits'(b_id[b_pick]);
           axi_rsp.b.resp  = $urandom_range(0, 39) == 0 ? AxiSlvErr : AxiOkay;
         end
       end
@@ -159,8 +175,9 @@ module tb_dma_props;
         void'(write_beats.pop_front());
       end
       if (axi_rsp.b_valid && req.b_ready) begin
-        void'(b_id.pop_front());
-        void'(b_due.pop_front());
+        if (b_pick != 0) b_out_of_order++;
+        b_id.delete(b_pick);
+        b_due.delete(b_pick);
       end
     end
   end
@@ -242,9 +259,12 @@ module tb_dma_props;
     $display("%0d transfers, %0d error responses, %0d aborts, %0d stops with bursts in flight",
              transfers, errors, aborts, stops_in_flight);
     $display("most reads in flight %0d, most writes in flight %0d", most_reads, most_writes);
-    u_bench.finish(transfers >= 200 && errors >= 20 && aborts >= 5 && stops_in_flight >= 20 &&
-                   most_reads == DmaMaxReads && most_writes == DmaMaxWrites,
-                   "traffic too thin to exercise the properties");
+    $display("%0d write responses passed an older one", b_out_of_order);
+    u_bench.finish(
+        transfers >= 200 && errors >= 20 && aborts >= 5 && stops_in_flight >= 20 &&
+                   most_reads == DmaMaxReads && most_writes == DmaMaxWrites &&
+                   b_out_of_order >= 20,
+        "traffic too thin to exercise the properties");
   end
 
 endmodule
