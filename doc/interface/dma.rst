@@ -171,17 +171,18 @@ the row, at a 4 KiB boundary of the system address, or after ``MAX_LEN + 1``
 beats, whichever comes first. The first beat of a burst may start inside a
 bus word, and its WSTRB (outbound) or its unused bytes (inbound) cover only the
 row. Up to 16 read bursts and 8 write bursts are in flight over all channels.
+Among channels that have a burst ready, the AR and AW channels each take them
+in round-robin order. A burst is taken only into an empty address register,
+so each direction takes at most one burst every second cycle. A channel
+prepares its next burst in the cycle after its last one was taken.
 
-A write burst takes one of 8 write slots, and its AWID is the slot number
-(0 to 7). The slot is free again when its B response arrives, and B responses
-may arrive in any order. A read burst's ARID is the channel number, so the
-read bursts of one channel return in order. The read side keeps one ID per
-channel because inbound rows are written to the data memory in row order and a
-line that spans two R beats is merged within its burst. Among channels that have a burst ready, the
-AR and AW channels each take them in round-robin order. A burst is taken
-only into an empty address register, so each direction takes at most one
-burst every second cycle. A channel prepares its next burst in the cycle
-after its last one was taken.
+A write burst is taken only when one of the 8 write slots is free, and its
+AWID is the number of the lowest free slot (0 to 7). The slot is free again
+when its B response arrives, and B responses may arrive in any order. A read
+burst's ARID is the channel number, so the read bursts of one channel return
+in order. The read side keeps one ID per channel because inbound rows are
+written to the data memory in row order and a line that spans two R beats is
+merged within its burst.
 
 Inbound data is rotated by 32-bit words into line alignment and written
 straight to its line as the R beats arrive, with no reorder buffer. A beat
@@ -207,9 +208,9 @@ A transfer ends in one of three ways:
   or the last outbound B response has arrived. DONE is set.
 - An R or B response is SLVERR or DECERR, or a local line fails the
   protection check (see below). ERROR is set and the channel issues no new
-  bursts. Beats with an error response are not written to the
-  data memory, and other beats of the transfer are. The channel waits for
-  every burst it has issued to finish.
+  bursts. After an error response, beats with an error response are not
+  written to the data memory, and other beats of the transfer are. The
+  channel waits for every burst it has issued to finish.
 - ABORT is written. ABORTED is set and the channel stops in the same way as
   after an error.
 
