@@ -299,8 +299,7 @@ bound is capped at 100%.
 
 Rows of 64 beats meet the target in both directions, and so do inbound rows of
 16 beats. Outbound rows of 16 beats miss it (85.7% in the large build and
-84.9% in the small one, the best figures measured), although the bound allows
-100%. The bound counts only the memory latency, while a write slot is also
+84.9% in the small one), although the bound allows 100%. The bound counts only the memory latency, while a write slot is also
 held for the burst's W beats, for the line reads ahead of them and for the B
 handshake, and bursts that wait behind a slow response leave the W channel
 idle. Rows shorter than 16 beats miss the target in both directions, and
