@@ -893,7 +893,8 @@ package gj_sys_tests_pkg;
           treg(0, 16'h120),
           treg(0, 16'h3fc),
           16'h7ffc,
-          16'h8100,
+          16'h810c,
+          16'h8180,
           16'h8ffc,
           16'h9000,
           16'hfffc
