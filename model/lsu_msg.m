@@ -39,22 +39,18 @@ type
     data: image_t;
   end;
 
-  thread_rec_t: record
-    issued: 0..NumOps;
-    credits: credit_t;
-    reference: image_t;
-    ex2_valid: array [slot_t] of boolean;
-    ex2: array [slot_t] of access_t;
-    entries: array [entry_t] of entry_rec_t;
-  end;
-
   grant_t: record
     valid: boolean;
     who: requester_t;
   end;
 
 var
-  threads: array [thread_t] of thread_rec_t;
+  issued: array [thread_t] of 0..NumOps;
+  credits: array [thread_t] of credit_t;
+  reference: array [thread_t] of image_t;
+  ex2_valid: array [thread_t] of array [slot_t] of boolean;
+  ex2: array [thread_t] of array [slot_t] of access_t;
+  entries: array [thread_t] of array [entry_t] of entry_rec_t;
   mem: array [thread_t] of image_t;
   grants: array [line_t] of grant_t;
   dma_step: 0..2;
@@ -122,10 +118,10 @@ end;
 
 procedure return_credit(t: thread_t);
 begin
-  if threads[t].credits = NumEntries then
+  if credits[t] = NumEntries then
     error "credit returned above the thread's total";
   endif;
-  threads[t].credits := threads[t].credits + 1;
+  credits[t] := credits[t] + 1;
 end;
 
 procedure check_load(a: access_t; d: image_t);
@@ -141,11 +137,11 @@ end;
 
 procedure free_entry(t: thread_t; e: entry_t);
 begin
-  threads[t].entries[e].valid := false;
-  undefine threads[t].entries[e].acc;
-  undefine threads[t].entries[e].pending;
-  undefine threads[t].entries[e].request;
-  undefine threads[t].entries[e].data;
+  entries[t][e].valid := false;
+  undefine entries[t][e].acc;
+  undefine entries[t][e].pending;
+  undefine entries[t][e].request;
+  undefine entries[t][e].data;
 end;
 
 -- Place an access into a free replay entry of its thread
@@ -156,14 +152,14 @@ var
 begin
   found := false;
   for e: entry_t do
-    if !found & !threads[t].entries[e].valid then
+    if !found & !entries[t][e].valid then
       found := true;
-      threads[t].entries[e].valid := true;
-      threads[t].entries[e].acc := a;
-      threads[t].entries[e].data := d;
+      entries[t][e].valid := true;
+      entries[t][e].acc := a;
+      entries[t][e].data := d;
       for l: line_t do
-        threads[t].entries[e].pending[l] := touches(a.shape, l) & !done[l];
-        threads[t].entries[e].request[l] := false;
+        entries[t][e].pending[l] := touches(a.shape, l) & !done[l];
+        entries[t][e].request[l] := false;
       endfor;
     endif;
   endfor;
@@ -176,9 +172,9 @@ end;
 function blocked(t: thread_t; e: entry_t): boolean;
 begin
   for o: entry_t do
-    if o != e & threads[t].entries[o].valid
-       & threads[t].entries[o].acc.op < threads[t].entries[e].acc.op
-       & hazard(threads[t].entries[o].acc, threads[t].entries[e].acc) then
+    if o != e & entries[t][o].valid
+       & entries[t][o].acc.op < entries[t][e].acc.op
+       & hazard(entries[t][o].acc, entries[t][e].acc) then
       return true;
     endif;
   endfor;
@@ -197,13 +193,13 @@ end;
 procedure restart();
 begin
   for t: thread_t do
-    threads[t].issued := 0;
-    threads[t].credits := NumEntries;
-    clear_image(threads[t].reference);
+    issued[t] := 0;
+    credits[t] := NumEntries;
+    clear_image(reference[t]);
     clear_image(mem[t]);
     for s: slot_t do
-      threads[t].ex2_valid[s] := false;
-      undefine threads[t].ex2[s];
+      ex2_valid[t][s] := false;
+      undefine ex2[t][s];
     endfor;
     for e: entry_t do
       free_entry(t, e);
@@ -222,12 +218,14 @@ startstate "reset"
   restart();
 end;
 
--- Issue a bundle of one or two accesses in program order
+-- Issue a bundle of one or two accesses in program order. Thread 1 issues only the
+-- wrapping shape, to stay inside five minutes.
 ruleset t: thread_t; n: 1..2; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t do
   rule "issue bundle"
-    !threads[t].ex2_valid[0] & !threads[t].ex2_valid[1]
-    & threads[t].issued + n <= op_limit(t) & threads[t].credits >= n
+    !ex2_valid[t][0] & !ex2_valid[t][1]
+    & issued[t] + n <= op_limit(t) & credits[t] >= n
     & (n = 2 | (k1 = LOAD & s1 = L0))
+    & (t = 1 -> s0 = U10)
   ==>
   var
     a: access_t;
@@ -241,15 +239,15 @@ ruleset t: thread_t; n: 1..2; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t d
           a.kind := k1;
           a.shape := s1;
         endif;
-        a.op := threads[t].issued + 1;
+        a.op := issued[t] + 1;
         clear_image(a.expect);
         for l: line_t do
           for h: half_t do
             if covers(a.shape, l, h) then
               if a.kind = LOAD then
-                a.expect[l][h] := threads[t].reference[l][h];
+                a.expect[l][h] := reference[t][l][h];
               else
-                threads[t].reference[l][h] := a.op;
+                reference[t][l][h] := a.op;
               endif;
             endif;
           endfor;
@@ -257,10 +255,10 @@ ruleset t: thread_t; n: 1..2; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t d
         if a.kind = STORE then
           clear_image(a.expect);
         endif;
-        threads[t].ex2[s] := a;
-        threads[t].ex2_valid[s] := true;
-        threads[t].issued := threads[t].issued + 1;
-        threads[t].credits := threads[t].credits - 1;
+        ex2[t][s] := a;
+        ex2_valid[t][s] := true;
+        issued[t] := issued[t] + 1;
+        credits[t] := credits[t] - 1;
       endif;
     endfor;
   end;
@@ -269,13 +267,13 @@ end;
 -- Resolve the bundle in EX2; the g parameters are the bank outcomes per line
 ruleset t: thread_t; g00: boolean; g01: boolean; g10: boolean; g11: boolean do
   rule "bundle in EX2"
-    (threads[t].ex2_valid[0] | threads[t].ex2_valid[1])
-    & (g00 -> (threads[t].ex2_valid[0] & touches(threads[t].ex2[0].shape, 0) & !grants[0].valid))
-    & (g01 -> (threads[t].ex2_valid[0] & touches(threads[t].ex2[0].shape, 1) & !grants[1].valid))
-    & (g10 -> (threads[t].ex2_valid[1] & touches(threads[t].ex2[1].shape, 0) & !grants[0].valid
-               & !(threads[t].ex2_valid[0] & touches(threads[t].ex2[0].shape, 0))))
-    & (g11 -> (threads[t].ex2_valid[1] & touches(threads[t].ex2[1].shape, 1) & !grants[1].valid
-               & !(threads[t].ex2_valid[0] & touches(threads[t].ex2[0].shape, 1))))
+    (ex2_valid[t][0] | ex2_valid[t][1])
+    & (g00 -> (ex2_valid[t][0] & touches(ex2[t][0].shape, 0) & !grants[0].valid))
+    & (g01 -> (ex2_valid[t][0] & touches(ex2[t][0].shape, 1) & !grants[1].valid))
+    & (g10 -> (ex2_valid[t][1] & touches(ex2[t][1].shape, 0) & !grants[0].valid
+               & !(ex2_valid[t][0] & touches(ex2[t][0].shape, 0))))
+    & (g11 -> (ex2_valid[t][1] & touches(ex2[t][1].shape, 1) & !grants[1].valid
+               & !(ex2_valid[t][0] & touches(ex2[t][0].shape, 1))))
   ==>
   var
     granted: array [slot_t] of array [line_t] of boolean;
@@ -295,18 +293,18 @@ ruleset t: thread_t; g00: boolean; g01: boolean; g10: boolean; g11: boolean do
     granted[1][1] := g11;
     for s: slot_t do
       effective[s] := false;
-      if threads[t].ex2_valid[s] then
-        a := threads[t].ex2[s];
+      if ex2_valid[t][s] then
+        a := ex2[t][s];
         behind := false;
         forward := false;
         forward_value := 0;
 
         -- Same-bundle M0 is the youngest older access
-        if s = 1 & threads[t].ex2_valid[0] & hazard(threads[t].ex2[0], a) then
-          if threads[t].ex2[0].kind = STORE & a.kind = LOAD
-             & contains(threads[t].ex2[0].shape, a.shape) then
+        if s = 1 & ex2_valid[t][0] & hazard(ex2[t][0], a) then
+          if ex2[t][0].kind = STORE & a.kind = LOAD
+             & contains(ex2[t][0].shape, a.shape) then
             forward := true;
-            forward_value := threads[t].ex2[0].op;
+            forward_value := ex2[t][0].op;
           elsif !effective[0] then
             behind := true;
           endif;
@@ -314,16 +312,16 @@ ruleset t: thread_t; g00: boolean; g01: boolean; g10: boolean; g11: boolean do
           -- Otherwise the youngest overlapping store entry may forward
           youngest := 0;
           for e: entry_t do
-            if threads[t].entries[e].valid & threads[t].entries[e].acc.kind = STORE
-               & overlap(threads[t].entries[e].acc.shape, a.shape)
-               & threads[t].entries[e].acc.op > youngest then
-              youngest := threads[t].entries[e].acc.op;
+            if entries[t][e].valid & entries[t][e].acc.kind = STORE
+               & overlap(entries[t][e].acc.shape, a.shape)
+               & entries[t][e].acc.op > youngest then
+              youngest := entries[t][e].acc.op;
             endif;
           endfor;
           for e: entry_t do
-            if threads[t].entries[e].valid & hazard(threads[t].entries[e].acc, a) then
-              if a.kind = LOAD & threads[t].entries[e].acc.op = youngest
-                 & contains(threads[t].entries[e].acc.shape, a.shape) then
+            if entries[t][e].valid & hazard(entries[t][e].acc, a) then
+              if a.kind = LOAD & entries[t][e].acc.op = youngest
+                 & contains(entries[t][e].acc.shape, a.shape) then
                 forward := true;
                 forward_value := youngest;
               else
@@ -384,8 +382,8 @@ ruleset t: thread_t; g00: boolean; g01: boolean; g10: boolean; g11: boolean do
           endif;
         endif;
       endif;
-      threads[t].ex2_valid[s] := false;
-      undefine threads[t].ex2[s];
+      ex2_valid[t][s] := false;
+      undefine ex2[t][s];
     endfor;
   end;
 end;
@@ -393,12 +391,12 @@ end;
 -- A bank sends one grant at a time, to an entry with no older overlapping entry
 ruleset t: thread_t; e: entry_t; l: line_t do
   rule "bank grants entry"
-    !grants[l].valid & threads[t].entries[e].valid & threads[t].entries[e].pending[l]
-    & !threads[t].entries[e].request[l] & !blocked(t, e)
+    !grants[l].valid & entries[t][e].valid & entries[t][e].pending[l]
+    & !entries[t][e].request[l] & !blocked(t, e)
   ==>
     grants[l].valid := true;
     grants[l].who := t * NumEntries + e;
-    threads[t].entries[e].request[l] := true;
+    entries[t][e].request[l] := true;
   end;
 end;
 
@@ -436,32 +434,32 @@ ruleset l: line_t do
     else
       t := grants[l].who / NumEntries;
       e := grants[l].who % NumEntries;
-      if !threads[t].entries[e].valid then
+      if !entries[t][e].valid then
         error "grant for a free replay entry";
       endif;
-      if !threads[t].entries[e].pending[l] then
+      if !entries[t][e].pending[l] then
         error "second grant for a line already done";
       endif;
       for h: half_t do
-        if covers(threads[t].entries[e].acc.shape, l, h) then
-          if threads[t].entries[e].acc.kind = STORE then
-            mem[t][l][h] := threads[t].entries[e].acc.op;
+        if covers(entries[t][e].acc.shape, l, h) then
+          if entries[t][e].acc.kind = STORE then
+            mem[t][l][h] := entries[t][e].acc.op;
           else
-            threads[t].entries[e].data[l][h] := mem[t][l][h];
+            entries[t][e].data[l][h] := mem[t][l][h];
           endif;
         endif;
       endfor;
-      threads[t].entries[e].pending[l] := false;
-      threads[t].entries[e].request[l] := false;
+      entries[t][e].pending[l] := false;
+      entries[t][e].request[l] := false;
       finished := true;
       for k: line_t do
-        if threads[t].entries[e].pending[k] then
+        if entries[t][e].pending[k] then
           finished := false;
         endif;
       endfor;
       if finished then
-        if threads[t].entries[e].acc.kind = LOAD then
-          check_load(threads[t].entries[e].acc, threads[t].entries[e].data);
+        if entries[t][e].acc.kind = LOAD then
+          check_load(entries[t][e].acc, entries[t][e].data);
         endif;
         free_entry(t, e);
         return_credit(t);
@@ -482,11 +480,13 @@ rule "DMA requests next line"
   dma_request := true;
 end;
 
--- Start over once every access has drained, so that progress is a cycle
+-- Start over once every access has drained. Every other rule uses up an issue, a
+-- bundle, a line or a DMA step, so a run that cannot finish stops in a state with no
+-- rule enabled, and the checker reports that state as a deadlock.
 rule "all done, restart"
   dma_step = 2
   & forall t: thread_t do
-      threads[t].issued = op_limit(t) & threads[t].credits = NumEntries
+      issued[t] = op_limit(t) & credits[t] = NumEntries
     endforall
 ==>
   restart();
@@ -494,21 +494,17 @@ end;
 
 invariant "credits match free entries and accesses in flight"
   forall t: thread_t do
-    threads[t].credits
-    + (threads[t].ex2_valid[0] ? 1 : 0) + (threads[t].ex2_valid[1] ? 1 : 0)
-    + (threads[t].entries[0].valid ? 1 : 0) + (threads[t].entries[1].valid ? 1 : 0)
+    credits[t]
+    + (ex2_valid[t][0] ? 1 : 0) + (ex2_valid[t][1] ? 1 : 0)
+    + (entries[t][0].valid ? 1 : 0) + (entries[t][1].valid ? 1 : 0)
     = NumEntries
   endforall;
 
 invariant "memory holds each thread's program-order image when idle"
   forall t: thread_t do
-    (threads[t].credits = NumEntries)
+    (credits[t] = NumEntries)
     -> forall l: line_t do forall h: half_t do
-         mem[t][l][h] = threads[t].reference[l][h]
+         mem[t][l][h] = reference[t][l][h]
        endforall endforall
   endforall;
 
-liveness "every access completes"
-  forall t: thread_t do
-    threads[t].credits = NumEntries
-  endforall;

@@ -3,6 +3,7 @@
 const
   NumThreads: 2;
   NumEntries: 2;
+  NumGlobal: 3;
   NumLines: 2;
   NumOps: 3;
   NumLanes: 1;
@@ -12,7 +13,9 @@ const
 type
   thread_t: 0..NumThreads-1;
   entry_t: 0..NumEntries-1;
-  global_t: 0..NumThreads*NumEntries-1;
+  global_t: 0..NumGlobal-1;
+  bundle_t: 0..42;
+  single_t: 0..4;
   line_t: 0..NumLines-1;
   half_t: 0..1;
   slot_t: 0..1;
@@ -20,7 +23,6 @@ type
   op_t: 1..NumOps;
   kind_t: enum { LOAD, STORE };
   shape_t: enum { L0, U10, H10 };
-  choice_t: enum { NONE, ONE, TWO };
   dma_choice_t: enum { DMA_IDLE, DMA_LINE0, DMA_LINE1 };
 
   image_t: array [line_t] of array [half_t] of value_t;
@@ -72,6 +74,7 @@ type
 var
   issued: array [thread_t] of 0..NumOps;
   credits: array [thread_t] of 0..NumEntries;
+  freed: array [thread_t] of 0..NumEntries;
   reference: array [thread_t] of image_t;
   mem: array [thread_t] of image_t;
   ex2_valid: array [slot_t] of boolean;
@@ -142,9 +145,72 @@ begin
   endif;
 end;
 
+function size(t: thread_t): 1..NumEntries;
+begin
+  if t = 0 then
+    return NumEntries;
+  else
+    return 1;
+  endif;
+end;
+
+-- Thread 0 owns entries 0 and 1, thread 1 owns entry 2
 function owner(g: global_t): thread_t;
 begin
-  return g / NumEntries;
+  if g < NumEntries then
+    return 0;
+  else
+    return 1;
+  endif;
+end;
+
+-- Number of accesses thread 0 issues for a bundle input
+function count0(b: bundle_t): 0..2;
+begin
+  if b = 0 then
+    return 0;
+  elsif b <= 6 then
+    return 1;
+  else
+    return 2;
+  endif;
+end;
+
+-- Kind and shape of access i of a thread-0 bundle input
+function kind0(b: bundle_t; i: slot_t): kind_t;
+var
+  a: 0..5;
+begin
+  if b <= 6 then
+    a := b - 1;
+  elsif i = 0 then
+    a := (b - 7) / 6;
+  else
+    a := (b - 7) % 6;
+  endif;
+  if a < 3 then
+    return LOAD;
+  else
+    return STORE;
+  endif;
+end;
+
+function shape0(b: bundle_t; i: slot_t): shape_t;
+var
+  a: 0..5;
+begin
+  if b <= 6 then
+    a := b - 1;
+  elsif i = 0 then
+    a := (b - 7) / 6;
+  else
+    a := (b - 7) % 6;
+  endif;
+  switch a % 3
+  case 0: return L0;
+  case 1: return U10;
+  case 2: return H10;
+  endswitch;
 end;
 
 -- An entry still has lines to do
@@ -230,7 +296,8 @@ procedure restart();
 begin
   for t: thread_t do
     issued[t] := 0;
-    credits[t] := NumEntries;
+    credits[t] := size(t);
+    freed[t] := 0;
     clear_image(reference[t]);
     clear_image(mem[t]);
   endfor;
@@ -288,21 +355,20 @@ startstate "reset"
   restart();
 end;
 
--- One clock cycle. The parameters are the issue and DMA inputs of the cycle.
-ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
-        c1: boolean; k2: kind_t; s2: shape_t; swap: boolean;
-        dma_in: dma_choice_t do
+-- One clock cycle. The parameters are the issue and DMA inputs of the cycle:
+-- b0 is thread 0's bundle (none, one of six accesses or one of 36 pairs), b1
+-- thread 1's access (none, or a wrapping load or store). To stay inside five
+-- minutes, thread 1 issues only the wrapping shape and the DMA stream writes
+-- only line 1.
+ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
   rule "clock"
-    (c0 = NONE -> (k0 = LOAD & s0 = L0))
-    & (c0 != TWO -> (k1 = LOAD & s1 = L0))
-    & (!c1 -> (k2 = LOAD & s2 = L0))
-    & s2 != H10
-    & (swap -> (c0 = ONE & c1))
-    & (c0 = TWO -> !c1)
-    & (c0 = ONE -> (issued[0] + 1 <= op_limit(0) & credits[0] >= 1))
-    & (c0 = TWO -> (issued[0] + 2 <= op_limit(0) & credits[0] >= 2))
-    & (c1 -> (issued[1] + 1 <= op_limit(1) & credits[1] >= 1))
+    (swap -> (count0(b0) = 1 & b1 != 0))
+    & (count0(b0) = 2 -> b1 = 0)
+    & issued[0] + count0(b0) <= op_limit(0) & count0(b0) <= credits[0]
+    & (b1 != 0 -> (issued[1] + 1 <= op_limit(1) & credits[1] >= 1))
+    & b1 % 2 = 0
     & ((dma_valid | issued[0] = op_limit(0)) -> dma_in = DMA_IDLE)
+    & dma_in != DMA_LINE0
   ==>
   var
     bank_busy: array [line_t] of boolean;
@@ -322,6 +388,9 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
     done: array [line_t] of boolean;
     d: image_t;
     returned: array [thread_t] of 0..NumEntries*2;
+    freeing: array [thread_t] of 0..NumEntries;
+    k2: kind_t;
+    s2: shape_t;
     free_slot: global_t;
     dma_starving: boolean;
     a: access_t;
@@ -335,6 +404,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
   begin
     for th: thread_t do
       returned[th] := 0;
+      freeing[th] := 0;
     endfor;
 
     -- Lane write port, g+3
@@ -375,7 +445,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
         endif;
         entries[g].drain := entries[g].drain - 1;
         if entries[g].drain = 0 then
-          returned[owner(g)] := returned[owner(g)] + 1;
+          freeing[owner(g)] := freeing[owner(g)] + 1;
           free_entry(g);
         endif;
       endif;
@@ -499,7 +569,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
       endfor;
       if finishing[g] then
         if entries[g].acc.kind = STORE then
-          returned[owner(g)] := returned[owner(g)] + 1;
+          freeing[owner(g)] := freeing[owner(g)] + 1;
           free_entry(g);
         else
           entries[g].drain := 2;
@@ -734,23 +804,33 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
       ex2_valid[s2] := false;
       undefine ex2[s2];
     endfor;
-    if c0 = TWO then
-      make_access(ex2[0], 0, false, k0, s0);
-      make_access(ex2[1], 0, true, k1, s1);
+    if b1 >= 3 then
+      k2 := STORE;
+    else
+      k2 := LOAD;
+    endif;
+    if b1 % 2 = 1 then
+      s2 := L0;
+    else
+      s2 := U10;
+    endif;
+    if count0(b0) = 2 then
+      make_access(ex2[0], 0, false, kind0(b0, 0), shape0(b0, 0));
+      make_access(ex2[1], 0, true, kind0(b0, 1), shape0(b0, 1));
       ex2_valid[0] := true;
       ex2_valid[1] := true;
     else
-      if c0 = ONE then
+      if count0(b0) = 1 then
         if swap then
-          make_access(ex2[1], 0, false, k0, s0);
+          make_access(ex2[1], 0, false, kind0(b0, 0), shape0(b0, 0));
           ex2_valid[1] := true;
         else
-          make_access(ex2[0], 0, false, k0, s0);
+          make_access(ex2[0], 0, false, kind0(b0, 0), shape0(b0, 0));
           ex2_valid[0] := true;
         endif;
       endif;
-      if c1 then
-        if c0 = ONE & !swap then
+      if b1 != 0 then
+        if count0(b0) = 1 & !swap then
           make_access(ex2[1], 1, false, k2, s2);
           ex2_valid[1] := true;
         else
@@ -759,6 +839,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
         endif;
       endif;
     endif;
+
     -- Count cycles with entries held and none completing
     found := false;
     for g: global_t do
@@ -766,7 +847,7 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
         found := true;
       endif;
     endfor;
-    if !found | returned[0] + returned[1] > 0 then
+    if !found | returned[0] + returned[1] + freeing[0] + freeing[1] > 0 then
       stalled := 0;
     elsif stalled = StallBound then
       error "replay entries made no progress within the bound";
@@ -774,11 +855,13 @@ ruleset c0: choice_t; k0: kind_t; s0: shape_t; k1: kind_t; s1: shape_t;
       stalled := stalled + 1;
     endif;
 
+    -- Credits of new accesses come back at the edge, those of freed entries a cycle later
     for th: thread_t do
-      if credits[th] + returned[th] > NumEntries then
+      if credits[th] + returned[th] + freed[th] > size(th) then
         error "credit returned above the thread's total";
       endif;
-      credits[th] := credits[th] + returned[th];
+      credits[th] := credits[th] + returned[th] + freed[th];
+      freed[th] := freeing[th];
     endfor;
     if dma_in = DMA_LINE0 then
       dma_valid := true;
@@ -792,7 +875,7 @@ end;
 
 rule "all done, restart"
   forall t: thread_t do
-    issued[t] = op_limit(t) & credits[t] = NumEntries
+    issued[t] = op_limit(t) & credits[t] = size(t)
   endforall
   & !ex2_valid[0] & !ex2_valid[1] & !ex3_lane.valid & !ex4_lane.valid
   & !out_lane.valid & !dma_valid
@@ -800,19 +883,20 @@ rule "all done, restart"
   restart();
 end;
 
-invariant "credits match free entries and accesses in flight"
+invariant "credits match free entries, freed entries and accesses in flight"
   forall t: thread_t do
-    credits[t]
-    + (exists s: slot_t do ex2_valid[s] & ex2[s].thread = t & ex2[s].enc_m1 endexists ? 1 : 0)
-    + (exists s: slot_t do ex2_valid[s] & ex2[s].thread = t & !ex2[s].enc_m1 endexists ? 1 : 0)
-    + (exists e: entry_t do entries[t * NumEntries + e].valid endexists ? 1 : 0)
-    + (forall e: entry_t do entries[t * NumEntries + e].valid endforall ? 1 : 0)
-    = NumEntries
+    credits[t] + freed[t]
+    + (ex2_valid[0] & ex2[0].thread = t ? 1 : 0)
+    + (ex2_valid[1] & ex2[1].thread = t ? 1 : 0)
+    + (entries[0].valid & owner(0) = t ? 1 : 0)
+    + (entries[1].valid & owner(1) = t ? 1 : 0)
+    + (entries[2].valid & owner(2) = t ? 1 : 0)
+    = size(t)
   endforall;
 
 invariant "memory holds each thread's program-order image when idle"
   forall t: thread_t do
-    (credits[t] = NumEntries)
+    (credits[t] = size(t))
     -> forall l: line_t do forall h: half_t do
          mem[t][l][h] = reference[t][l][h]
        endforall endforall

@@ -15,7 +15,17 @@ for tool in rumur gcc timeout; do
   fi
 done
 
+# Report the machine's load, because the times depend on it
+load() {
+  if [ -r /proc/loadavg ]; then
+    cut -d' ' -f1-3 /proc/loadavg
+  else
+    echo unknown
+  fi
+}
+
 start=$(date +%s)
+echo "model: load average $(load) at the start"
 
 # Generate, build and run one verifier within what is left of the limit
 check() {
@@ -46,6 +56,7 @@ check() {
     return 1
   fi
   echo "model: $name: $(grep -A2 '^State Space Explored' "$out/$name.log" | tail -1 | sed 's/^\s*//')"
+  echo "model: $name: load average $(load)"
   if [ "$rc" -ne 0 ] || ! grep -q "No error found" "$out/$name.log"; then
     echo "model: $name: FAIL (log in $out/$name.log)" >&2
     grep -A3 "error trace for" "$out/$name.log" >&2
@@ -55,7 +66,7 @@ check() {
   return 0
 }
 
-# Both models run side by side, because one after the other they take about six minutes
+# Run both models side by side
 check lsu_msg &
 msg_pid=$!
 check lsu_pipe &

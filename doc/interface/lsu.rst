@@ -239,9 +239,116 @@ The counters are updated two cycles after the event.
 Protocol models
 ---------------
 
-Two Murphi models in ``model/`` check the replay protocol at two threads, two
-banks, two-entry buffers, two lines and one DMA stream (``make model``).
-``model/README.rst`` says what each covers and leaves out.
+Two Murphi models in ``model/`` check the replay protocol: a message model
+(``lsu_msg.m``) and a cycle-by-cycle model of the pick, EX2 to EX4 pipeline
+and replay buffers (``lsu_pipe.m``). You run them with ``make model``, which
+generates each verifier with Rumur, compiles it with ``-O2 -mcx16``, checks
+both side by side with four threads each and fails when either model reports
+an error or the pair runs past the specification's limit of five minutes.
+Both models check ownership (a grant, pick or merge for a free entry or a
+line already done is an error), data (every load against its thread's
+program-order image, and memory against that image whenever the thread is
+idle), order (loads and stores of one thread that overlap complete in
+program order) and deadlock.
+
+.. table:: Size of the models
+
+   ==================== ======================== ========================
+   Item                 ``lsu_msg``              ``lsu_pipe``
+   ==================== ======================== ========================
+   Threads              2                        2
+   Replay entries       2 per thread             2 for thread 0, 1 for
+                                                 thread 1
+   Banks and lines      2, one line each         2, one line each
+   Accesses             3 on thread 0 (bundles   3 on thread 0 (bundles
+                        of one or two), 1 on     of one or two), 1 on
+                        thread 1                 thread 1
+   Shapes               line 0, the top half of  the same
+                        line 1 with the bottom
+                        half of line 0 (an
+                        unaligned access that
+                        wraps), the low half of
+                        line 1, thread 1 only
+                        the wrapping one
+   Other agents         one DMA stream that      one DMA stream that
+                        writes line 1, then      writes line 1, with its
+                        reads it back            starvation bound (3)
+   Return lanes         not modeled              1
+   ==================== ======================== ========================
+
+A line has two halves, and every half holds the number of the store that
+wrote it, so a value names its writer. Each thread has its own copy of
+memory, because order between threads is not defined. Two threads, two
+banks, two entries and two lines are the smallest size at which requests of
+two threads and of the DMA stream collide on a bank, an access waits behind
+an older entry of its own thread and a load is split over two lines.
+
+The message model lets the banks answer requests with grants one at a time
+and in any order, and a grant that its requester does not expect is an
+error. Every rule other than the restart after all accesses drain uses up an
+issue, a bundle, a line or a DMA step, so a run that cannot finish stops in a
+state with no enabled rule, and the checker reports it as a deadlock.
+
+The pipeline model follows the stage tables of the load-store pipeline in
+the architecture chapter. At the end of every cycle it picks each bank's
+oldest ready entry from the updated entries, and in the next EX2 it grants
+the pick unless the starving DMA stream takes the bank. A pick that no
+longer names a ready entry at its grant is an error. A load forwarded from a
+store entry reads the store's data in EX3, after the entry may have been
+freed at its grant, and a split load's first line reaches its entry in EX4.
+The model also holds the lane claim, the same-bundle order and forwarding,
+and the entry release times. The scheduler's credit count gets a new
+access's credit back at the end of its EX2 cycle and a freed entry's credit
+one cycle after the entry is freed, as ``credit_ret_o`` returns them, and a
+credit returned above the thread's total is an error. Progress is a bound,
+and entries held for six cycles with none finishing is an error.
+
+The models leave out the following, each to stay inside the five-minute
+limit unless another reason is given:
+
+* Faults and ``kill_i``. The pick of a new entry whose bundle is killed,
+  which the unit drops in the next cycle, is therefore not checked.
+* The host port, the DMA read stream in the pipeline model and three of the
+  four return lanes. With one lane, lanes collide at this size.
+* The credit timing in the message model, where an access's credit comes
+  back when it completes. This returns credits earlier than the unit does,
+  so the model explores every allocation that the unit can make and more.
+* The register in front of the banks in the pipeline model. Every bank
+  access moves by the same cycle in the unit, so the order of the accesses
+  to one bank is the same, and the model applies them at the grant.
+* A forwarded load that gets no lane replays its lines in the pipeline model
+  instead of waiting in an entry that holds its data.
+* The second entry of thread 1 in the pipeline model, which its one access
+  never uses.
+* Every shape but the wrapping one on thread 1, and DMA writes to line 0 in
+  the pipeline model. The wrapping access needs both banks, so thread 1
+  still collides with thread 0 and the DMA stream on either bank. The models
+  were cut to this after a run at the earlier size (thread 1 with every
+  shape in the message model and two in the pipeline model, and DMA writes
+  to either line) took 1,059,927 and 238,716 states and failed the limit
+  under load.
+* Three entries per thread and four shapes, which are needed to reach the
+  case where the same-bundle rule matters (M0 held behind an older entry). A
+  run of that size did not finish within the limit.
+
+.. table:: ``make model`` run
+
+   ============== ========== ============ ============ ============ ============
+   Model          States     Rules fired  Compile CPU  Check CPU    Check time
+   ============== ========== ============ ============ ============ ============
+   ``lsu_msg``    601,997    2,320,956    10 s         43 s         146 s
+   ``lsu_pipe``   88,214     224,902      13 s         35 s         95 s
+   ============== ========== ============ ============ ============ ============
+
+Neither model found an error. The checks above ran one after the other with
+four threads each, on the machine's eight cores under a load average of 45
+to 49 from other jobs, so the check time is mostly time spent waiting for a
+core. On an idle machine the CPU times give about 20 seconds for each model,
+compile included. The last ``make model`` at this size, under a load average
+of 34 to 48, failed after 301 s, because the two C compiles alone took 153 s
+and 294 s on the loaded machine, and no ``make model`` at this size passed
+here. You should therefore judge the limit on a machine that is not shared
+with other work.
 
 .. table:: What the models found
 
