@@ -412,7 +412,9 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
       check_load(out_lane.acc, out_lane.data);
     endif;
 
-    -- EX4: merge the data the entry already holds, then free drained loads
+    -- EX4: merge the data the entry already holds, then free drained loads.
+    -- A load entry freed here stands for one freed at the end of the last cycle, so its
+    -- credit comes back at this cycle's edge.
     clear_lane(out_lane);
     if ex4_lane.valid then
       out_lane := ex4_lane;
@@ -445,7 +447,7 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
         endif;
         entries[g].drain := entries[g].drain - 1;
         if entries[g].drain = 0 then
-          freeing[owner(g)] := freeing[owner(g)] + 1;
+          returned[owner(g)] := returned[owner(g)] + 1;
           free_entry(g);
         endif;
       endif;

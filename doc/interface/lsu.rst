@@ -344,13 +344,12 @@ limit unless another reason is given:
    Model          States     Rules fired  Compile CPU  Check CPU    Check time
    ============== ========== ============ ============ ============ ============
    ``lsu_msg``    601,997    2,320,956    10 s         43 s         146 s
-   ``lsu_pipe``   88,214     224,902      13 s         35 s         95 s
+   ``lsu_pipe``   88,334     226,642      13 s         31 s         101 s
    ============== ========== ============ ============ ============ ============
 
-Neither model found an error. The checks above ran one after the other with
-four threads each, on the machine's eight cores under a load average of 45
-to 49 from other jobs, so the check time is mostly time spent waiting for a
-core. On an idle machine the CPU times give about 20 seconds for each model,
+Neither model found an error. The checks above ran alone with four threads
+each, on the machine's eight cores under a load average of 45 to 51 from
+other jobs, so the check time is mostly time spent waiting for a core. On an idle machine the CPU times give about 20 seconds for each model,
 compile included. The last ``make model`` at this size, under a load average
 of 34 to 48, failed after 301 s, because the two C compiles alone took 153 s
 and 294 s on the loaded machine, and no ``make model`` at this size passed
