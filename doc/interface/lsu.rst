@@ -327,18 +327,18 @@ limit unless another reason is given:
   instead of waiting in an entry that holds its data.
 * The second entry of thread 1 in the pipeline model, which its one access
   never uses.
-* Every shape but the wrapping one on thread 1, and DMA writes to line 0 in
-  the pipeline model. The wrapping access needs both banks, so thread 1
-  still collides with thread 0 and the DMA stream on either bank. The models
-  were cut to this after a run at the earlier size (thread 1 with every
-  shape in the message model and two in the pipeline model, and DMA writes
-  to either line) took 1,059,927 and 238,716 states and failed the limit
-  under load.
+* Every shape but the wrapping one on thread 1 (both models), and DMA writes
+  to line 0 (pipeline model). The wrapping access needs both banks, so
+  thread 1 still meets thread 0 on either bank and the DMA stream on line 1.
+  The models were cut to this after a run at the earlier size (thread 1
+  with every shape in the message model and two in the pipeline model, and
+  DMA writes to either line) took 1,059,927 and 238,716 states and failed
+  the limit under load.
 * Three entries per thread and four shapes, which are needed to reach the
   case where the same-bundle rule matters (M0 held behind an older entry). A
   run of that size did not finish within the limit.
 
-.. table:: ``make model`` run
+.. table:: Model runs
 
    ============== ========== ============ ============ ============ ============
    Model          States     Rules fired  Compile CPU  Check CPU    Check time
@@ -349,8 +349,9 @@ limit unless another reason is given:
 
 Neither model found an error. The checks above ran alone with four threads
 each, on the machine's eight cores under a load average of 45 to 51 from
-other jobs, so the check time is mostly time spent waiting for a core. On an idle machine the CPU times give about 20 seconds for each model,
-compile included. The last ``make model`` at this size, under a load average
+other jobs, so the check time is mostly time spent waiting for a core. On an
+idle machine the CPU times give about 20 seconds for each model, compile
+included. The last ``make model`` at this size, under a load average
 of 34 to 48, failed after 301 s, because the two C compiles alone took 153 s
 and 294 s on the loaded machine, and no ``make model`` at this size passed
 here. You should therefore judge the limit on a machine that is not shared
