@@ -338,24 +338,23 @@ limit unless another reason is given:
   case where the same-bundle rule matters (M0 held behind an older entry). A
   run of that size did not finish within the limit.
 
-.. table:: Model runs
+.. table:: ``make model`` run
 
-   ============== ========== ============ ============ ============ ============
-   Model          States     Rules fired  Compile CPU  Check CPU    Check time
-   ============== ========== ============ ============ ============ ============
-   ``lsu_msg``    601,997    2,320,956    10 s         43 s         146 s
-   ``lsu_pipe``   88,334     226,642      13 s         31 s         101 s
-   ============== ========== ============ ============ ============ ============
+   ============== ========== ============ ============ ============ =============
+   Model          States     Rules fired  Compile      Check        Done after
+   ============== ========== ============ ============ ============ =============
+   ``lsu_msg``    601,997    2,320,956    38 s         93 s         131 s
+   ``lsu_pipe``   88,334     226,642      93 s         71 s         164 s
+   ============== ========== ============ ============ ============ =============
 
-Neither model found an error. The checks above ran alone with four threads
-each, on the machine's eight cores under a load average of 45 to 51 from
-other jobs, so the check time is mostly time spent waiting for a core. On an
-idle machine the CPU times give about 20 seconds for each model, compile
-included. The last ``make model`` at this size, under a load average
-of 34 to 48, failed after 301 s, because the two C compiles alone took 153 s
-and 294 s on the loaded machine, and no ``make model`` at this size passed
-here. You should therefore judge the limit on a machine that is not shared
-with other work.
+The run passed after 164 s, with no error in either model, while other jobs
+kept the load average of the machine's eight cores at 33 to 39. Most of
+each time is spent waiting for a core. Run alone, the message model's
+verifier takes 10 s of CPU time to compile and 43 s to check, and the
+pipeline model's 13 s and 31 s, so on an idle machine each model takes about
+20 seconds. An earlier ``make model`` at this size, under a load average of
+34 to 48, failed after 301 s, because the two C compiles alone took 153 s
+and 294 s, so the pair can still pass the limit on a busier machine.
 
 .. table:: What the models found
 
