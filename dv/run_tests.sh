@@ -3,7 +3,7 @@
 set -uo pipefail
 
 build_dir=${1:-build/test}
-jobs=${GJ_TEST_JOBS:-$(( $(nproc) > 2 ? $(nproc) - 1 : 1 ))}
+jobs=${GJ_TEST_JOBS:-$(( $(nproc) > 2 ? $(nproc) - 1 : $(nproc) ))}
 known_file=dv/known_issues.txt
 
 # Run one list line and leave its verdict in a file
@@ -59,9 +59,15 @@ for list in "${lists[@]}"; do
 done
 echo "run_tests: ${#lines[@]} tests from ${#lists[@]} lists, $jobs at a time"
 
-# Run them in parallel
+# Run them in parallel, the top-level testbench's first because they take longest
 rm -f "$build_dir"/*.verdict
-printf '%s\0' "${lines[@]}" | xargs -0 -P "$jobs" -I{} "$0" --one "$build_dir" {}
+first=()
+rest=()
+for line in "${lines[@]}"; do
+  read -r -a words <<<"$line"
+  if [ "${words[1]}" = dv/tb/tb_top.f ]; then first+=("$line"); else rest+=("$line"); fi
+done
+printf '%s\0' "${first[@]}" "${rest[@]}" | xargs -0 -P "$jobs" -I{} "$0" --one "$build_dir" {}
 
 # Report and count
 passed=0
