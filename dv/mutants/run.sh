@@ -53,37 +53,22 @@ run_test() {
   (cd "$tree" && tools/sim_result.sh "$log_dir/${words[0]}.log" "$status")
 }
 
-declare -A baseline
 sim_timeout=${GJ_MUTANT_TIMEOUT:-600}
-killed=0
-survived=0
-skipped=0
-broken=0
+jobs=${GJ_TEST_JOBS:-$(( $(nproc) > 2 ? $(nproc) - 1 : $(nproc) ))}
+export build_dir sim_timeout clean
 
-while IFS=$'\t' read -r number unit file line kind operator old new test_name; do
-  if [ ${#only_rows[@]} -gt 0 ] && [[ ! " ${only_rows[*]} " =~ " $number " ]]; then
-    continue
-  fi
+# Run the unmutated test of each row once
+baseline() {
+  local name=$1
+  run_test "$clean" "$name" "$(pwd)/$build_dir/baseline/$name" >"$build_dir/baseline/$name.result"
+  echo "baseline $name: $(cat "$build_dir/baseline/$name.result")"
+}
 
-  # Skip rows whose unit has no passing test yet
-  if [ "$test_name" = none ] || [ -z "$(test_line "$test_name")" ]; then
-    echo "row $number: skipped, no registered test for $unit"
-    printf '%s\t%s\t%s\tskipped (no unit test)\n' "$number" "$unit" "$test_name" >>"$results"
-    skipped=$((skipped + 1))
-    continue
-  fi
-  if [ -z "${baseline[$test_name]:-}" ]; then
-    echo "baseline $test_name"
-    baseline[$test_name]=$(run_test "$clean" "$test_name" "$(pwd)/$build_dir/baseline")
-  fi
-  if [ "${baseline[$test_name]}" != pass ]; then
-    echo "row $number: skipped, $test_name fails on the product (${baseline[$test_name]})"
-    printf '%s\t%s\t%s\tskipped (test fails unmutated)\n' "$number" "$unit" "$test_name" >>"$results"
-    skipped=$((skipped + 1))
-    continue
-  fi
-
-  # Apply the row to a copy
+# Apply one row to a copy and run its test, leaving the verdict and the message in files
+mutate_row() {
+  local number=$1 unit file line kind operator old new test_name tree target found result verdict
+  IFS=$'\t' read -r number unit file line kind operator old new test_name \
+    < <(awk -F'\t' -v row="$number" '$1 == row' "$build_dir/rows.tsv")
   tree=$build_dir/row_$number
   cp -a "$clean" "$tree"
   target=$tree/rtl/$file
@@ -105,10 +90,9 @@ PY
 )
   if [ -z "$found" ]; then
     echo "row $number: line gone ($file no longer holds the table's old text)"
-    printf '%s\t%s\t%s\tline gone\n' "$number" "$unit" "$test_name" >>"$results"
-    broken=$((broken + 1))
+    printf '%s\t%s\t%s\tline gone\n' "$number" "$unit" "$test_name" >"$build_dir/row_$number.result"
     rm -rf "$tree"
-    continue
+    return
   fi
   if [ "$found" != "$line" ]; then
     echo "row $number: old text moved from line $line to line $found"
@@ -125,15 +109,74 @@ PY
   # Run the row's test on the copy
   result=$(run_test "$tree" "$test_name" "$(pwd)/$build_dir/logs/row_$number")
   case $result in
-    fail) verdict=killed; killed=$((killed + 1)) ;;
-    pass) verdict=survived; survived=$((survived + 1)) ;;
-    build-error) verdict="does not build"; broken=$((broken + 1)) ;;
-    *) verdict="no verdict ($result)"; broken=$((broken + 1)) ;;
+    fail) verdict=killed ;;
+    pass) verdict=survived ;;
+    build-error) verdict="does not build" ;;
+    *) verdict="no verdict ($result)" ;;
   esac
   echo "row $number: $verdict, $test_name ($unit $kind $operator, $file:$line)"
-  printf '%s\t%s\t%s\t%s\n' "$number" "$unit" "$test_name" "$verdict" >>"$results"
-  [ "$verdict" = killed ] && rm -rf "$tree"
+  printf '%s\t%s\t%s\t%s\n' "$number" "$unit" "$test_name" "$verdict" \
+    >"$build_dir/row_$number.result"
+  if [ "$verdict" = killed ]; then rm -rf "$tree"; fi
+}
+
+# Choose the rows, skipping those whose unit has no registered test
+rows=()
+tests=()
+while IFS=$'\t' read -r number unit file line kind operator old new test_name; do
+  if [ ${#only_rows[@]} -gt 0 ] && [[ ! " ${only_rows[*]} " =~ " $number " ]]; then
+    continue
+  fi
+  if [ "$test_name" = none ] || [ -z "$(test_line "$test_name")" ]; then
+    printf '%s\t%s\t%s\tskipped (no unit test)\n' "$number" "$unit" "$test_name" \
+      >"$build_dir/row_$number.result"
+    echo "row $number: skipped, no registered test for $unit" >"$build_dir/row_$number.note"
+  else
+    tests+=("$test_name")
+  fi
+  rows+=("$number")
 done <"$build_dir/rows.tsv"
+
+# Run the baselines, then the rows, each on its own copy and several at a time
+mkdir -p "$build_dir/baseline"
+echo "mutants: ${#rows[@]} rows, $jobs at a time"
+export -f test_line run_test baseline mutate_row
+printf '%s\n' "${tests[@]}" | sort -u | xargs -r -P "$jobs" -I{} bash -c 'baseline "$1"' _ {}
+runnable=()
+for number in "${rows[@]}"; do
+  [ -f "$build_dir/row_$number.result" ] && continue
+  test_name=$(awk -F'\t' -v row="$number" '$1 == row {print $9}' "$build_dir/rows.tsv")
+  unit=$(awk -F'\t' -v row="$number" '$1 == row {print $2}' "$build_dir/rows.tsv")
+  base=$(cat "$build_dir/baseline/$test_name.result")
+  if [ "$base" != pass ]; then
+    printf '%s\t%s\t%s\tskipped (test fails unmutated)\n' "$number" "$unit" "$test_name" \
+      >"$build_dir/row_$number.result"
+    echo "row $number: skipped, $test_name fails on the product ($base)" \
+      >"$build_dir/row_$number.note"
+  else
+    runnable+=("$number")
+  fi
+done
+printf '%s\n' "${runnable[@]}" | xargs -r -P "$jobs" -I{} bash -c 'mutate_row "$1"' _ {}
+
+# Count the verdicts in the table's order
+killed=0
+survived=0
+skipped=0
+broken=0
+for number in "${rows[@]}"; do
+  [ -f "$build_dir/row_$number.note" ] && cat "$build_dir/row_$number.note"
+  if [ ! -f "$build_dir/row_$number.result" ]; then
+    printf '%s\t\t\tno verdict (the row did not run)\n' "$number" >"$build_dir/row_$number.result"
+  fi
+  cat "$build_dir/row_$number.result" >>"$results"
+  case $(cut -f4 "$build_dir/row_$number.result") in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    skipped*) skipped=$((skipped + 1)) ;;
+    *) broken=$((broken + 1)) ;;
+  esac
+done
 
 # Waived survivors, each with its reason
 waived=0
