@@ -76,26 +76,34 @@ module gj_cover_lsu
   assign younger = mreq_i[!older_slot];
   assign same_bundle = live(mreq_i[0]) && live(mreq_i[1]) && mreq_i[0].thread == mreq_i[1].thread;
 
+  // Accesses of either request slot
+  logic [1:0] unaligned_loads, unaligned_stores, wrap_loads, wrap_stores, unaligned_lost;
+  logic [1:0] byte_stores, half_stores;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      unaligned_loads[slot] = unaligned(mreq_i[slot]) && !mreq_i[slot].store;
+      unaligned_stores[slot] = unaligned(mreq_i[slot]) && mreq_i[slot].store;
+      wrap_loads[slot] = wraps(mreq_i[slot]) && !mreq_i[slot].store;
+      wrap_stores[slot] = wraps(mreq_i[slot]) && mreq_i[slot].store;
+      unaligned_lost[slot] = unaligned_loads[slot] && mloss_i[slot].valid;
+      byte_stores[slot] = live(mreq_i[slot]) && mreq_i[slot].store && !mreq_i[slot].vector
+                       && mreq_i[slot].size == 2'd0;
+      half_stores[slot] = live(mreq_i[slot]) && mreq_i[slot].store && !mreq_i[slot].vector
+                       && mreq_i[slot].size == 2'd1;
+    end
+  end
+
   // Unaligned accesses and wrap at the top of memory
-  unaligned_load: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    unaligned(mreq_i[0]) && !mreq_i[0].store || unaligned(mreq_i[1]) && !mreq_i[1].store);
-  unaligned_store: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    unaligned(mreq_i[0]) && mreq_i[0].store || unaligned(mreq_i[1]) && mreq_i[1].store);
-  wrap_load: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    wraps(mreq_i[0]) && !mreq_i[0].store || wraps(mreq_i[1]) && !mreq_i[1].store);
-  wrap_store: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    wraps(mreq_i[0]) && mreq_i[0].store || wraps(mreq_i[1]) && mreq_i[1].store);
-  unaligned_load_lost: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    unaligned(mreq_i[0]) && !mreq_i[0].store && mloss_i[0].valid
-    || unaligned(mreq_i[1]) && !mreq_i[1].store && mloss_i[1].valid);
+  unaligned_load: cover property (@(posedge clk_i) disable iff (!rst_ni) |unaligned_loads);
+  unaligned_store: cover property (@(posedge clk_i) disable iff (!rst_ni) |unaligned_stores);
+  wrap_load: cover property (@(posedge clk_i) disable iff (!rst_ni) |wrap_loads);
+  wrap_store: cover property (@(posedge clk_i) disable iff (!rst_ni) |wrap_stores);
+  unaligned_load_lost: cover property (@(posedge clk_i) disable iff (!rst_ni) |unaligned_lost);
 
   // Partial stores
-  byte_store: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    live(mreq_i[0]) && mreq_i[0].store && !mreq_i[0].vector && mreq_i[0].size == 2'd0
-    || live(mreq_i[1]) && mreq_i[1].store && !mreq_i[1].vector && mreq_i[1].size == 2'd0);
-  half_store: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    live(mreq_i[0]) && mreq_i[0].store && !mreq_i[0].vector && mreq_i[0].size == 2'd1
-    || live(mreq_i[1]) && mreq_i[1].store && !mreq_i[1].vector && mreq_i[1].size == 2'd1);
+  byte_store: cover property (@(posedge clk_i) disable iff (!rst_ni) |byte_stores);
+  half_store: cover property (@(posedge clk_i) disable iff (!rst_ni) |half_stores);
 
   // Same-bundle order and forwarding
   bundle_store_then_load: cover property (@(posedge clk_i) disable iff (!rst_ni)
