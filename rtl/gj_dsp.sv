@@ -449,4 +449,23 @@ module gj_dsp
       .dbg_acc_rdata_i   (dbg_acc_rdata)
   );
 
+`ifndef SYNTHESIS
+  // A thread with no memory access between IS and EX2 and no replay entry holds every credit
+  // The credits of entries freed in the last cycle come back one cycle late, so they are
+  // counted with the scheduler's.
+  for (genvar t = 0; t < Threads; t++) begin : g_credit_sva
+    logic quiet;
+    int unsigned held;
+
+    assign quiet = u_sched.rd_mem_q[t] == '0 && u_sched.ex1_mem_q[t] == '0
+        && !(mreq[0].valid && int'(mreq[0].thread) == t)
+        && !(mreq[1].valid && int'(mreq[1].thread) == t) && replay_empty[t];
+    assign held = int'(u_sched.credits_q[t]) + int'(u_lsu.freed_q[t]);
+
+    assert property (@(posedge clk_i) disable iff (!rst_n) quiet |-> held == MemCredits)
+    else $error("thread %0d: no memory access in flight and no replay entry, but %0d credits", t,
+                held);
+  end
+`endif
+
 endmodule
