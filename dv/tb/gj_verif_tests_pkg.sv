@@ -1043,7 +1043,8 @@ package gj_verif_tests_pkg;
       reg_expect(env, treg(t, RegRegionBase + 8), 32'hf, "REGION0_CTRL after reset");
       for (int unsigned r = 1; r < 8; r++)
         for (int unsigned k = 0; k < 3; k++)
-          reg_expect(env, treg(t, RegRegionBase + 16'(16 * r + 4 * k)), 0, "region after reset");
+          reg_expect(env, treg(t, RegRegionBase + 16'(16 * r + 4 * k)),
+                     k == 1 ? 32'(env.cfg.vec_bits / 8 - 1) : 0, "region after reset");
       for (int unsigned b = 0; b < 4; b++)
         for (int unsigned k = 0; k < 2; k++)
           reg_expect(env, treg(t, RegBreakBase + 16'(8 * b + 4 * k)), 0,
