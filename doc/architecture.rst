@@ -238,8 +238,11 @@ threads take turns while a third waits. A bundle that is issuable from cycle c
 issues by cycle c + ``wait_bound`` + the number of threads.
 
 Replay credits: a thread holds 16 credits, one for each entry of its replay
-buffer. A bundle takes one per memory operation at issue and issues only if
-it holds enough. The LSU returns them through ``credit_ret``, those of a
+buffer. The 16 entries are the 8 replay entries of the requirements plus 8 for
+the thread's accesses between IS and EX2. With 8 credits alone, a thread that
+issues two memory operations in every bundle would stop at its first loss,
+although it depends on nothing that the loss delays. A bundle takes one
+credit per memory operation at issue and issues only if it holds enough. The LSU returns them through ``credit_ret``, those of a
 freed entry one cycle after it is freed. When ``kill[t]``
 is asserted, the scheduler returns the credits of the thread's bundles in RD
 and EX1 itself, because they never reach the LSU.

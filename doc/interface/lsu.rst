@@ -131,9 +131,15 @@ nine candidates alone.
 Replay buffer
 -------------
 
-Every thread has ``MemCredits`` (16) entries, and all of them are alike. A
-new access that does not complete in EX2 takes a free entry of its thread,
-and its order is checked against that thread's 16 entries only.
+Every thread has ``MemCredits`` (16) entries, and all of them are alike. They
+are counted as ``ReplayEntries`` (8), the thread's replay buffer, plus
+``HoldEntries`` (8) for its accesses between IS and EX2, and every entry is a
+credit. Eight credits alone would not do, because a thread that issues two
+memory operations in every bundle holds all eight between IS and EX2. Its
+first loss would then stop its next bundle, although a conflict must delay
+only the losing access and its consumers. A new access that does not
+complete in EX2 takes a free entry of its thread, and its order is checked
+against that thread's 16 entries only.
 The entry records the lines still to do, the store data in line byte order
 or the load bytes already read, and the entries of its thread that it must
 wait for. A store entry is freed when its last line is granted. A load entry
