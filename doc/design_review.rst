@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by readers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added six more
-cases (SR-1 to SR-6). Each row gives the failing case, its severity, the fix
+cases (SR-1 to SR-6), and a review of the later changes to the replay
+buffer, the DMA and protection added five (RC-1 to RC-5). Each row gives the failing case, its severity, the fix
 and the test or run that covers it. Tests are lines of ``dv/tests/*.list``
 and run under ``make test``. Timing runs name their own make target.
 
@@ -131,3 +132,57 @@ and run under ``make test``. Timing runs name their own make target.
      - The longest burst is a channel register field (reset value 16 beats,
        up to the 4 KiB boundary). The target is met with long bursts.
      - ``dma_perf``, ``dma_perf_small``, ``kern_dma``
+   * - RC-1
+     - With 8 credits a thread, a thread that issues two loads in every
+       bundle holds all 8 between IS and EX2. When one access loses its bank
+       to a forced DMA grant, the next bundle, which depends on nothing,
+       waits for the replay.
+     - High
+     - Each thread keeps 8 replay entries for losing accesses and 8 more for
+       its accesses between IS and EX2, 16 credits in all.
+     - ``top_lsu_stream``, ``top_small_lsu_stream`` (no credit stall while
+       fewer than 8 accesses wait; the case reaches at most 2 waiting loads)
+   * - RC-2
+     - Random unaligned vector addresses on M0 and M1 every cycle ask for
+       about 3.9 lines a cycle, and both DMA streams at full rate add two
+       more, about 0.74 of the 8 banks. A queueing estimate puts the 99th
+       percentile replay wait near 9 cycles, and the replay test ran one
+       inbound DMA stream only.
+     - High
+     - None in the design, because the 8 banks are fixed. The target is
+       measured under its full conditions and the miss is listed.
+     - ``kern_replay_full``, ``kern_replay_full_small`` (both DMA
+       directions, all threads, over 20,000 cycles; listed as known issues
+       for the 99th percentile)
+   * - RC-3
+     - All write bursts of a channel share one AXI ID, so write responses
+       return in order and each burst waits for the slowest one before it.
+       Sixteen-beat bursts keep about 58% of write beats busy under 20 to
+       200 cycles of latency.
+     - High
+     - A write burst's ID is its write slot, so responses complete in any
+       order. The burst counts stay, and the DMA chapter gives the bound that
+       8 write bursts in flight set for each row length.
+     - ``dma_perf``, ``dma_perf_small``, ``dma_order``, ``dma_order_small``
+       (16-beat writes reach 85.7% and 84.9%, listed as a miss)
+   * - RC-4
+     - A thread can program a DMA channel by MTCR to read or write any data
+       memory, so its protection regions do not confine it.
+     - Medium
+     - A channel started by a thread checks every line of its streams
+       against that thread's regions and stops with a protection error on a
+       miss. Channels started over APB are not checked.
+     - ``prot_dma_guard``, ``prot_small_dma_guard``, ``dma_prot``,
+       ``dma_prot_small``
+   * - RC-5
+     - A kill in EX2 squashes up to four bundles of a thread. If their
+       credits were not returned, the thread would run out and never issue a
+       memory bundle again after it resumes.
+     - Medium
+     - Credits of killed accesses return from EX2, and the scheduler refunds
+       those of killed bundles in RD and EX1.
+     - Assertion in ``gj_dsp`` that a thread with no memory access between
+       IS and EX2 and an empty replay buffer holds all 16 credits, checked
+       in every top-level test; ``verif_fwd_credit_s84``,
+       ``verif_small_fwd_credit_s93``, ``verif_kill_sweep_traffic``,
+       ``verif_soft_reset_t0``
