@@ -309,12 +309,8 @@ one cycle after the entry is freed, as ``credit_ret_o`` returns them, and a
 credit returned above the thread's total is an error. Progress is a bound,
 and entries held for six cycles with none finishing is an error.
 
-The pipeline model holds the one-step pick described in this chapter. A
-two-step pick, in which each thread first chooses a candidate per bank from
-the registered entry state and the bank then takes the oldest candidate a
-cycle later, was being brought into the unit while these runs were made. It
-is not modeled, so the model's result does not cover it until the model
-follows that pick.
+The pipeline model holds the one-step pick described in this chapter, which
+is the pick of the RTL.
 
 The models leave out the following, each to stay inside the five-minute
 limit unless another reason is given:

@@ -58,13 +58,17 @@ AXI4 host port, APB4 registers and 32 interrupt lines connect it to the SoC.
   post-update.
 - A 256 KiB data memory (128 KiB small) in eight byte-masked banks, unaligned
   vector access over two lines and over the top of memory, replay buffers
-  with 16 credits per thread, store-to-load forwarding and four return lanes.
+  of 8 entries per thread beside 8 for the accesses between IS and EX2
+  (16 credits per thread), store-to-load forwarding and four return lanes.
 - An eight-channel 2D DMA with up to 16 read and 8 write bursts in flight,
-  a host port into both memories, and APB registers for run control, halt,
+  one AXI ID per write burst slot so that write responses complete in any
+  order, per-channel error cause and address registers, and a protection
+  check of every line moved by a channel that a thread started.
+- A host port into both memories, and APB registers for run control, halt,
   single-step, four breakpoints per thread, access to every register of a
   halted thread (vectors, accumulators, control registers and the PC
-  included), interrupts, events, eight protection regions per thread,
-  semaphores, a barrier and performance counters.
+  included), interrupts, events, eight line-granular protection regions per
+  thread, semaphores, a barrier and performance counters.
 - Precise faults per bundle, taken in EX2, while other threads run on.
 
 The register map for software is `sw/gj_dsp_regs.h`. The specification is in
