@@ -779,65 +779,42 @@ are counted by the bins only.
 Results
 ^^^^^^^
 
-Every line was run in the simulator with ``tools/sim.sh`` as ``make test``
-runs it, and in Verilator with ``dv/coverage/run.py`` given the two lists, as
-``make coverage`` runs them. Each was run on branch verif, whose RTL predates
-the line rule and the DMA's checks, and on a trial merge of branch verif with
-the control, DMA and load-store branches of this round. The first trial merge
-took the branches at ctrl bb974f2, dma 83bf473 and lsu 8b6bc6f, and the
-second at ctrl c549988, dma 46f963d and lsu dcf1246. The simulator ran the
-protection cases on the first and the stream cases on both, and Verilator ran
-every case on the second.
+The figures below are from one clean-clone run of ``.ci/run`` on the
+committed RTL, where ``make test`` runs every line in the simulator and
+``make coverage`` runs it again in Verilator. Every line but
+``kern_replay_full`` and ``kern_replay_full_small`` passed in both.
 
-.. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list``, both builds
+.. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list`` in the simulator
 
-   ================ ============ ============ ============ ==========================================
-   Case             Branch       Trial merge  Trial merge  Figures
-                    verif        simulator    Verilator
-   ================ ============ ============ ============ ==========================================
-   prot_regions     fails        passes       passes       thread 1 commits for 321 cycles after
-                                                           thread 0's fault (large, branch verif)
-   prot_readback    fails        passes       passes       32 regions (small 16) read back
-   prot_dma_guard   fails        passes       passes       causes 6, 5, 6, 5, then four DONE
-   prot_dma_errors  fails        passes       passes       causes 1 to 4 at the failing burst
-   prot_dma_beside  fails        passes       passes       the other channel busy at the error
-   prot_dma_beats   passes       passes       passes       DMA_BEATS 316 (small 324), equal to the
-                                                           beats from the clear's cycle and 2 off
-                                                           from one cycle either side (Verilator,
-                                                           second merge)
-   top_lsu_stream   passes       passes       passes       1,546 losses (small 1,314), at most 2
-                                                           loads waiting, no credit stall
-                                                           (Verilator, second merge)
-   kern_replay_full fails        fails        fails        below
-   ================ ============ ============ ============ ==========================================
+   ================ ========================================================================
+   Case             Figures
+   ================ ========================================================================
+   prot_regions     the hole straddle faults with nothing written, large and small
+   prot_readback    32 regions (small 16) written with unaligned bounds and read back
+   prot_dma_guard   causes 6 and 5 with ERR_ADDR at the first failing line, then the
+                    transfers inside the regions and the APB-started ones end DONE
+   prot_dma_errors  causes 1 to 4 at the failing burst's address, kept on a second read,
+                    cleared by a restart
+   prot_dma_beside  cause 2 inbound and 4 outbound, the other channel ends with cause 0
+   prot_dma_beats   DMA_BEATS 318 (small 324), equal to the beats from the clear's cycle
+                    and 2 off from one cycle either side
+   top_lsu_stream   1,495 losses (small 1,314) in 3,236 cycles, at most 2 loads waiting,
+                    no credit stall
+   kern_replay_full below
+   ================ ========================================================================
 
-The protection cases fail on branch verif in the simulator and in Verilator
-alike, because its RTL has neither the line rule nor the DMA's error
-registers, and they pass once the control and DMA branches are merged.
-The check that writes to the DMA error registers are refused was added to
-``prot_dma_errors`` after the Verilator run of branch verif, so it ran on the
-second merge only, in both tools.
+.. table:: Replay targets beside two DMA streams (``kern_replay_full``), simulator
 
-.. table:: Replay targets beside two DMA streams (``kern_replay_full``)
+   ====== ====== ========= ======= ========== ==============
+   Build  Stalls Within 3  Longest 99th pct.  DMA R / W
+                           wait    of loads
+   ====== ====== ========= ======= ========== ==============
+   large  0      97.1%     7       4          51.9% / 47.9%
+   small  0      95.9%     7       5          50.1% / 46.6%
+   ====== ====== ========= ======= ========== ==============
 
-   ====== ========================= ====== ========= ======= ========== ==============
-   Build  Run                       Stalls Within 3  Longest 99th pct.  DMA R / W
-                                                     wait    of loads
-   ====== ========================= ====== ========= ======= ========== ==============
-   large  branch verif, simulator   0      97.3%     7       4          51.8% / 48.0%
-   small  branch verif, simulator   0      95.9%     7       5          50.1% / 46.6%
-   large  branch verif, Verilator   0      97.3%     7       4          51.8% / 48.0%
-   small  branch verif, Verilator   0      95.9%     7       5          50.2% / 46.6%
-   large  first merge, simulator    0      90.2%     8       5          52.0% / 48.2%
-   small  first merge, simulator    0      86.4%     8       5          50.3% / 46.9%
-   large  second merge, simulator   0      89.8%     8       5          51.9% / 48.1%
-   small  second merge, simulator   0      85.8%     9       5          50.0% / 46.6%
-   large  second merge, Verilator   0      89.8%     9       5          52.5% / 48.3%
-   small  second merge, Verilator   0      85.8%     9       5          50.0% / 46.6%
-   ====== ========================= ====== ========= ======= ========== ==============
-
-"Within 3" is WAIT_SHORT over REPLAYS, so every run puts the 99th percentile
-in the 4 to 12 bin and misses the target of 3 cycles. Stalls and the longest
+"Within 3" is WAIT_SHORT over REPLAYS, so both builds put the 99th percentile
+in the 4 to 12 bin and miss the target of 3 cycles. Stalls and the longest
 wait meet theirs. The DMA columns are the shares of cycles with an R or a W
 beat while the threads ran. The memory answers every beat at once after its
 latency, so the streams ran as fast as the banks let them beside the threads.

@@ -131,7 +131,8 @@ requirements' figures.
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Formal proofs | proved | 30 tasks proved in 390 s with a synthesis run beside them: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.6%, branch 99.0%, 308 of 308 cover points hit; every test passes in Verilator but the known issue `kern_smt` | `make coverage` |
+| CI command in a clean clone | about 30 minutes on 8 cores, within 90 minutes on 2 | 2,966 s on 8 cores with a whole-block synthesis beside it (coverage 1,533 s); not measured on 2 cores, estimated at about 113 minutes | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.2%, branch 99.1%, 308 of 308 cover points hit; every test passes in Verilator but the three known issues | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 with random vector addresses on M0 and M1 from all threads and an inbound and an outbound DMA stream at once (22,126 cycles large, both builds); 0 with one inbound stream | `kern_replay_full`, `kern_replay_full_small`, `kern_replay` |
 | Longest replay | at most 12 cycles | 7 large and 7 small under the full conditions; 4 with one inbound stream; 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*`, `top_lsu_overload` |
@@ -284,7 +285,12 @@ test runner reads.
 - `rtl/lsu/gj_lsu.sv` holds 1,285 lines, past the 600 lines of logic at
   which a module is split. Its split along the pick, the order search and
   the lane claim was made with the re-staged pick and was kept out with it.
-- CI_PLACEHOLDER
+- CI takes longer than it aims at. `.ci/run` took 2,966 s in a clean clone
+  on 8 cores while a whole-block synthesis ran beside it, 1,533 s of it in
+  `make coverage`. It was not run on 2 cores. Summed CPU times put it at
+  about 113 minutes there, close to the 120-minute stop, mostly the
+  top-level tests run once in the simulator (about 3,650 s of CPU) and again
+  in Verilator at -O0 for coverage (about 5,200 s).
 - Two Verilator 5.052 code generation faults (an unmasked one-bit
   constructor argument and forked locals kept on a shared object) are worked
   around in the testbench, as `dv/coverage/README.rst` describes. Every
