@@ -206,9 +206,8 @@ and `syn/units/README.rst` lists the attempts made at each group.
 
 Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
 slow (WC) and fast (BC) corners. Cells are standard cells after layout
-without fill, and area is their area. The AGU, control unit, front end and
-vector ALU were laid out on their RTL before the last two rounds of timing
-changes and have not been laid out again since.
+without fill, and area is their area. Every unit was laid out on RTL older than the present one, and none has
+been laid out again since.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WC / BC | Hold WC / BC | Router DRC | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|
