@@ -641,25 +641,57 @@ package gj_prot_tests_pkg;
     dma_job_memory(env, inbound, inbound.bursts(), 1'b0, 0, "inbound beside the clear");
   endtask
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_prot_cases;
+    static task region_cases(gj_sys_env env, gj_lsu_probe probe, int unsigned seed);
+      gj_prot_tests_pkg::region_cases(env, probe, seed);
+    endtask
+
+    static task region_readback(gj_sys_env env, int unsigned seed);
+      gj_prot_tests_pkg::region_readback(env, seed);
+    endtask
+
+    static task guard_cases(gj_sys_env env, int unsigned seed);
+      gj_prot_tests_pkg::guard_cases(env, seed);
+    endtask
+
+    static task axi_error_round(gj_sys_env env, gj_verif_probe probe, int unsigned channel,
+                                bit outbound, logic [1:0] resp, bit two_bursts,
+                                int unsigned seed);
+      gj_prot_tests_pkg::axi_error_round(env, probe, channel, outbound, resp, two_bursts, seed);
+    endtask
+
+    static task error_beside(gj_sys_env env, gj_verif_probe probe, bit outbound,
+                             int unsigned seed);
+      gj_prot_tests_pkg::error_beside(env, probe, outbound, seed);
+    endtask
+
+    static task beats_clear(gj_sys_env env, gj_verif_probe probe, gj_prot_probe beats,
+                            gj_lsu_probe pace, int unsigned seed);
+      gj_prot_tests_pkg::beats_clear(env, probe, beats, pace, seed);
+    endtask
+  endclass
+
   task automatic run_prot_case(input string name, input gj_sys_env env,
                                input gj_lsu_probe lsu_probe, input gj_verif_probe probe,
                                input gj_prot_probe beats, input int seed, output bit known);
     known = 1'b1;
     case (name)
-      "prot_regions": region_cases(env, lsu_probe, seed);
-      "prot_readback": region_readback(env, seed);
-      "prot_dma_guard": guard_cases(env, seed);
+      "prot_regions": gj_prot_cases::region_cases(env, lsu_probe, seed);
+      "prot_readback": gj_prot_cases::region_readback(env, seed);
+      "prot_dma_guard": gj_prot_cases::guard_cases(env, seed);
       "prot_dma_errors": begin
-        axi_error_round(env, probe, 3, 1'b0, AxiSlvErr, 1'b1, seed);
-        axi_error_round(env, probe, 4, 1'b0, AxiDecErr, 1'b0, seed + 1);
-        axi_error_round(env, probe, 5, 1'b1, AxiSlvErr, 1'b0, seed + 2);
-        axi_error_round(env, probe, 6, 1'b1, AxiDecErr, 1'b0, seed + 3);
+        gj_prot_cases::axi_error_round(env, probe, 3, 1'b0, AxiSlvErr, 1'b1, seed);
+        gj_prot_cases::axi_error_round(env, probe, 4, 1'b0, AxiDecErr, 1'b0, seed + 1);
+        gj_prot_cases::axi_error_round(env, probe, 5, 1'b1, AxiSlvErr, 1'b0, seed + 2);
+        gj_prot_cases::axi_error_round(env, probe, 6, 1'b1, AxiDecErr, 1'b0, seed + 3);
       end
       "prot_dma_beside": begin
-        error_beside(env, probe, 1'b0, seed);
-        error_beside(env, probe, 1'b1, seed + 1);
+        gj_prot_cases::error_beside(env, probe, 1'b0, seed);
+        gj_prot_cases::error_beside(env, probe, 1'b1, seed + 1);
       end
-      "prot_dma_beats": beats_clear(env, probe, beats, lsu_probe, seed);
+      "prot_dma_beats": gj_prot_cases::beats_clear(env, probe, beats, lsu_probe, seed);
       default: known = 1'b0;
     endcase
   endtask

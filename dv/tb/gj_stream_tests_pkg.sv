@@ -288,13 +288,27 @@ package gj_stream_tests_pkg;
     compare_run(env, run, 32'h8000);
   endtask
 
+  // Reach each case through a static method, which Verilator compiles as a function of its own
+  // where it would copy a package task into the dispatch below
+  class gj_stream_cases;
+    static task lsu_stream(gj_sys_env env, gj_lsu_probe pace, gj_stream_probe probe,
+                           int unsigned seed);
+      gj_stream_tests_pkg::lsu_stream(env, pace, probe, seed);
+    endtask
+
+    static task replay_full(gj_sys_env env, gj_lsu_probe pace, gj_stream_probe probe,
+                            int unsigned seed);
+      gj_stream_tests_pkg::replay_full(env, pace, probe, seed);
+    endtask
+  endclass
+
   task automatic run_stream_case(input string name, input gj_sys_env env,
                                  input gj_lsu_probe pace, input gj_stream_probe probe,
                                  input int seed, output bit known);
     known = 1'b1;
     case (name)
-      "stream_lsu": lsu_stream(env, pace, probe, seed);
-      "stream_replay_full": replay_full(env, pace, probe, seed);
+      "stream_lsu": gj_stream_cases::lsu_stream(env, pace, probe, seed);
+      "stream_replay_full": gj_stream_cases::replay_full(env, pace, probe, seed);
       default: known = 1'b0;
     endcase
   endtask
