@@ -16,7 +16,7 @@ lint_off -rule SYNCASYNCNET -file "*/gj_rst_sync.sv" -match "*stages_q*"
 lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*'trace_*"
 
 // The LSU's span helpers take whole spans and lines and read only the fields they compare
-lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*function variable*"
+lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu*.sv" -match "*function variable*"
 
 // Each DMA stream has a fixed direction, so its write bit is not read
 lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*dma_*_req_i'[12]*"

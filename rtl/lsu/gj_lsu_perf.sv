@@ -4,20 +4,36 @@ module gj_lsu_perf
   import gj_pkg::*;
 #(
     parameter gj_cfg_t     Cfg      = GjLargeCfg,
+    parameter type         span_t   = logic,
     parameter int unsigned WaitBits = 16
 ) (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  logic                                                    perf_clear_i,
-    input  logic         [              NumBanks-1:0]               conflict_i,
-    input  logic         [                       1:0]               alloc_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]               replay_done_i,
-    input  logic         [Cfg.threads*MemCredits-1:0][WaitBits-1:0] wait_i,
-    output gj_lsu_perf_t                                            perf_o
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      perf_clear_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The conflict flags read the lines of a span and the bank of a request only
+    input  span_t        [Cfg.threads*MemCredits-1:0]                 entry_span_i,
+    input  span_t        [                       1:0]                 new_span_i,
+    input  gj_bank_req_t                                              dma_wr_req_i,
+    input  gj_bank_req_t                                              dma_rd_req_i,
+    input  gj_bank_req_t                                              host_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_valid_i,
+    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_active_i,
+    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_pend0_i,
+    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_pend1_i,
+    input  logic         [Cfg.threads*MemCredits-1:0][MemCredits-1:0] entry_deps_i,
+    input  logic         [                       1:0]                 new_req_i,
+    input  logic         [                       1:0]                 alloc_i,
+    input  logic         [Cfg.threads*MemCredits-1:0]                 replay_done_i,
+    input  logic         [Cfg.threads*MemCredits-1:0][  WaitBits-1:0] wait_i,
+    output gj_lsu_perf_t                                              perf_o
 );
 
-  localparam int unsigned AllEntries = Cfg.threads * MemCredits;
+  localparam int unsigned Entries = MemCredits;
+  localparam int unsigned AllEntries = Cfg.threads * Entries;
   localparam int unsigned EntryBits = $clog2(AllEntries);
+  localparam int unsigned BankBits = $clog2(NumBanks);
   localparam int unsigned ShortWait = 3;
   localparam int unsigned MidWait = 12;
 
@@ -26,13 +42,65 @@ module gj_lsu_perf
   logic [  NumBanks-1:0]               conflict_q;
   logic [AllEntries-1:0]               replay_done;
   logic [           1:0]               alloc;
-  logic [  NumBanks-1:0]               conflict;
   logic [AllEntries-1:0][WaitBits-1:0] wait_q;
 
   assign replay_done = replay_done_i;
   assign alloc = alloc_i;
-  assign conflict = conflict_i;
   assign wait_q = wait_i;
+
+  typedef logic [LineBits-1:0] line_t;
+  typedef logic [BankBits-1:0] bank_t;
+
+  function automatic bank_t bank_of(input line_t line);
+    return line[BankBits-1:0];
+  endfunction
+
+  // Bank conflicts, from the entries' registered state
+  // Requesters are merged as one-or-more and two-or-more flags in a tree, because a running
+  // count over 133 requesters is a chain of adders far longer than the clock.
+  localparam int unsigned Requesters = 2 * AllEntries + 5;
+
+  logic [NumBanks-1:0] conflict;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      logic [Requesters-1:0] wants;
+      logic [Requesters-1:0] any;
+      logic [Requesters-1:0] many;
+      wants = '0;
+      for (int e = 0; e < AllEntries; e++) begin
+        if (entry_valid_i[e]
+            && !(|(entry_deps_i[e] & entry_active_i[(e/Entries)*Entries+:Entries]))) begin
+          wants[2*e]   = entry_pend0_i[e] && bank_of(entry_span_i[e].line0) == bank_t'(b);
+          wants[2*e+1] = entry_pend1_i[e] && bank_of(entry_span_i[e].line1) == bank_t'(b);
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        wants[2*AllEntries+s] = new_req_i[s] &&
+            (bank_of(new_span_i[s].line0) == bank_t'(b) ||
+             (new_span_i[s].two && bank_of(new_span_i[s].line1) == bank_t'(b)));
+      end
+      wants[2*AllEntries+2] = dma_wr_req_i.valid && bank_of(dma_wr_req_i.line) == bank_t'(b);
+      wants[2*AllEntries+3] = dma_rd_req_i.valid && bank_of(dma_rd_req_i.line) == bank_t'(b);
+      wants[2*AllEntries+4] = host_req_i.valid && bank_of(host_req_i.line) == bank_t'(b);
+
+      // Pairwise merge, halving the width each level
+      any = wants;
+      many = '0;
+      for (int width = Requesters; width > 1; width = (width + 1) / 2) begin
+        for (int i = 0; i < (width + 1) / 2; i++) begin
+          if (2 * i + 1 < width) begin
+            many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
+            any[i]  = any[2*i] || any[2*i+1];
+          end else begin
+            many[i] = many[2*i];
+            any[i]  = any[2*i];
+          end
+        end
+      end
+      conflict[b] = many[0];
+    end
+  end
 
   // Sort the finished entries into the wait bins and find each group's longest wait
   // The maximum is split over two cycles, because a 64-entry tree of 16-bit compares is longer
@@ -69,12 +137,12 @@ module gj_lsu_perf
   end
 
   // Group results and bin counts, registered
-  logic [    Groups-1:0][WaitBits-1:0] group_longest_q;
-  logic [    Groups-1:0]               group_any_q;
-  logic [ EntryBits:0]                 short_count_q;
-  logic [ EntryBits:0]                 mid_count_q;
-  logic [ EntryBits:0]                 long_count_q;
-  logic [WaitBits-1:0]                 longest_waited;
+  logic [  Groups-1:0][WaitBits-1:0] group_longest_q;
+  logic [  Groups-1:0]               group_any_q;
+  logic [ EntryBits:0]               short_count_q;
+  logic [ EntryBits:0]               mid_count_q;
+  logic [ EntryBits:0]               long_count_q;
+  logic [WaitBits-1:0]               longest_waited;
 
   always_comb begin
     logic [Groups-1:0][WaitBits-1:0] level;
