@@ -15,11 +15,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-books: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
-waits: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
-order: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=2
-progress: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=5
-cover: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=0
+books: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
+waits: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
+order: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=2
+progress: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=5
+cover: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=0
 prep -top gj_lsu_props
 async2sync
 flatten
@@ -35,5 +35,10 @@ dv/formal/gj_lsu_perf_cut.sv
 rtl/lsu/gj_lsu_return.sv
 rtl/lsu/gj_lsu_agents.sv
 rtl/lsu/gj_lsu_banks.sv
+rtl/lsu/gj_lsu_oldest.sv
+rtl/lsu/gj_lsu_order.sv
+rtl/lsu/gj_lsu_grant.sv
+rtl/lsu/gj_lsu_pick.sv
+rtl/lsu/gj_lsu_entries.sv
 rtl/lsu/gj_lsu.sv
 dv/formal/gj_lsu_props.sv
