@@ -610,16 +610,16 @@ module gj_lsu_props
       .mreq_i       (mreq_i),
       .kill_i       (kill_i),
       .credit_ret_i (credit_ret),
-      .valid_i      (u_dut.u_entries.valid_q),
-      .store_i      (u_dut.u_entries.store_q),
-      .vector_i     (u_dut.u_entries.vector_q),
-      .size_i       (u_dut.u_entries.size_q),
-      .line_i       (u_dut.u_entries.line_q),
-      .off_i        (u_dut.u_entries.off_q),
-      .pend0_i      (u_dut.u_entries.pend0_q),
-      .pend1_i      (u_dut.u_entries.pend1_q),
-      .older_i      (u_dut.u_entries.older_q),
-      .deps_i       (u_dut.u_entries.deps_q),
+      .valid_i      (u_dut.entry_valid),
+      .store_i      (u_dut.entry_store),
+      .vector_i     (u_dut.entry_vector),
+      .size_i       (u_dut.entry_size),
+      .line_i       (u_dut.entry_line),
+      .off_i        (u_dut.entry_off),
+      .pend0_i      (u_dut.entry_pend0),
+      .pend1_i      (u_dut.entry_pend1),
+      .older_i      (u_dut.entry_older),
+      .deps_i       (u_dut.entry_deps),
       .forced_i     (u_dut.forced_bank),
       .agent_force_i({u_dut.u_agents.force_host, u_dut.u_agents.force_rd, u_dut.u_agents.force_wr}),
       .alloc_i      (u_dut.alloc),
@@ -629,8 +629,8 @@ module gj_lsu_props
       .use0_i       (u_dut.use0),
       .use1_i       (u_dut.use1),
       .use_bank_i   (u_dut.use_bank),
-      .pick_entry_i (u_dut.u_pick.pick_entry_q),
-      .pick_line1_i (u_dut.u_pick.pick_line1_q),
+      .pick_entry_i (u_dut.pick_entry),
+      .pick_line1_i (u_dut.pick_line1),
       .new_use0_i   (u_dut.new_use0),
       .new_use1_i   (u_dut.new_use1),
       .new_done_i   (u_dut.new_done),
@@ -696,11 +696,11 @@ module gj_lsu_props
       (host_req_i.valid && host_req_i.line == host_line_q && host_req_i.write == host_write_q));
 
   // Corners the proof must reach
-  cover property (@(posedge clk_i) rst_ni && &u_dut.u_entries.valid_q);
+  cover property (@(posedge clk_i) rst_ni && &u_dut.entry_valid);
   cover property (@(posedge clk_i) rst_ni && |(u_dut.pick_live & u_dut.forced_bank));
   cover property (@(posedge clk_i) rst_ni && |u_dut.replay_done && |u_dut.alloc);
   cover property (@(posedge clk_i) rst_ni && u_dut.hold_live && |u_dut.use_bank);
-  cover property (@(posedge clk_i) rst_ni && |u_dut.u_entries.deps_q && |u_dut.use_bank);
+  cover property (@(posedge clk_i) rst_ni && |u_dut.entry_deps && |u_dut.use_bank);
   cover property (@(posedge clk_i) rst_ni && u_check.open_q[0] && u_check.wait_q[0] >= 5);
 
 endmodule
