@@ -35,6 +35,36 @@ Ports
 Scalar ``size`` is 0 for a byte, 1 for a half and 2 for a word. The value 3
 is taken as a word.
 
+Source files
+------------
+
+``rtl/lsu/lsu.f`` lists the unit's files. ``gj_lsu`` decodes the new
+accesses and the entries' lines, drives the bank ports and the loss and
+landing reports, and connects the modules below by name. The span and lane
+record types are passed to the modules as type parameters.
+
+.. table:: Files of the load-store unit
+
+   ====================== ===============================================================
+   File                   Contents
+   ====================== ===============================================================
+   ``gj_lsu.sv``          top: decode, bank port select, loss and landing reports
+   ``gj_lsu_entries.sv``  replay and holding entries, their next state, allocation,
+                          part-line merges, forwarding data and credit returns
+   ``gj_lsu_order.sv``    order and forwarding search against the thread's entries and
+                          within the bundle, with its offset checks
+   ``gj_lsu_pick.sv``     bank picks and the lane-wait pick for the next cycle, and the
+                          state of new entries
+   ``gj_lsu_grant.sv``    replay and new-access bank grants, lane claims and the lane
+                          records for the return path
+   ``gj_lsu_oldest.sv``   oldest-first selection and rank over an age matrix, used by the
+                          bank picks, the lane-wait pick and the lane claims
+   ``gj_lsu_agents.sv``   DMA and host arbitration and read returns
+   ``gj_lsu_banks.sv``    bank input registers and the RAM wrappers
+   ``gj_lsu_return.sv``   EX3 and EX4 of the return lanes
+   ``gj_lsu_perf.sv``     bank conflict flags and replay counters
+   ====================== ===============================================================
+
 The unit does not check protection. The AGU checks every request in EX1 and
 reports its fault to the control unit in EX2 (see the AGU section of the
 scalar chapter). A faulting access reaches the unit like any other, and
@@ -209,7 +239,7 @@ Each of the N entries finishes once, so
 W <= N + 1 + 2 ceil(W/4) + ceil(W/16). Because ceil(W/4) <= (W + 3)/4 and
 ceil(W/16) <= (W + 15)/16, this gives W <= floor((16N + 55) / 7). This is
 154 cycles in the large build (4 threads of 16 credits) and 81 in the small
-build. ``ReplayBound`` in ``gj_lsu`` is this formula over the build's
+build. ``ReplayBound`` in ``gj_lsu_entries`` is this formula over the build's
 entries, and its assertion checks every entry in every test. The
 bound is far from tight, because it lets every older entry and every forced
 agent grant fall on the entry's own banks. The top-level case
@@ -523,6 +553,12 @@ Known limits
   cycle's bank picks (``pick_hot_q``), so its timing is not closed.
   ``syn/units/README.rst`` gives the figures.
 * At most one entry that waits only for a lane claims a lane per cycle.
+* The lane ranks are three bits wide, which holds eight claimers. When all
+  eight banks grant a replayed load that completes and the entry that waits
+  only for a lane asks in the same cycle, the youngest claimer's rank wraps
+  to 0 and two loads would take lane 0. The random tests of the LSU
+  testbench reach at most three claimers in a cycle, and an assertion in
+  ``gj_lsu_grant`` fails any test that reaches nine.
 * The order check of a new entry that waits for an older entry is covered by
   the random tests only. A fault that drops that wait for new entries passed
   ``lsu_directed``, because oldest-first grants on a shared bank keep the
