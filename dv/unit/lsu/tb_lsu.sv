@@ -578,6 +578,37 @@ module tb_lsu;
         "%s: design counters replays %0d, waits 1-3 %0d, 4-12 %0d, over 12 %0d, max %0d, bank conflicts %0d",
         name, perf.replays, perf.wait_short, perf.wait_mid, perf.wait_long, perf.wait_max,
         perf.bank_conflicts);
+
+    // Check the counters against the replayed loads seen here
+    // Replayed stores are counted by the design only, so the loads give lower bounds. A reset
+    // clears the counters, so runs with resets skip the check.
+    if (reset_count == 0) begin
+      int short_loads;
+      int mid_loads;
+      int long_loads;
+      short_loads = 0;
+      mid_loads = 0;
+      long_loads = 0;
+      foreach (sorted[i]) begin
+        if (sorted[i] <= 3) short_loads++;
+        else if (sorted[i] <= 12) mid_loads++;
+        else long_loads++;
+      end
+      if (perf.replays < sorted.size())
+        fail($sformatf("design counted %0d replays, below the %0d replayed loads", perf.replays,
+                       sorted.size()));
+      if (perf.wait_short + perf.wait_mid + perf.wait_long != perf.replays)
+        fail($sformatf("design wait bins hold %0d replays of %0d",
+                       perf.wait_short + perf.wait_mid + perf.wait_long, perf.replays));
+      if (perf.wait_short < short_loads || perf.wait_mid < mid_loads
+          || perf.wait_long < long_loads)
+        fail($sformatf("design wait bins %0d, %0d, %0d below the loads' %0d, %0d, %0d",
+                       perf.wait_short, perf.wait_mid, perf.wait_long, short_loads, mid_loads,
+                       long_loads));
+      if (perf.wait_max < longest)
+        fail($sformatf("design longest wait %0d below the loads' %0d", perf.wait_max, longest));
+      $display("%s: design counters checked against %0d replayed loads", name, sorted.size());
+    end
   endtask
 
 
