@@ -129,6 +129,7 @@ module gj_lsu_grant
   // The claims need their ranks only
   gj_lsu_oldest #(
       .Width   (Claimers),
+      .Ranked  (1'b1),
       .RankBits(LaneBits + 1)
   ) u_claim_oldest (
       .req_i  (claim_req),
