@@ -1382,6 +1382,12 @@ average above 100), order in 201, progress in 356, waits in 138 and cover in
 3,257 seconds and regs2_cover in 142, both under a load average near 100.
 ``make formal`` as a whole was not run.
 
+After the unit was split into modules, which changed no logic, every
+``lsu`` task was run again through ``dv/formal/run.sh --one``, one task at a
+time beside a synthesis run, under a load average of about 30, and passed:
+progress in 642 seconds, books in 70, waits in 255, order in 101 and cover in
+84. ``make formal`` as a whole was not run on the split.
+
 .. table:: ``lsu`` tasks in ``make formal``
 
    ========= ====== ========

@@ -551,6 +551,9 @@ Known limits
   byte offsets instead of shifted masks, the unit misses by 519.4 ps, on a
   path from the DMA write request through the bank grants into the next
   cycle's bank picks (``pick_hot_q``), so its timing is not closed.
+  Runs of the same make target on the RTL before and after the split into
+  the modules of Source files, which changes no logic, missed by 434.5 ps
+  and 600.3 ps, both on paths from the thread of the M1 request.
   ``syn/units/README.rst`` gives the figures.
 * At most one entry that waits only for a lane claims a lane per cycle.
 * The lane ranks are three bits wide, which holds eight claimers. When all
