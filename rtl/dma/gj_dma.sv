@@ -46,6 +46,7 @@ module gj_dma
   logic                                                              err_hit;
   logic       [          ChanBits-1:0]                               err_chan;
   logic       [                   1:0]                               err_idx;
+  logic       [                   3:0][31:0]                         err_row;
   logic                                                              crw_hit;
   logic       [          ChanBits-1:0]                               crw_chan;
   logic       [                   2:0]                               crw_idx;
@@ -154,6 +155,9 @@ module gj_dma
   assign err_chan = reg_req_i.addr[6:4];
   assign err_idx = reg_req_i.addr[3:2];
 
+  // Pad the error row to the index's four values, so that no read passes the array
+  assign err_row = {32'h0, chan_error_regs[err_chan]};
+
   // Refuse writes to the status and error registers and to a busy channel's descriptor
   always_comb begin
     reg_rsp_o.rdata = '0;
@@ -161,7 +165,7 @@ module gj_dma
     if (reg_req_i.valid && !reg_hit && !err_hit) begin
       reg_rsp_o.error = 1'b1;
     end else if (err_hit) begin
-      reg_rsp_o.rdata = chan_error_regs[err_chan][err_idx];
+      reg_rsp_o.rdata = err_row[err_idx];
       reg_rsp_o.error = reg_req_i.write;
     end else if (reg_hit) begin
       reg_rsp_o.rdata = chan_regs[reg_chan][reg_idx];
