@@ -254,8 +254,8 @@ Front end
 and moves on when ``bundle_ready[t]`` is high. The program memory port serves
 the host first and otherwise one thread whose queue has room and that is not
 running from its loop buffer, rotating among threads. ``run[t]`` low stops the
-thread's fetch. A bundle that runs past the end of program memory, or whose
-PC lies outside every execute region of the thread, is passed on with its
+thread's fetch. A bundle that runs past the end of program memory, or that
+has a byte outside every execute region of the thread, is passed on with its
 fault and no operations.
 
 Memory system
@@ -266,7 +266,7 @@ the line that holds its base to the line that holds its limit, and grants any
 of read, write and execute. A line is 64 bytes in the large build and 32 in
 the small build. The low bits of a region's base read as zero and those of
 its limit read as one, whatever was written. Execute is checked against
-program addresses (the PC) and read and write against data addresses. A data
+every byte of a bundle and read and write against data addresses. A data
 access is allowed only when every byte of it, taken modulo the memory size,
 lies in an enabled region of the thread that grants the permission. An access
 touches at most two lines and each line lies wholly inside or outside every

@@ -147,17 +147,35 @@ Each aligned bundle is checked in this order:
 #. A PC at or past the end of program memory, which the front end reaches
    after a bundle that ends on the last word, gives ``FaultFetch`` with
    ``pc`` equal to 0.
-#. A PC outside every enabled region of the thread with execute permission
-   gives ``FaultExec``. The PC is zero-extended to 32 bits and a region covers
-   ``base`` to ``limit``, both included. This check needs no packet.
+#. A PC in a line outside every enabled region of the thread with execute
+   permission gives ``FaultExec``. This check needs no packet.
 #. A bundle that would need a word past the end of program memory gives
    ``FaultFetch``.
+#. A bundle whose last word lies in the next line, when that line is outside
+   every enabled region of the thread with execute permission, gives
+   ``FaultExec``.
 
-The front end registers ``regions_i``, so a change of a region applies to
-bundles aligned from the second cycle after it. Bundles played from the loop
-buffer are not checked again, because they were checked when the buffer was
-filled. A change of ``regions_i`` reaches a buffered body when playback ends or
-at the next redirect.
+Execute permission is checked by line, with the line size of the build (64
+bytes in the large build and 32 in the small one), and the line number is
+compared with the lines of each region's ``base`` and ``limit``, both
+included. The low bits of ``base`` and ``limit`` are ignored, as the control
+unit's region registers read them as zero and one. The PC is zero-extended
+to 32 bits. A bundle holds at most 32 bytes, so it touches the PC's line and
+at most the next one, and the two checks above cover every byte of it. The
+lines of one bundle may lie in different regions. For example, in the large
+build, with execute regions [0x0000, 0x4fff] and [0x5000, 0x503f] and no
+other, a bundle of four words at 0x4ff8 is not faulted, and a bundle of four
+words at 0x5038 gives ``FaultExec`` at 0x5038.
+
+The front end registers ``regions_i`` and looks up the permission of the
+align line and of the next line one cycle ahead, so a change of a region
+applies to bundles aligned from the third cycle after it. After a redirect
+or a loop-back the lookup of the new line takes one cycle, which the refill
+of the fetch queue hides, so a bundle faulted on its PC is presented three
+cycles after a redirect at the earliest, like any other. Bundles played from
+the loop buffer are not checked again, because they were checked when the
+buffer was filled. A change of ``regions_i`` reaches a buffered body when
+playback ends or at the next redirect.
 
 A faulted bundle has ``num_ops`` equal to 0, ``next_pc`` equal to ``pc`` and
 all words zero. After it the thread aligns and fetches nothing more until
@@ -199,6 +217,14 @@ seeds 1 to 3 for the large build and seed 1 for the small build
    short bodies         bodies of 1 to 4 bundles played with no gap
    faults               execute faults at region edges and in a gap, fetch faults on every start
                         word of the last two packets
+   lines                a bundle that runs into a line without execute permission (faulted), one
+                        that ends on the last byte before such a line (the next bundle faulted),
+                        one that runs into an execute line of another region and on out of it,
+                        and bundles that cross into the top line of a region that ends at or
+                        past the top of program memory (not faulted, then ``FaultFetch`` at 0)
+   execute maps         60 trials per thread of random execute regions of one to six lines, each
+                        run from a random start until its first fault, and at least one bundle
+                        faulted on the line after its PC's line
    ==================== ==========================================================================
 
 In every phase the testbench fails if a thread is granted the program memory

@@ -95,7 +95,8 @@ module gj_fetch
   // Per-thread queue, align and loop buffer
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     gj_fetch_thread #(
-        .QueueDepth(QueueDepth)
+        .QueueDepth(QueueDepth),
+        .LineBytes (vec_bytes(Cfg))
     ) u_thread (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),

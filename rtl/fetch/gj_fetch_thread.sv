@@ -4,6 +4,7 @@ module gj_fetch_thread
   import gj_pkg::*;
 #(
     parameter int unsigned QueueDepth = 4,
+    parameter int unsigned LineBytes = 64,
     localparam int unsigned PacketAddrBits = $clog2(PmemPackets)
 ) (
     input  logic                               clk_i,
@@ -27,6 +28,12 @@ module gj_fetch_thread
   localparam logic [PacketAddrBits-1:0] LastPacket = PacketAddrBits'(PmemPackets - 1);
   localparam logic [QueuePtrBits-1:0] LastSlot = QueuePtrBits'(QueueDepth - 1);
   localparam logic [FillBits-1:0] LastFill = FillBits'(LoopBufBundles - 1);
+  localparam int unsigned LineShift = $clog2(LineBytes);
+  localparam int unsigned LineAddrBits = PcBits - LineShift;
+  localparam int unsigned LineWords = LineBytes / 4;
+  localparam int unsigned PermLines = 3;
+
+  typedef logic [LineAddrBits-1:0] line_t;
 
   // Queue state
   logic          [    QueueDepth-1:0][PacketBits-1:0] queue_q;
@@ -74,12 +81,22 @@ module gj_fetch_thread
   gj_fe_bundle_t                                      candidate;
   gj_fe_bundle_t                                      fill_bundle;
   logic                                               candidate_valid;
-  logic                                               exec_ok;
-  logic          [    NumRegions-1:0]                 exec_region_q;
-  logic          [    NumRegions-1:0][    PcBits-1:0] exec_base_q;
-  logic          [    NumRegions-1:0][    PcBits-1:0] exec_limit_q;
   logic                                               take;
   logic                                               faulted;
+
+  // Execute permission
+  logic          [    NumRegions-1:0]                 exec_region_q;
+  line_t         [    NumRegions-1:0]                 exec_base_q;
+  line_t         [    NumRegions-1:0]                 exec_limit_q;
+  line_t                                              align_line;
+  logic          [     PermLines-1:0]                 line_exec;
+  logic                                               exec_valid_q;
+  logic                                               exec_here_q;
+  logic                                               exec_next_q;
+  logic          [     PacketOps-1:0]                 ends_next;
+  logic          [     PacketOps-1:0]                 moves_next;
+  logic                                               exec_cross_fault;
+  logic                                               line_step;
 
   // Loop decisions
   logic                                               inner_active;
@@ -121,7 +138,7 @@ module gj_fetch_thread
 
   assign queue_next_pc = align_pc_q + AlignPcBits'({num_ops, 2'b00});
 
-  // Register the execute view of the regions, cut to the 16-bit PC space
+  // Register the execute view of the regions as lines of the 16-bit PC space
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exec_region_q <= '0;
@@ -135,18 +152,56 @@ module gj_fetch_thread
 
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < NumRegions; r++) begin
-      exec_base_q[r] <= regions_i[r].base[PcBits-1:0];
+      exec_base_q[r] <= regions_i[r].base[PcBits-1:LineShift];
       exec_limit_q[r] <= (regions_i[r].limit[31:PcBits] != '0) ? '1
-                       : regions_i[r].limit[PcBits-1:0];
+                       : regions_i[r].limit[PcBits-1:LineShift];
     end
   end
 
-  // Check execute permission on the queue PC, buffered bundles were checked when filled
-  always_comb begin
-    exec_ok = 1'b0;
-    for (int r = 0; r < NumRegions; r++) begin
-      if (exec_region_q[r] && exec_base_q[r] <= queue_pc && queue_pc <= exec_limit_q[r]) begin
-        exec_ok = 1'b1;
+  // Look up the align line and the two lines after it. The line above the top one wraps to
+  // line 0, which only a bundle past the end of program memory reaches, and that faults first.
+  assign align_line = queue_pc[PcBits-1:LineShift];
+
+  for (genvar i = 0; i < PermLines; i++) begin : g_line_exec
+    line_t line;
+
+    assign line = align_line + line_t'(i);
+
+    always_comb begin
+      line_exec[i] = 1'b0;
+      for (int r = 0; r < NumRegions; r++) begin
+        if (exec_region_q[r] && exec_base_q[r] <= line && line <= exec_limit_q[r]) begin
+          line_exec[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark the bundle ends whose last word, or whose next PC, lies in the next line
+  for (genvar k = 0; k < PacketOps; k++) begin : g_line_end
+    assign ends_next[k]  = int'(queue_pc[LineShift-1:2]) + k >= LineWords;
+    assign moves_next[k] = int'(queue_pc[LineShift-1:2]) + k + 1 >= LineWords;
+  end
+
+  assign exec_cross_fault = !exec_next_q && |(last_op & ends_next);
+  assign line_step = take && !playing_q && !faulted && |(last_op & moves_next);
+
+  // Hold the permission of the align line and the next one for the following cycle, so align
+  // only selects. After a redirect or loop-back, align waits one cycle for the permission of its
+  // new line, which the refill of the queue hides.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exec_valid_q <= 1'b0;
+      exec_here_q  <= 1'b0;
+      exec_next_q  <= 1'b0;
+    end else begin
+      exec_valid_q <= !redirect_i.valid && !loop_back;
+      if (line_step) begin
+        exec_here_q <= line_exec[1];
+        exec_next_q <= line_exec[2];
+      end else begin
+        exec_here_q <= line_exec[0];
+        exec_next_q <= line_exec[1];
       end
     end
   end
@@ -172,15 +227,20 @@ module gj_fetch_thread
     end else if (playing_q) begin
       candidate_valid = play_valid;
       candidate       = play_head;
+    end else if (!exec_valid_q) begin
+      candidate_valid = 1'b0;
     end else if (wrapped) begin
       candidate_valid = 1'b1;
       candidate.fault = FaultFetch;
-    end else if (!exec_ok) begin
+    end else if (!exec_here_q) begin
       candidate_valid = 1'b1;
       candidate.fault = FaultExec;
     end else if (overrun) begin
       candidate_valid = 1'b1;
       candidate.fault = FaultFetch;
+    end else if (exec_cross_fault) begin
+      candidate_valid = 1'b1;
+      candidate.fault = FaultExec;
     end else if (complete) begin
       candidate_valid   = 1'b1;
       candidate.next_pc = queue_next_pc[PcBits-1:0];

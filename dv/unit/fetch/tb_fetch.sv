@@ -10,6 +10,7 @@ module tb_fetch
   localparam int unsigned WatchdogCycles = 600000;
   localparam int unsigned MemWords = PmemPackets * PacketOps;
   localparam int unsigned StopBit = 31;
+  localparam int unsigned LineBytes = vec_bytes(Cfg);
 
   // Memory map of the test
   localparam int unsigned RandomPcLimit = 'h6000;
@@ -51,6 +52,9 @@ module tb_fetch
   int unsigned                                      played           [    Threads];
   int unsigned                                      grants           [    Threads];
   int unsigned                                      faults           [    Threads];
+  int unsigned                                      cross_faults     [    Threads];
+  gj_fault_e                                        fault_kind       [    Threads];
+  logic            [    PcBits-1:0]                 fault_pc         [    Threads];
   int unsigned                                      since_redirect   [    Threads];
   int                                               first_latency    [    Threads];
 
@@ -114,10 +118,15 @@ module tb_fetch
     return image[word/PacketOps][32*(word%PacketOps)+:32];
   endfunction
 
+  // Regions are whole lines, so the low bits of a base count as zero and those of a limit as one
   function automatic bit exec_allowed(int t, logic [PcBits-1:0] pc);
+    logic [31:0] line_low;
+
+    line_low = 32'(LineBytes - 1);
     for (int r = 0; r < NumRegions; r++) begin
-      if (regions[t][r].enable && regions[t][r].exec && regions[t][r].base <= {16'd0, pc}
-          && {16'd0, pc} <= regions[t][r].limit) begin
+      if (regions[t][r].enable && regions[t][r].exec
+          && (regions[t][r].base & ~line_low) <= {16'd0, pc}
+          && {16'd0, pc} <= (regions[t][r].limit | line_low)) begin
         return 1'b1;
       end
     end
@@ -155,6 +164,16 @@ module tb_fetch
         break;
       end
     end
+
+    // Check every byte of the bundle
+    for (int unsigned b = 0; b < 4 * expect_bundle.num_ops; b++) begin
+      if (!exec_allowed(t, pc[PcBits-1:0] + 16'(b))) begin
+        expect_bundle.ops     = '0;
+        expect_bundle.num_ops = 0;
+        expect_bundle.fault   = FaultExec;
+        return expect_bundle;
+      end
+    end
     expect_bundle.next_pc = pc[PcBits-1:0] + {10'd0, expect_bundle.num_ops, 2'b00};
     return expect_bundle;
   endfunction
@@ -183,6 +202,11 @@ module tb_fetch
       model[t].filling = 1'b0;
       model[t].playing = 1'b0;
       faults[t]++;
+      fault_kind[t] = got.fault;
+      fault_pc[t]   = got.pc;
+      if (got.fault == FaultExec && exec_allowed(t, got.pc)) begin
+        cross_faults[t]++;
+      end
       return;
     end
     level   = innermost(t);
@@ -773,6 +797,197 @@ module tb_fetch
     park(0);
   endtask
 
+  // Write bundles of the given sizes from a PC through the host port
+  task automatic write_bundles(logic [PcBits-1:0] pc, int unsigned sizes[$]);
+    logic        [PacketBits-1:0] packets[int unsigned];
+    int unsigned                  word;
+    int unsigned                  packet;
+
+    word = int'(pc) / 4;
+    foreach (sizes[i]) begin
+      for (int unsigned k = 0; k < sizes[i]; k++) begin
+        packet = word / PacketOps;
+        if (!packets.exists(packet)) begin
+          packets[packet] = image[packet];
+        end
+        packets[packet][32*(word%PacketOps)+:32] = {k == sizes[i] - 1, 31'($urandom())};
+        word++;
+      end
+    end
+    foreach (packets[p]) begin
+      host_access(1'b1, p, packets[p]);
+    end
+  endtask
+
+  function automatic gj_region_t exec_region(logic [31:0] base, logic [31:0] limit);
+    return '{enable: 1, read: 1, write: 1, exec: 1, base: base, limit: limit};
+  endfunction
+
+  // Keep the parking loop executable, so that a region change never meets a parked thread
+  function automatic gj_region_t park_region();
+    return exec_region(ParkPc, ParkPc + LineBytes - 1);
+  endfunction
+
+  // Redirect thread 0 and wait for the fault that ends the case
+  task automatic expect_fault(string name, logic [PcBits-1:0] start, int unsigned bundles,
+                              gj_fault_e kind, logic [PcBits-1:0] pc);
+    int unsigned taken_before;
+    int unsigned waited;
+
+    send_redirect(0, start, no_loops());
+    taken_before = taken[0];
+    waited = 0;
+    while (!model[0].stopped && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!model[0].stopped) begin
+      fail($sformatf("%s: no fault within %0d cycles", name, waited));
+    end else if (fault_kind[0] != kind || fault_pc[0] != pc
+                 || taken[0] - taken_before != bundles + 1) begin
+      fail($sformatf(
+           "%s: fault %0d at pc %h after %0d bundles, expected fault %0d at pc %h after %0d",
+           name,
+           fault_kind[0],
+           fault_pc[0],
+           taken[0] - taken_before - 1,
+           kind,
+           pc,
+           bundles
+           ));
+    end else begin
+      $display("[%0d] lines: %s, fault %0d at pc %h after %0d bundles", cycle, name, kind, pc,
+               bundles);
+    end
+  endtask
+
+  // Directed bundles across line edges, with lines of the build's size
+  task automatic test_exec_lines();
+    localparam logic [PcBits-1:0] Area = 16'hd000;
+    localparam int unsigned Top = 'h10000;
+    logic        [PcBits-1:0] edge_pc;
+    logic        [PcBits-1:0] pc;
+    int unsigned              good_bundles;
+    int unsigned              left;
+    int unsigned              sizes        [$];
+    logic        [      31:0] limits       [2] = '{32'h0000_ffff, 32'hffff_ffff};
+
+    $display("[%0d] lines: bundles across the edges of %0d-byte lines", cycle, LineBytes);
+    ready_percent[0] = 100;
+
+    // Run from an execute line into one without it
+    edge_pc = Area + 16'(LineBytes);
+    write_bundles(edge_pc - 8, '{4, 1});
+    regions[0] = '0;
+    regions[0][0] = exec_region(0, 32'(edge_pc) - 1);
+    regions[0][6] = park_region();
+    expect_fault("straddle into a line without execute", edge_pc - 8, 0, FaultExec, edge_pc - 8);
+
+    // End exactly on the last word of the execute line
+    edge_pc = Area + 16'(3 * LineBytes);
+    write_bundles(edge_pc - 12, '{3, 2});
+    regions[0][0] = exec_region(0, 32'(edge_pc) - 1);
+    expect_fault("end on the edge of a line without execute", edge_pc - 12, 1, FaultExec, edge_pc);
+
+    // Run into one execute line of another region, then on into a line without it
+    edge_pc      = Area + 16'(5 * LineBytes);
+    sizes        = '{4};
+    pc           = edge_pc + 8;
+    good_bundles = 1;
+    while (pc + 32 <= edge_pc + 16'(LineBytes)) begin
+      sizes.push_back(8);
+      pc += 32;
+      good_bundles++;
+    end
+    sizes.push_back(8);
+    write_bundles(edge_pc - 8, sizes);
+    regions[0][0] = exec_region(0, 32'(edge_pc) - 1);
+    regions[0][3] = exec_region(32'(edge_pc), 32'(edge_pc) + LineBytes - 1);
+    expect_fault("straddle into another region, then out of it", edge_pc - 8, good_bundles,
+                 FaultExec, pc);
+
+    // Cross into the top line and end on the last word of program memory, with line 0 outside
+    // every execute region
+    foreach (limits[i]) begin
+      sizes = '{4};
+      left  = LineBytes / 4 - 2;
+      while (left > 8) begin
+        sizes.push_back(8);
+        left -= 8;
+      end
+      sizes.push_back(left);
+      write_bundles(16'(Top - LineBytes - 8), sizes);
+      regions[0] = '0;
+      regions[0][6] = park_region();
+      regions[0][7] = exec_region(Top - 2 * LineBytes, limits[i]);
+      expect_fault($sformatf("end of the top region, limit %h", limits[i]),
+                   16'(Top - LineBytes - 8), sizes.size(), FaultFetch, 16'd0);
+    end
+
+    regions[0] = '0;
+    regions[0][0] = exec_region(0, 'hffff);
+    park(0);
+  endtask
+
+  // Random execute lines in every thread, checked against the model
+  task automatic exec_map_trials(int t, int unsigned trials);
+    localparam logic [PcBits-1:0] StopPc = 16'h8000;
+    logic [      31:0] base;
+    logic [PcBits-1:0] start;
+
+    for (int trial = 0; trial < trials; trial++) begin
+      ready_percent[t] = $urandom_range(100, 40);
+      regions[t] = '0;
+      regions[t][NumRegions-1] = park_region();
+      for (int r = 0; r < NumRegions - 1; r++) begin
+        base = 32'($urandom_range(RandomPcLimit / LineBytes - 1) * LineBytes);
+        regions[t][r] = '{
+            enable: $urandom_range(3) != 0,
+            read: 1'($urandom()),
+            write: 1'($urandom()),
+            exec: $urandom_range(4) != 0,
+            base: base,
+            limit: base + 32'($urandom_range(6, 1) * LineBytes) - 1
+        };
+      end
+      start = 16'(regions[t][$urandom_range(NumRegions-2)].base);
+      start += 16'($urandom_range(LineBytes / 4 - 1) * 4);
+      send_redirect(t, start, no_loops());
+      wait_bundles(t, 200);
+
+      // Stop a thread that is still running before the regions change
+      if (!model[t].stopped) begin
+        send_redirect(t, StopPc, no_loops());
+        while (!model[t].stopped) begin
+          @(posedge clk);
+        end
+      end
+      wait_cycles(4);
+    end
+    regions[t] = '0;
+    regions[t][0] = exec_region(0, 'hffff);
+    park(t);
+  endtask
+
+  task automatic test_exec_maps();
+    int unsigned crossed_before;
+
+    $display("[%0d] execute maps: random execute lines in every thread", cycle);
+    crossed_before = cross_faults.sum();
+    for (int t = 0; t < Threads; t++) begin
+      automatic int thread = t;
+      fork
+        exec_map_trials(thread, 60);
+      join_none
+    end
+    wait fork;
+    if (cross_faults.sum() == crossed_before) begin
+      fail("execute maps: no bundle ran from an execute line into one without it");
+    end
+    $display("[%0d] execute maps: faults%s, of them crossing into a line without execute%s", cycle,
+             per_thread(faults), per_thread(cross_faults));
+  endtask
+
   // Host reads against the image
   task automatic test_host_reads(int unsigned count);
     $display("[%0d] host: %0d reads", cycle, count);
@@ -802,6 +1017,7 @@ module tb_fetch
       regions[t][0] = '{enable: 1, read: 1, write: 1, exec: 1, base: 0, limit: 'hffff};
       ready_percent[t] = 100;
       no_bubbles[t] = 1'b0;
+      cross_faults[t] = 0;
       model[t] = '{
           pc: '0,
           loops: '0,
@@ -832,6 +1048,8 @@ module tb_fetch
     test_full_body(33);
     test_short_bodies();
     test_faults();
+    test_exec_lines();
+    test_exec_maps();
     test_host_reads(64);
     wait_cycles(20);
 
