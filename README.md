@@ -166,10 +166,10 @@ the worst path of each run and the attempts made.
 | Host port | +110.5 ps | 658 | `UNIT=host` |
 | AGU with the protection check | +38.1 ps | 4,031 | `UNIT=agu` |
 | Vector ALU and Gold generator | +4.8 ps | 5,031 | `UNIT=valu` |
+| Front end with the execute check of a bundle's second line | +85.2 ps | 31,879 | `UNIT=fetch` |
 | DMA | -21.9 ps | 13,040 | `UNIT=dma` |
 | Issue stage (decode and scheduler) | -53.6 ps | 11,400 | `UNIT=issue` |
 | Vector MAC | -157.7 ps | 51,422 | `UNIT=vmac` |
-| Front end | -275.7 ps | 31,819 | `UNIT=fetch` |
 | Load-store unit | -519.4 ps | 216,100 | `UNIT=lsu` |
 
 The control unit, vector ALU, DMA, issue stage, vector MAC and front end
@@ -177,12 +177,12 @@ were run on the committed RTL with the committed budgets, on a machine
 loaded by other runs. The port budgets now follow each port's driver, which
 gives the vector units' scalar operands and guards the late budget. Under
 the budgets before that change the vector MAC's carry-save pipeline met with
-+111.2 ps and the front end with +37.8 ps, on the same RTL. The vector MAC
-now misses on its scalar operand into the EX2 rows (`ex1_sb_i` to
-`ex2_rows_q`). The front end's worst path is unchanged (`head_q` through
-the stop-bit scan into the loop buffer's `queue_count_q`) and the unit's
-own budgets do not reach it, so the change of 313 ps is synthesis spending
-its effort elsewhere. The AGU's figure is from its committed RTL and
++111.2 ps. The vector MAC now misses on its scalar operand into the EX2 rows
+(`ex1_sb_i` to `ex2_rows_q`). The front end was run twice on its present
+RTL, with the same figure. Its worst path is the same one that missed by
+275.7 ps on the RTL before the execute check (`head_q` through the stop-bit
+scan into the loop buffer's `queue_count_q`), so most of the change is
+synthesis arranging that path differently rather than a shorter path. The AGU's figure is from its committed RTL and
 budgets. The scalar unit, register file, host port and load-store unit
 keep their figures from earlier runs. The register file's RTL changed only
 in sharing one lane-to-port function since its run.
@@ -261,11 +261,8 @@ test runner reads.
   with 8 bursts in flight. Read bursts keep the channel as their AXI ID, so
   a channel's reads return in order, and 8-beat inbound rows reach 68%
   against a bound of 100%.
-- The front end checks execute permission on the bundle's PC only. A bundle
-  that starts in a line with execute permission and runs into a line without
-  it is not faulted, while the reference model checks every byte.
 - Timing at 400 MHz is not met. Unit runs miss in the load-store unit
-  (-519.4 ps on its bank pick), the front end (-275.7 ps), the vector MAC
+  (-519.4 ps on its bank pick), the vector MAC
   (-157.7 ps on its scalar operand), the issue stage (-53.6 ps) and the DMA
   (-21.9 ps on `crw_i` into the descriptor registers). Two attempts at
   re-staging the load-store unit's pick (best -463.8 ps) and two at the
