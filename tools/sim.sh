@@ -30,6 +30,15 @@ fi
 
 sim_timeout=${GJ_SIM_TIMEOUT:-900}
 
+# Cap the simulator's threads when a runner shares the cores among several tests
+threads=()
+if [ -n "${GJ_SIM_THREADS:-}" ]; then
+  threads+=(--threads "$GJ_SIM_THREADS")
+fi
+if [ -n "${GJ_SIM_BUILD_THREADS:-}" ]; then
+  threads+=(--build-threads "$GJ_SIM_BUILD_THREADS")
+fi
+
 command -v poppy >/dev/null || { echo "sim.sh: poppy not found" >&2; exit 2; }
 [ -f "$filelist" ] || { echo "sim.sh: no file list $filelist" >&2; exit 2; }
 
@@ -39,7 +48,8 @@ log=$build_dir/$name.log
 # Run from the repository root so that list paths resolve
 status=0
 timeout "$sim_timeout" poppy sim -f "$filelist" --top "$top" --seed "$seed" \
-  "${random_state[@]}" --cache "$build_dir/cache" "${plusargs[@]}" >"$log" 2>&1 || status=$?
+  "${random_state[@]}" "${threads[@]}" --cache "$build_dir/cache" "${plusargs[@]}" \
+  >"$log" 2>&1 || status=$?
 
 if [ "$status" -eq 124 ]; then
   echo "sim.sh: $name timed out after $sim_timeout s" >>"$log"
