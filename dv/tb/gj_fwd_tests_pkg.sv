@@ -7,6 +7,7 @@ package gj_fwd_tests_pkg;
   import gj_tests_pkg::*;
   import gj_sys_tests_pkg::*;
   import gj_lsu_tests_pkg::*;
+  import gj_verif_tests_pkg::gj_dma_job;
 
   localparam logic [15:0] RegPerfCredit = 16'h04c;
   localparam int unsigned ScratchLine = HotLine + 64;
@@ -1047,55 +1048,23 @@ package gj_fwd_tests_pkg;
 
   // DMA beside the threads ---------------------------------------------------
 
-  class gj_fwd_dma_job;
-    int unsigned  channel;
-    bit           outbound;
-    int unsigned  rows;
-    int unsigned  row_bytes;
-    int unsigned  local_stride;
-    int unsigned  bus;
-    int unsigned  evt_thread;
-    logic  [31:0] local_base;
-    logic  [39:0] sys_base;
-    bit           has_error;
-    logic  [39:0] error_word;
-    byte unsigned local_before[$];
-    byte unsigned sys_before  [$];
-
-    function logic [39:0] sys_addr(int unsigned row, int unsigned offset);
-      return sys_base + 40'(4096 * row + offset);
-    endfunction
-
-    function logic [31:0] local_addr(int unsigned row, int unsigned offset);
-      return local_base + local_stride * row + offset;
-    endfunction
-
-    function int unsigned span();
-      return local_stride * rows;
-    endfunction
-  endclass
-
   // Channel k of four in the free lines between the seeds and thread 1, rows of eight bus words
-  function automatic gj_fwd_dma_job dma_area_job(gj_cfg_t cfg, int unsigned k,
-                                                 int unsigned channel, bit outbound,
-                                                 int unsigned seed);
-    gj_fwd_dma_job job = new();
-    job.channel      = channel;
-    job.outbound     = outbound;
-    job.bus          = cfg.axi_data_bits / 8;
-    job.row_bytes    = 8 * job.bus - 4 * (seed % 3);
-    job.local_stride = 9 * job.bus;
-    job.rows         = (DmaAreaLines / 4 - 1) * vbytes(cfg) / job.local_stride;
+  function automatic gj_dma_job dma_area_job(gj_cfg_t cfg, int unsigned k, int unsigned channel,
+                                             bit outbound, int unsigned seed);
+    int unsigned bus = cfg.axi_data_bits / 8;
+    int unsigned rows = (DmaAreaLines / 4 - 1) * vbytes(cfg) / (9 * bus);
+    gj_dma_job   job = new(cfg, channel, outbound, rows, 1'b1, k % cfg.threads);
+    job.row_bytes    = 8 * bus - 4 * (seed % 3);
+    job.local_stride = 9 * bus;
     job.local_base   = line_addr(cfg, DmaAreaLine + k * DmaAreaLines / 4) + 4 * ((seed + k) % 4);
     job.sys_base     = 40'h01_0000_0000 + 40'h10_0000 * k + 40'(4 * ((seed + 2 * k) % 8));
-    job.evt_thread   = k % cfg.threads;
-    job.has_error    = 1'b0;
+    job.ctrl[15:8]   = 8'd15;  // 16-beat bursts
     return job;
   endfunction
 
-  task automatic dma_prepare(gj_sys_env env, gj_fwd_dma_job job, int unsigned seed);
+  task automatic dma_prepare(gj_sys_env env, gj_dma_job job, int unsigned seed);
     gj_image fill = new();
-    fill.add_random(job.local_base, job.span(), seed);
+    fill.add_random(job.local_base, job.local_span(), seed);
     load_image(env, fill);
     job.local_before = fill.bytes[0];
     job.sys_before.delete();
@@ -1107,7 +1076,7 @@ package gj_fwd_tests_pkg;
       end
   endtask
 
-  task automatic dma_start(gj_sys_env env, gj_fwd_dma_job job);
+  task automatic dma_start(gj_sys_env env, gj_dma_job job);
     int unsigned c = job.channel;
     reg_wr(env, dreg(c, DmaSysLo), job.sys_base[31:0]);
     reg_wr(env, dreg(c, DmaSysHi), 32'(job.sys_base[39:32]));
@@ -1115,16 +1084,15 @@ package gj_fwd_tests_pkg;
     reg_wr(env, dreg(c, DmaSize), {16'(job.rows), 16'(job.row_bytes)});
     reg_wr(env, dreg(c, DmaSysStride), 32'd4096);
     reg_wr(env, dreg(c, DmaLocalStride), job.local_stride);
-    reg_wr(env, dreg(c, DmaCtrl), {16'h0, 8'd15, 2'b0, 2'(job.evt_thread), 1'b1, job.outbound,
-                                   2'b01});
+    reg_wr(env, dreg(c, DmaCtrl), job.ctrl | DmaStart);
   endtask
 
   // Moved bytes equal their source, bytes between rows stay. With an error, each byte is either
   // its old or its new value, and the bytes of the error beat stay as they were.
-  task automatic dma_check(gj_sys_env env, gj_fwd_dma_job job, string what);
+  task automatic dma_check(gj_sys_env env, gj_dma_job job, string what);
     byte unsigned back[$];
     int unsigned  bad = 0;
-    env.read_data(job.local_base, job.span(), back);
+    env.read_data(job.local_base, job.local_span(), back);
     for (int unsigned r = 0; r < job.rows; r++)
       for (int unsigned k = 0; k < job.local_stride; k++) begin
         int unsigned  index = job.local_stride * r + k;
@@ -1156,7 +1124,7 @@ package gj_fwd_tests_pkg;
     $display("fwd: %s, %0d rows checked, %0d bad bytes", what, job.rows, bad);
   endtask
 
-  task automatic dma_wait_idle(gj_sys_env env, gj_fwd_dma_job jobs[$], longint unsigned limit);
+  task automatic dma_wait_idle(gj_sys_env env, gj_dma_job jobs[$], longint unsigned limit);
     longint unsigned start = env.now();
     bit              busy;
     do begin
@@ -1172,7 +1140,7 @@ package gj_fwd_tests_pkg;
   endtask
 
   // Status, bursts left open, data and event of every job
-  task automatic dma_outcome(gj_sys_env env, gj_fwd_probe probe, gj_fwd_dma_job jobs[$],
+  task automatic dma_outcome(gj_sys_env env, gj_fwd_probe probe, gj_dma_job jobs[$],
                              string what);
     foreach (jobs[i]) begin
       string       name = $sformatf("%s, channel %0d %s%s", what, jobs[i].channel,
@@ -1210,8 +1178,8 @@ package gj_fwd_tests_pkg;
     gj_window_stats  stats = new();
     gj_lsu_case      lc = load_use_case(env.cfg, seed, 1'b0, 7, 2,
                                                    "load use beside four channels");
-    gj_fwd_dma_job   jobs[$];
-    gj_fwd_dma_job   failing;
+    gj_dma_job   jobs[$];
+    gj_dma_job   failing;
     int unsigned     error_k = seed % 4;
     logic     [ 1:0] resp = seed % 2 ? AxiDecErr : AxiSlvErr;
     logic     [31:0] counter_before;
@@ -1220,7 +1188,7 @@ package gj_fwd_tests_pkg;
     // Two inbound and two outbound channels, the failing one by seed
     probe.lanes_clear();
     for (int unsigned k = 0; k < 4; k++) begin
-      gj_fwd_dma_job job = dma_area_job(env.cfg, k, (seed + 3 * k) % DmaChannels, k % 2, seed);
+      gj_dma_job job = dma_area_job(env.cfg, k, (seed + 3 * k) % DmaChannels, k % 2, seed);
       dma_prepare(env, job, seed + k);
       jobs.push_back(job);
     end
@@ -1266,10 +1234,10 @@ package gj_fwd_tests_pkg;
         failing.sys_before[i] = env.sys_peek(failing.sys_addr(i / failing.row_bytes,
                                                               i % failing.row_bytes));
     begin
-      gj_fwd_dma_job again[$] = '{failing};
+      gj_dma_job again[$] = '{failing};
       if (!failing.outbound) begin
         byte unsigned back[$];
-        env.read_data(failing.local_base, failing.span(), back);
+        env.read_data(failing.local_base, failing.local_span(), back);
         failing.local_before = back;
       end
       dma_start(env, failing);

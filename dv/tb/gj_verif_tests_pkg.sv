@@ -36,7 +36,9 @@ package gj_verif_tests_pkg;
 
   // DMA transfers with error responses --------------------------------------
 
-  // One channel's transfer: 2-beat bursts, eight to a row, rows 4 KiB apart in system memory
+  // One channel's transfer, rows 4 KiB apart in system memory. The constructor lays out 2-beat
+  // bursts, eight to a row, which bursts() and burst_addr() assume. A case may change the layout
+  // and the burst length in ctrl afterwards.
   class gj_dma_job;
     int unsigned channel;
     bit          outbound;
@@ -49,6 +51,8 @@ package gj_verif_tests_pkg;
     bit          evt_en;
     int unsigned evt_thread;
     logic [31:0] ctrl;
+    bit          has_error;
+    logic [39:0] error_word;
 
     // Data expected at the far side of a completed transfer, and the near side's bytes
     byte unsigned local_before[$];
