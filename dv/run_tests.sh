@@ -3,8 +3,12 @@
 set -uo pipefail
 
 build_dir=${1:-build/test}
-jobs=${GJ_TEST_JOBS:-$(( $(nproc) > 2 ? $(nproc) - 1 : $(nproc) ))}
+jobs=${GJ_TEST_JOBS:-$(nproc)}
 known_file=dv/known_issues.txt
+
+# Give each test one thread, because parallel tests fill the cores better than threads do
+export GJ_SIM_THREADS=${GJ_SIM_THREADS:-1}
+export GJ_SIM_BUILD_THREADS=${GJ_SIM_BUILD_THREADS:-1}
 
 # Run one list line and leave its verdict in a file
 if [ "${1:-}" = --one ]; then
@@ -57,7 +61,9 @@ for list in "${lists[@]}"; do
     names+=("${words[0]}")
   done <"$list"
 done
-echo "run_tests: ${#lines[@]} tests from ${#lists[@]} lists, $jobs at a time"
+echo "run_tests: ${#lines[@]} tests from ${#lists[@]} lists, $jobs at a time with" \
+  "$GJ_SIM_THREADS simulation and $GJ_SIM_BUILD_THREADS build thread(s) each"
+start=$(date +%s)
 
 # Run them in parallel, the top-level testbench's first because they take longest
 rm -f "$build_dir"/*.verdict
@@ -113,7 +119,7 @@ total=$((passed + failed + known_failed))
 if [ $total -eq 0 ]; then
   echo "no test ran"
 fi
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed in $(($(date +%s) - start)) s"
 
 if [ $total -eq 0 ] || [ $failed -gt 0 ]; then
   exit 1

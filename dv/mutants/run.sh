@@ -54,8 +54,12 @@ run_test() {
 }
 
 sim_timeout=${GJ_MUTANT_TIMEOUT:-600}
-jobs=${GJ_TEST_JOBS:-$(( $(nproc) > 2 ? $(nproc) - 1 : $(nproc) ))}
+jobs=${GJ_TEST_JOBS:-$(nproc)}
 export build_dir sim_timeout clean
+
+# Give each run one thread, as make test does
+export GJ_SIM_THREADS=${GJ_SIM_THREADS:-1}
+export GJ_SIM_BUILD_THREADS=${GJ_SIM_BUILD_THREADS:-1}
 
 # Run the unmutated test of each row once
 baseline() {
@@ -140,6 +144,7 @@ done <"$build_dir/rows.tsv"
 # Run the baselines, then the rows, each on its own copy and several at a time
 mkdir -p "$build_dir/baseline"
 echo "mutants: ${#rows[@]} rows, $jobs at a time"
+start=$(date +%s)
 export -f test_line run_test baseline mutate_row
 printf '%s\n' "${tests[@]}" | sort -u | xargs -r -P "$jobs" -I{} bash -c 'baseline "$1"' _ {}
 runnable=()
@@ -192,6 +197,6 @@ if [ -f "$waivers" ]; then
 fi
 
 echo "$killed killed, $survived survived ($waived waived), $broken without a verdict, $skipped skipped"
-echo "$killed passed, $((survived - waived + broken)) failed"
+echo "$killed passed, $((survived - waived + broken)) failed in $(($(date +%s) - start)) s"
 ran=$((killed + survived + broken))
 [ "$ran" -gt 0 ] && [ $((survived - waived + broken)) -eq 0 ] && [ "$waived" -le 2 ]
