@@ -26,7 +26,8 @@ OPTIONS = [
     "--unroll-count", "4", "--unroll-stmts", "64",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-ENUMVALUE",
 ]
-MAKE_FLAGS = os.environ.get("GJ_COV_MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1").split()
+MAKE_FLAGS = os.environ.get("GJ_COV_MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1").split()
+LONG_FUNCTION = 10000
 
 
 def say(text):
@@ -105,6 +106,36 @@ def build_runtime(build):
     return sorted(folder.glob("verilated*.o"))
 
 
+def longest_function(path):
+    # Verilator starts and ends every function in the first column
+    longest = start = 0
+    with path.open(errors="replace") as text:
+        for number, line in enumerate(text, 1):
+            if line.startswith("}"):
+                longest = max(longest, number - start)
+            elif line[:1].isalpha() and line.rstrip().endswith("{"):
+                start = number
+    return longest
+
+
+def split_classes(folder, top):
+    # Leave the testbench classes and any very long function with the slow files, so that only
+    # the design's evaluation is optimized. The optimizer takes minutes over one long function,
+    # and the classes, which run little, cost three times as long as without it.
+    lists = {}
+    text = (folder / f"V{top}_classes.mk").read_text()
+    for kind in ("FAST", "SLOW"):
+        found = re.search(rf"^VM_CLASSES_{kind} \+= \\\n((?:  \S+ \\\n)*)", text, re.M)
+        if not found:
+            return []
+        lists[kind] = found.group(1).replace("\\", " ").split()
+    for name in list(lists["FAST"]):
+        if "__Vclpkg" in name or longest_function(folder / f"{name}.cpp") > LONG_FUNCTION:
+            lists["FAST"].remove(name)
+            lists["SLOW"].append(name)
+    return [f"VM_CLASSES_{kind}={' '.join(names)}" for kind, names in lists.items()]
+
+
 def build_bench(bench, cover_options, runtime, jobs):
     # Reuse a build whose command and sources are unchanged
     folder, log = bench["dir"], bench["dir"].with_suffix(".log")
@@ -134,7 +165,11 @@ def build_bench(bench, cover_options, runtime, jobs):
     for item in runtime if status == 0 else []:
         shutil.copy(item, folder / item.name)
     if status == 0:
-        status = run(compile_command, log, BUILD_TIMEOUT)
+        classes = split_classes(folder, bench["top"])
+        if not classes:
+            say(f"FAIL  {bench['top']}: no class lists in its makefile")
+            return False
+        status = run(compile_command + classes, log, BUILD_TIMEOUT)
     if status != 0:
         say(f"FAIL  {bench['top']} does not build ({status}, log {log})")
         return False
@@ -203,7 +238,7 @@ def main():
     build = Path(sys.argv[1] if len(sys.argv) > 1 else "build/coverage").resolve()
     lists = [Path(name) for name in sys.argv[2:]] or sorted(Path("dv/tests").glob("*.list"))
     cores = len(os.sched_getaffinity(0))
-    jobs = int(os.environ.get("GJ_TEST_JOBS", cores - 1 if cores > 2 else cores))
+    jobs = int(os.environ.get("GJ_TEST_JOBS", cores))
     for tool in ("verilator", "verilator_coverage", "make"):
         if not shutil.which(tool):
             sys.exit(f"coverage: {tool} not found on PATH")
