@@ -74,6 +74,66 @@ reach each case through a static method of a class of its package, because
 Verilator copies package tasks into their callers and would otherwise compile
 the whole package as one function (see ``dv/coverage/README.rst``).
 
+Running every test
+------------------
+
+``make test`` runs every line of ``dv/tests/*.list`` in the simulator and
+prints a verdict per line, then the totals and the time the run took. The
+lines of the top-level testbench start first because they run longest.
+``GJ_TEST_JOBS`` lines run at a time (one per core by default), and each
+line gets one simulation thread and one build thread (``GJ_SIM_THREADS`` and
+``GJ_SIM_BUILD_THREADS``, described in ``tools/README.rst``). You can set
+any of the three on the command line. ``make mutants`` takes the same
+defaults. A single ``tools/sim.sh`` call without them uses the simulator's
+own thread counts, which finish one test sooner at a higher CPU cost.
+
+Fourteen lines chosen evenly by their run time (six of the top-level
+testbench and eight unit lines) were run with each setting below, confined
+to two cores (``taskset -c 0,1``) while other work kept the 8-core machine
+at a load average of 29 to 35.
+
+.. table:: Fourteen lines on two cores
+
+   ================================================ ========= ==========
+   Setting                                          Wall      CPU time
+   ================================================ ========= ==========
+   2 lines at a time, one thread of each kind       255 s     217 s
+   2 lines at a time, the simulator's own counts    258 s     203 s
+   1 line at a time, the simulator's own counts     266 s     227 s
+   ================================================ ========= ==========
+
+The three settings are equal within the noise of the shared machine. A
+sample of 40 lines (20 of the top-level testbench and 20 unit lines, chosen
+the same way) was then run on all eight cores, where the load average from
+other work was 17 to 34 before the runs.
+
+.. table:: Forty lines on eight cores
+
+   ================================================ ========= ==========
+   Setting                                          Wall      CPU time
+   ================================================ ========= ==========
+   8 lines at a time, one thread of each kind       437 s     591 s
+   7 lines at a time, the simulator's own counts    558 s     1,288 s
+   ================================================ ========= ==========
+
+With its own counts every test takes twice the CPU time on eight cores, so
+one thread of each kind is the setting for every core count.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it needs, runs ``make -j3 lint`` and then
+the other targets, and prints the time and exit status of each. On a
+machine with four cores or more, ``make formal`` and then ``make mutants``
+run beside ``make test``, ``make elab`` and ``make coverage``, with a
+quarter of the cores as their job count, and their output lines start with
+``[side]``. They fill the cores that the longest proofs, the last long tests
+and the coverage builds of the top-level testbench leave idle. With fewer
+cores every target runs in turn, because no core is left idle to fill. Each
+target keeps its own exit status, and the run fails when any target fails.
+The formal tasks start with the scheduler's and then the load-store unit's,
+which take longest.
+
 Reference model
 ---------------
 
