@@ -60,6 +60,8 @@ elab: elab-common
 	$(call need,$(ELAB_TOOLS))
 	@echo "elab gj_dsp"
 	$(call elab_cmd,gj_dsp,rtl/gj_large.f)
+	@echo "elab gj_dsp_small"
+	$(call elab_cmd,gj_dsp_small,rtl/gj_small.f)
 
 elab-common:
 	$(call need,$(ELAB_TOOLS))

@@ -12,7 +12,8 @@ module gj_lsu_entries
     localparam int unsigned OffBits = $clog2(VecBytes),
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
-    localparam int unsigned EntryBits = $clog2(AllEntries)
+    localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -155,7 +156,7 @@ module gj_lsu_entries
       logic                 found_second;
       logic [LocalBits-1:0] first;
       logic [LocalBits-1:0] second;
-      free = ~valid_q[int'(new_thread_i[s])*Entries+:Entries];
+      free = ~valid_q[int'(new_thread_i[s][ThreadSel-1:0])*Entries+:Entries];
       skip = pair_i && s != int'(elder) && settle[elder];
       found_first = 1'b0;
       found_second = 1'b0;
@@ -171,7 +172,7 @@ module gj_lsu_entries
           first = LocalBits'(i);
         end
       end
-      alloc_entry[s] = EntryBits'(int'(new_thread_i[s]) * Entries) + EntryBits'(skip ? second : first);
+      alloc_entry[s] = EntryBits'(int'(new_thread_i[s][ThreadSel-1:0]) * Entries) + EntryBits'(skip ? second : first);
       alloc_found[s] = skip ? found_second : found_first;
     end
   end
@@ -325,7 +326,7 @@ module gj_lsu_entries
           wait_q[alloc_entry[s]] <= '0;
           for (int o = 0; o < Entries; o++) begin
             deps_q[alloc_entry[s]][o] <= !lane_only[s] && hazard_i[s][o]
-                && active_next[int'(new_thread_i[s])*Entries+o];
+                && active_next[int'(new_thread_i[s][ThreadSel-1:0])*Entries+o];
           end
           if (pair_i && s != int'(elder) && pair_hazard_i && !pair_fwd_i && alloc[elder]
               && fresh_active_i[elder]) begin

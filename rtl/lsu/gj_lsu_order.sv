@@ -9,6 +9,7 @@ module gj_lsu_order
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
     localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1,
     localparam int unsigned OffBits = $clog2(Cfg.vec_bits / 8)
 ) (
     input  logic                                      clk_i,
@@ -103,7 +104,7 @@ module gj_lsu_order
       logic [Entries-1:0]              youngest;
       logic [Entries-1:0][Entries-1:0] local_older;
       int                              base;
-      base = int'(new_thread_i[s]) * Entries;
+      base = int'(new_thread_i[s][ThreadSel-1:0]) * Entries;
       for (int i = 0; i < Entries; i++) begin
         logic same_line;
         logic next_line;

@@ -8,7 +8,8 @@ module gj_lsu_pick
     localparam int unsigned Threads = Cfg.threads,
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
-    localparam int unsigned EntryBits = $clog2(AllEntries)
+    localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -128,7 +129,7 @@ module gj_lsu_pick
       fresh_active[s] = settle_i[s] && (fresh_pend0[s] || fresh_pend1[s]);
     end
     for (int s = 0; s < 2; s++) begin
-      fresh_blocked[s] = |(hazard_i[s] & active_next_i[int'(mreq_i[s].thread)*Entries+:Entries]);
+      fresh_blocked[s] = |(hazard_i[s] & active_next_i[int'(mreq_i[s].thread[ThreadSel-1:0])*Entries+:Entries]);
       if (pair_i && s != int'(elder) && pair_hazard_i && !pair_fwd_i && fresh_active[elder]) begin
         fresh_blocked[s] = 1'b1;
       end

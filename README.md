@@ -96,7 +96,7 @@ make lint test elab formal mutants coverage
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Every test in `dv/tests/*.list` in the simulator, from random initial state with assertions on |
-| `make elab` | Elaboration by the synthesis tool, refusing latches, loops, undriven and multiply driven nets |
+| `make elab` | Elaboration of both builds by the synthesis tool, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiter, the thread scheduler, the semaphores and barrier, the scoreboard, the DMA's bursts in flight with its idle and stop rules, and the load-store unit's credits, entries, order and progress |
 | `make mutants` | The 30-row mutant table of deliberate test bugs, each applied to a copy and run against its test |
 | `make coverage` | Every test of `dv/tests/*.list` again in Verilator, with line, branch and cover point coverage of the RTL |
