@@ -72,6 +72,7 @@ package gj_ref_pkg;
     logic         [31:0] epc;
     logic         [31:0] cause;
     logic         [15:0] pc;
+    bit                  past_end;
     gj_region_t          regions       [NumRegions];
 
     byte unsigned        mem           [        ];
@@ -120,6 +121,7 @@ package gj_ref_pkg;
       epc        = '0;
       cause      = '0;
       pc         = '0;
+      past_end   = 1'b0;
       foreach (regions[i]) regions[i] = '0;
       regions[0] = '{
           enable: 1'b1,
@@ -494,6 +496,21 @@ package gj_ref_pkg;
       if (state != RunActive) return;
       here = pc;
 
+      // Fault the PC after a bundle that ended on the last word, as the front end does
+      if (past_end && here == 16'h0) begin
+        past_end = 1'b0;
+        stop_fault(FaultFetch, here);
+        return;
+      end
+      past_end = 1'b0;
+
+      // Check the PC's execute permission ahead of the end of program memory
+      if (!granted(32'(here), 2)) begin
+        bundles++;
+        stop_fault(FaultExec, here);
+        return;
+      end
+
       // Fetch up to the stop bit
       illegal = 1'b0;
       for (int unsigned k = 0; k < PacketOps + 1; k++) begin
@@ -511,6 +528,7 @@ package gj_ref_pkg;
       next_pc = here + 16'(4 * ops.size());
       bundles++;
 
+      // Check the rest of the bundle's bytes
       if (!permitted(32'(here), 4 * ops.size(), 2)) begin
         stop_fault(FaultExec, here);
         return;
@@ -641,12 +659,17 @@ package gj_ref_pkg;
         pc = target;
       end else begin
         pc = next_pc;
+        past_end = 32'(here) + 4 * ops.size() == 32'(PmemWords * 4);
         for (int l = LoopLevels - 1; l >= 0; l--) begin
           if (loops[l].active) begin
             if (next_pc == loops[l].end_pc) begin
               loops[l].count--;
-              if (loops[l].count != 0) pc = loops[l].start;
-              else loops[l].active = 1'b0;
+              if (loops[l].count != 0) begin
+                pc = loops[l].start;
+                past_end = 1'b0;
+              end else begin
+                loops[l].active = 1'b0;
+              end
             end
             break;
           end
