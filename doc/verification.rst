@@ -82,7 +82,12 @@ sources first, memory accesses then take effect in encoded slot order (M0
 before M1), and register writes follow. A bundle that breaks a bundle rule,
 runs past program memory, lies outside every execute region, or holds a
 misaligned or unpermitted access writes nothing and stops the thread with
-the fault code of the ISA chapter. For each thread the model records:
+the fault code of the ISA chapter. The model checks the execute permission
+of the PC first, then the end of program memory and then the execute
+permission of every other byte of the bundle. When a bundle ends on the last
+word of program memory and the thread goes on in sequence, the next bundle
+faults with the fetch cause at PC 0, as in the front end's fault list. For
+each thread the model records:
 
 * the PC of every committed bundle, in order,
 * for every scalar, predicate, address, modifier and vector register, the
@@ -730,6 +735,14 @@ testbench services of these cases and their cycle monitor are in
                         line. A load at the top of memory minus 6 passes under region
                         0's reset value and under regions on the top and the bottom
                         line, and faults with the top line alone
+   prot_exec_straddle   Thread 0 has execute on three lines below an edge and a bundle   Execute permission
+                        of 2 to 8 words (a store first) starts 1 to 7 words before it.   (fault table of the
+                        With no execute after the edge the bundle faults with cause 3,   ISA chapter, faults
+                        FAULT_PC and PC at the bundle and nothing written. With a        of the fetch chapter)
+                        region of its own on the next line it runs on to a HALT on that
+                        line's last word. The same below the top line of program
+                        memory, and with execute everywhere a bundle that ends on the
+                        last word is followed by the fetch fault at PC 0
    prot_readback        Unaligned base and limit values written to every region of       Protection regions
                         every thread read back with the line bits forced, and aligned    (control chapter)
                         values read back unchanged
@@ -783,6 +796,10 @@ The figures below are from one clean-clone run of ``.ci/run`` on the
 committed RTL, where ``make test`` runs every line in the simulator and
 ``make coverage`` runs it again in Verilator. Every line but
 ``kern_replay_full`` and ``kern_replay_full_small`` passed in both.
+``prot_exec_straddle`` and ``prot_small_exec_straddle`` came later and are
+not part of that run. In the simulator, on the same RTL, their rounds without
+execute after the edge fail, because the front end checks the PC alone, and
+the other three rounds pass.
 
 .. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list`` in the simulator
 

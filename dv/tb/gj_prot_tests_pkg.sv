@@ -263,6 +263,124 @@ package gj_prot_tests_pkg;
     end
   endtask
 
+  // Execute permission over a whole bundle ---------------------------------
+
+  typedef enum int unsigned {
+    ExecIntoNone,
+    ExecIntoOther,
+    ExecTopNone,
+    ExecTopOther,
+    ExecOffTop
+  } exec_round_e;
+
+  // A bundle that starts before a line edge and ends after it. Thread 0 has read and write
+  // everywhere, execute on the lines up to the edge and, in the "other" rounds, execute on the
+  // line after it from a region of its own. The top rounds put the edge under the top line of
+  // program memory, and ExecOffTop lets the last bundle end on the last word.
+  function automatic gj_lsu_case exec_case(gj_cfg_t cfg, int unsigned seed, exec_round_e round,
+                                           output logic [15:0] straddle_pc,
+                                           output logic [15:0] halt_pc);
+    gj_lsu_case  lc = new($sformatf("prot_exec %s", round.name()));
+    int unsigned line = line_bytes(cfg);
+    logic [31:0] top = 32'(PmemWords * 4);
+    bit          at_top = round inside {ExecTopNone, ExecTopOther, ExecOffTop};
+    logic [31:0] base = at_top ? top - 4 * line : code_base(0);
+    logic [31:0] edge_at = base + 3 * line;
+    logic [31:0] region_end = edge_at + line - 1;
+    int unsigned lead = 1 + (seed + int'(round)) % 7;
+    int unsigned size = lead + 1 + (seed / 7 + int'(round)) % (8 - lead);
+    gj_program   prog = new(base);
+    word_t       pool[8];
+    word_t       ops[$];
+
+    lc.own_regions[0] = 1'b1;
+    foreach (lc.regions[0][r]) lc.regions[0][r] = '0;
+    lc.regions[0][0] = region(32'h0, 32'hffff_ffff, 1'b1, 1'b1, round == ExecOffTop);
+    lc.regions[0][1] = region(base, edge_at - 1, 1'b0, 1'b0, 1'b1);
+    if (round inside {ExecIntoOther, ExecTopOther})
+      lc.regions[0][2] = region(edge_at, region_end, 1'b0, 1'b0, 1'b1);
+
+    // Older bundles with a store
+    void'(prog.bundle('{s_movi(1, 1000 + int'(seed % 1000)), s_movi(2, -5, SlotS1)}));
+    set_areg(prog, 0, data_base(0));
+    void'(prog.bundle('{m_mem(MemStw, 1, 0, 0)}));
+    while (prog.pc() < edge_at - 4 * lead) void'(prog.bundle('{c_nop()}));
+
+    // The bundle over the edge, a store first
+    pool = '{
+        m_mem(MemStw, 2, 0, 1, SlotM0),
+        s_movi(10, 300 + int'(round)),
+        s_movi(11, 301, SlotS1),
+        m_mem(MemStw, 1, 0, 2, SlotM1),
+        v_alu(ValSplat, 3, 1),
+        op_r(SlotV0, MacNop, 0, 0, 0),
+        op_r(SlotV1, MacNop, 0, 0, 0),
+        c_nop()
+    };
+    for (int unsigned k = 0; k < size; k++) ops.push_back(pool[k]);
+    straddle_pc = 16'(prog.bundle(ops));
+
+    // Younger bundles up to the last word of the line after the edge
+    if (prog.pc() + 12 <= region_end + 1)
+      void'(prog.bundle('{s_movi(12, 77), m_mem(MemStw, 2, 0, 3)}));
+    while (prog.pc() < region_end + 1 - 4) void'(prog.bundle('{c_nop()}));
+    halt_pc = 16'(prog.pc());
+    if (round == ExecOffTop) void'(prog.bundle('{s_movi(13, 78)}));
+    else void'(prog.bundle('{c_halt()}));
+    $display("prot: %s, %0d-word bundle at %h with %0d words before the edge at %h", lc.name,
+             size, straddle_pc, lead, edge_at);
+
+    lc.run.add(0, prog);
+    lc.run.image.add_random(data_base(0), 64, seed);
+    lc.expect_replays = 1'b0;
+    lc.start_delay = 0;
+    return lc;
+  endfunction
+
+  task automatic exec_cases(gj_sys_env env, gj_lsu_probe probe, int unsigned seed);
+    gj_window_stats stats = new();
+    exec_round_e    round;
+
+    round = round.first();
+    do begin
+      gj_lsu_case   lc;
+      gj_ref_thread model;
+      logic [15:0]  straddle_pc;
+      logic [15:0]  halt_pc;
+      gj_fault_e    fault = FaultNone;
+      logic [15:0]  fault_pc = '0;
+      logic [31:0]  pc;
+
+      lc = exec_case(env.cfg, seed, round, straddle_pc, halt_pc);
+      if (round inside {ExecIntoNone, ExecTopNone}) begin
+        fault = FaultExec;
+        fault_pc = straddle_pc;
+      end else if (round == ExecOffTop) begin
+        fault = FaultFetch;
+      end
+      run_lsu_case(env, probe, lc, stats);
+
+      // The model must agree with the rule before the design is held to it
+      model = lc.run.models[0];
+      if (fault == FaultNone && (model.state != RunHalted || model.pc_trace[$] != halt_pc))
+        env.fail($sformatf("%s: the model ended in state %0d, not at the HALT", lc.name,
+                           model.state));
+      if (fault != FaultNone && (model.state != RunFaulted || model.fault != fault ||
+                                 model.fault_pc != fault_pc))
+        env.fail($sformatf("%s: the model ended with cause %0d at %h, expected %0d at %h",
+                           lc.name, model.fault, model.fault_pc, fault, fault_pc));
+
+      // The faulting bundle is the next to commit, and the thread reports its own halt
+      reg_rd(env, treg(0, RegPc), pc);
+      $display("prot: %s, PC %h", lc.name, pc);
+      if (fault != FaultNone && pc != 32'(fault_pc))
+        env.fail($sformatf("%s: PC %h, expected the faulting bundle's %h", lc.name, pc, fault_pc));
+      reg_expect(env, treg(0, RegSysCause), 1, "SYS_CAUSE", 32'h1);
+      reg_wr(env, treg(0, RegSysCause), 1);
+      round = round.next();
+    end while (round != round.first());
+  endtask
+
   // DMA checked against the starting thread's regions --------------------
 
   function automatic logic [31:0] guard_lo(gj_cfg_t cfg);
@@ -648,6 +766,10 @@ package gj_prot_tests_pkg;
       gj_prot_tests_pkg::region_cases(env, probe, seed);
     endtask
 
+    static task exec_cases(gj_sys_env env, gj_lsu_probe probe, int unsigned seed);
+      gj_prot_tests_pkg::exec_cases(env, probe, seed);
+    endtask
+
     static task region_readback(gj_sys_env env, int unsigned seed);
       gj_prot_tests_pkg::region_readback(env, seed);
     endtask
@@ -679,6 +801,7 @@ package gj_prot_tests_pkg;
     known = 1'b1;
     case (name)
       "prot_regions": gj_prot_cases::region_cases(env, lsu_probe, seed);
+      "prot_exec_straddle": gj_prot_cases::exec_cases(env, lsu_probe, seed);
       "prot_readback": gj_prot_cases::region_readback(env, seed);
       "prot_dma_guard": gj_prot_cases::guard_cases(env, seed);
       "prot_dma_errors": begin
