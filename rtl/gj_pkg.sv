@@ -75,6 +75,11 @@ package gj_pkg;
     return $clog2(cfg.dmem_bytes);
   endfunction
 
+  // Data memory bank of a line, from its low bits
+  function automatic logic [$clog2(NumBanks)-1:0] bank_of_line(input logic [LineBits-1:0] line);
+    return line[$clog2(NumBanks)-1:0];
+  endfunction
+
   // Issue slots, in encoding order
   typedef enum logic [2:0] {
     SlotV0 = 3'd0,

@@ -9,6 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*/gj_pkg.sv"
 // Size functions take the whole configuration struct and read one field of it
 lint_off -rule UNUSEDSIGNAL -file "*/gj_pkg.sv" -match "*function variable*cfg*"
 
+// The bank of a line is its low bits, so the rest of the line is not read
+lint_off -rule UNUSEDSIGNAL -file "*/gj_pkg.sv" -match "*function variable*line*"
+
 // The synchronized reset feeds asynchronous resets and the assertions' disable iff, which is simulation only
 lint_off -rule SYNCASYNCNET -file "*/gj_rst_sync.sv" -match "*stages_q*"
 

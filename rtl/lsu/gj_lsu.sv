@@ -120,10 +120,6 @@ module gj_lsu
     return last > end_t'(VecBytes) ? end_t'(VecBytes) : last;
   endfunction
 
-  function automatic bank_t bank_of(input line_t line);
-    return line[BankBits-1:0];
-  endfunction
-
   // Entry registers and their decode
   logic  [AllEntries-1:0]                 entry_valid;
   logic  [AllEntries-1:0]                 entry_store;
@@ -461,7 +457,7 @@ module gj_lsu
       bank_mask[b] = pick_line1[b] ? entry_span[e].mask1 : entry_span[e].mask0;
       bank_data[b] = entry_data[pick_entry[b]];
       for (int s = 0; s < 2; s++) begin
-        if (new_use0[s] && bank_of(new_span[s].line0) == bank_t'(b)) begin
+        if (new_use0[s] && bank_of_line(new_span[s].line0) == bank_t'(b)) begin
           bank_use[b] = 1'b1;
           bank_we[b] = mreq_i[s].store && !killed[s];
           bank_thread[b] = new_thread[s];
@@ -469,7 +465,7 @@ module gj_lsu
           bank_mask[b] = new_span[s].mask0;
           bank_data[b] = new_line_data[s];
         end
-        if (new_use1[s] && bank_of(new_span[s].line1) == bank_t'(b)) begin
+        if (new_use1[s] && bank_of_line(new_span[s].line1) == bank_t'(b)) begin
           bank_use[b] = 1'b1;
           bank_we[b] = mreq_i[s].store && !killed[s];
           bank_thread[b] = new_thread[s];

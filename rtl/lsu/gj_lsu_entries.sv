@@ -87,10 +87,6 @@ module gj_lsu_entries
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [EntryBits-1:0] entry_t;
 
-  function automatic bank_t bank_of(input line_t line);
-    return line[BankBits-1:0];
-  endfunction
-
   // Entry registers
   logic  [AllEntries-1:0]                 valid_q;
   logic  [AllEntries-1:0]                 store_q;
@@ -172,7 +168,8 @@ module gj_lsu_entries
           first = LocalBits'(i);
         end
       end
-      alloc_entry[s] = EntryBits'(int'(new_thread_i[s][ThreadSel-1:0]) * Entries) + EntryBits'(skip ? second : first);
+      alloc_entry[s] = EntryBits'(int'(new_thread_i[s][ThreadSel-1:0]) * Entries)
+          + EntryBits'(skip ? second : first);
       alloc_found[s] = skip ? found_second : found_first;
     end
   end
@@ -219,12 +216,12 @@ module gj_lsu_entries
       part_mask[b]  = bank_mask_i[b];
       for (int s = 0; s < 2; s++) begin
         if (alloc[s] && !mreq_i[s].store) begin
-          if (new_use0_i[s] && bank_of(new_span_i[s].line0) == bank_t'(b)) begin
+          if (new_use0_i[s] && bank_of_line(new_span_i[s].line0) == bank_t'(b)) begin
             part_valid[b] = 1'b1;
             part_entry[b] = alloc_entry[s];
             part_mask[b]  = new_span_i[s].mask0;
           end
-          if (new_use1_i[s] && bank_of(new_span_i[s].line1) == bank_t'(b)) begin
+          if (new_use1_i[s] && bank_of_line(new_span_i[s].line1) == bank_t'(b)) begin
             part_valid[b] = 1'b1;
             part_entry[b] = alloc_entry[s];
             part_mask[b]  = new_span_i[s].mask1;

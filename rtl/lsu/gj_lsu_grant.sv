@@ -53,17 +53,10 @@ module gj_lsu_grant
     output gj_mdest_t [ReturnLanes-1:0]                 land_o
 );
 
-  localparam int unsigned BankBits = $clog2(NumBanks);
   localparam int unsigned LaneBits = $clog2(ReturnLanes);
   localparam int unsigned Claimers = NumBanks + 1;
 
-  typedef logic [LineBits-1:0] line_t;
-  typedef logic [BankBits-1:0] bank_t;
   typedef logic [EntryBits-1:0] entry_t;
-
-  function automatic bank_t bank_of(input line_t line);
-    return line[BankBits-1:0];
-  endfunction
 
   // Grant the picks
   logic [NumBanks-1:0] replay_bank;
@@ -182,27 +175,29 @@ module gj_lsu_grant
     free_bank  = ~forced_bank_i & ~replay_bank;
     slot0_bank = '0;
     if (new_req_i[0]) begin
-      slot0_bank[bank_of(new_span_i[0].line0)] = 1'b1;
-      if (new_span_i[0].two) slot0_bank[bank_of(new_span_i[0].line1)] = 1'b1;
+      slot0_bank[bank_of_line(new_span_i[0].line0)] = 1'b1;
+      if (new_span_i[0].two) slot0_bank[bank_of_line(new_span_i[0].line1)] = 1'b1;
     end
-    new_gnt0[0] = new_req_i[0] && free_bank[bank_of(new_span_i[0].line0)];
-    new_gnt1[0] = new_req_i[0] && new_span_i[0].two && free_bank[bank_of(new_span_i[0].line1)];
-    new_gnt0[1] = new_req_i[1] && free_bank[bank_of(new_span_i[1].line0)] &&
-        !slot0_bank[bank_of(new_span_i[1].line0)];
-    new_gnt1[1] = new_req_i[1] && new_span_i[1].two && free_bank[bank_of(new_span_i[1].line1)] &&
-        !slot0_bank[bank_of(new_span_i[1].line1)];
+    new_gnt0[0] = new_req_i[0] && free_bank[bank_of_line(new_span_i[0].line0)];
+    new_gnt1[0] = new_req_i[0] && new_span_i[0].two
+        && free_bank[bank_of_line(new_span_i[0].line1)];
+    new_gnt0[1] = new_req_i[1] && free_bank[bank_of_line(new_span_i[1].line0)] &&
+        !slot0_bank[bank_of_line(new_span_i[1].line0)];
+    new_gnt1[1] = new_req_i[1] && new_span_i[1].two
+        && free_bank[bank_of_line(new_span_i[1].line1)]
+        && !slot0_bank[bank_of_line(new_span_i[1].line1)];
   end
 
   // Banks taken by replays and new accesses
   always_comb begin
     thread_bank_o = replay_bank;
     if (new_req_i[0]) begin
-      thread_bank_o[bank_of(new_span_i[0].line0)] = 1'b1;
-      if (new_span_i[0].two) thread_bank_o[bank_of(new_span_i[0].line1)] = 1'b1;
+      thread_bank_o[bank_of_line(new_span_i[0].line0)] = 1'b1;
+      if (new_span_i[0].two) thread_bank_o[bank_of_line(new_span_i[0].line1)] = 1'b1;
     end
     if (new_req_i[1]) begin
-      thread_bank_o[bank_of(new_span_i[1].line0)] = 1'b1;
-      if (new_span_i[1].two) thread_bank_o[bank_of(new_span_i[1].line1)] = 1'b1;
+      thread_bank_o[bank_of_line(new_span_i[1].line0)] = 1'b1;
+      if (new_span_i[1].two) thread_bank_o[bank_of_line(new_span_i[1].line1)] = 1'b1;
     end
   end
 
@@ -256,8 +251,8 @@ module gj_lsu_grant
             claim_o[l].use0 = !pick_line1_i[i];
             claim_o[l].use1 = pick_line1_i[i] || pick_both_i[i];
           end
-          claim_o[l].bank0 = bank_of(entry_span_i[e].line0);
-          claim_o[l].bank1 = bank_of(entry_span_i[e].line1);
+          claim_o[l].bank0 = bank_of_line(entry_span_i[e].line0);
+          claim_o[l].bank1 = bank_of_line(entry_span_i[e].line1);
           claim_o[l].mask0 = entry_span_i[e].mask0;
           claim_o[l].mask1 = entry_span_i[e].mask1;
           claim_o[l].from_entry = 1'b1;
@@ -279,8 +274,8 @@ module gj_lsu_grant
           claim_o[l].off = new_span_i[s].off;
           claim_o[l].use0 = new_use0[s];
           claim_o[l].use1 = new_use1[s];
-          claim_o[l].bank0 = bank_of(new_span_i[s].line0);
-          claim_o[l].bank1 = bank_of(new_span_i[s].line1);
+          claim_o[l].bank0 = bank_of_line(new_span_i[s].line0);
+          claim_o[l].bank1 = bank_of_line(new_span_i[s].line1);
           claim_o[l].mask0 = new_span_i[s].mask0;
           claim_o[l].mask1 = new_span_i[s].mask1;
           claim_o[l].from_slot = fwd_i[s];

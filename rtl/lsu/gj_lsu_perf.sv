@@ -48,12 +48,7 @@ module gj_lsu_perf
   assign alloc = alloc_i;
   assign wait_q = wait_i;
 
-  typedef logic [LineBits-1:0] line_t;
   typedef logic [BankBits-1:0] bank_t;
-
-  function automatic bank_t bank_of(input line_t line);
-    return line[BankBits-1:0];
-  endfunction
 
   // Bank conflicts, from the entries' registered state
   // Requesters are merged as one-or-more and two-or-more flags in a tree, because a running
@@ -71,18 +66,18 @@ module gj_lsu_perf
       for (int e = 0; e < AllEntries; e++) begin
         if (entry_valid_i[e]
             && !(|(entry_deps_i[e] & entry_active_i[(e/Entries)*Entries+:Entries]))) begin
-          wants[2*e]   = entry_pend0_i[e] && bank_of(entry_span_i[e].line0) == bank_t'(b);
-          wants[2*e+1] = entry_pend1_i[e] && bank_of(entry_span_i[e].line1) == bank_t'(b);
+          wants[2*e]   = entry_pend0_i[e] && bank_of_line(entry_span_i[e].line0) == bank_t'(b);
+          wants[2*e+1] = entry_pend1_i[e] && bank_of_line(entry_span_i[e].line1) == bank_t'(b);
         end
       end
       for (int s = 0; s < 2; s++) begin
         wants[2*AllEntries+s] = new_req_i[s] &&
-            (bank_of(new_span_i[s].line0) == bank_t'(b) ||
-             (new_span_i[s].two && bank_of(new_span_i[s].line1) == bank_t'(b)));
+            (bank_of_line(new_span_i[s].line0) == bank_t'(b) ||
+             (new_span_i[s].two && bank_of_line(new_span_i[s].line1) == bank_t'(b)));
       end
-      wants[2*AllEntries+2] = dma_wr_req_i.valid && bank_of(dma_wr_req_i.line) == bank_t'(b);
-      wants[2*AllEntries+3] = dma_rd_req_i.valid && bank_of(dma_rd_req_i.line) == bank_t'(b);
-      wants[2*AllEntries+4] = host_req_i.valid && bank_of(host_req_i.line) == bank_t'(b);
+      wants[2*AllEntries+2] = dma_wr_req_i.valid && bank_of_line(dma_wr_req_i.line) == bank_t'(b);
+      wants[2*AllEntries+3] = dma_rd_req_i.valid && bank_of_line(dma_rd_req_i.line) == bank_t'(b);
+      wants[2*AllEntries+4] = host_req_i.valid && bank_of_line(host_req_i.line) == bank_t'(b);
 
       // Pairwise merge, halving the width each level
       any = wants;

@@ -57,13 +57,8 @@ module gj_lsu_pick
 
   localparam int unsigned BankBits = $clog2(NumBanks);
 
-  typedef logic [LineBits-1:0] line_t;
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [EntryBits-1:0] entry_t;
-
-  function automatic bank_t bank_of(input line_t line);
-    return line[BankBits-1:0];
-  endfunction
 
   function automatic entry_t entry_of(input logic [AllEntries-1:0] hot);
     entry_t index;
@@ -129,7 +124,8 @@ module gj_lsu_pick
       fresh_active[s] = settle_i[s] && (fresh_pend0[s] || fresh_pend1[s]);
     end
     for (int s = 0; s < 2; s++) begin
-      fresh_blocked[s] = |(hazard_i[s] & active_next_i[int'(mreq_i[s].thread[ThreadSel-1:0])*Entries+:Entries]);
+      fresh_blocked[s] = |(hazard_i[s]
+          & active_next_i[int'(mreq_i[s].thread[ThreadSel-1:0])*Entries+:Entries]);
       if (pair_i && s != int'(elder) && pair_hazard_i && !pair_fwd_i && fresh_active[elder]) begin
         fresh_blocked[s] = 1'b1;
       end
@@ -156,8 +152,8 @@ module gj_lsu_pick
     ready_req = '0;
     for (int e = 0; e < AllEntries; e++) begin
       if (!blocked_next_i[e]) begin
-        if (pend0_next_i[e]) ready_req[bank_of(entry_span_i[e].line0)][e] = 1'b1;
-        if (pend1_next_i[e]) ready_req[bank_of(entry_span_i[e].line1)][e] = 1'b1;
+        if (pend0_next_i[e]) ready_req[bank_of_line(entry_span_i[e].line0)][e] = 1'b1;
+        if (pend1_next_i[e]) ready_req[bank_of_line(entry_span_i[e].line1)][e] = 1'b1;
       end
     end
   end
@@ -191,8 +187,8 @@ module gj_lsu_pick
         logic want0;
         logic want1;
         s = k == 0 ? int'(!young_i) : int'(young_i);
-        want0 = fresh_pend0[s] && bank_of(new_span_i[s].line0) == bank_t'(b);
-        want1 = fresh_pend1[s] && bank_of(new_span_i[s].line1) == bank_t'(b);
+        want0 = fresh_pend0[s] && bank_of_line(new_span_i[s].line0) == bank_t'(b);
+        want1 = fresh_pend1[s] && bank_of_line(new_span_i[s].line1) == bank_t'(b);
         if (!pick_valid_d[b] && fresh_active[s] && !fresh_blocked[s]) begin
           if (want0 || want1) begin
             pick_valid_d[b] = 1'b1;
@@ -212,7 +208,9 @@ module gj_lsu_pick
   // Entries whose first line lies in a bank
   function automatic logic [AllEntries-1:0] ready_line0_bank(input int b);
     logic [AllEntries-1:0] hits;
-    for (int e = 0; e < AllEntries; e++) hits[e] = bank_of(entry_span_i[e].line0) == bank_t'(b);
+    for (int e = 0; e < AllEntries; e++) begin
+      hits[e] = bank_of_line(entry_span_i[e].line0) == bank_t'(b);
+    end
     return hits;
   endfunction
 
