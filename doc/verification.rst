@@ -897,7 +897,9 @@ wait meet theirs. The DMA columns are the shares of cycles with an R or a W
 beat while the threads ran. The memory answers every beat at once after its
 latency, so the streams ran as fast as the banks let them beside the threads.
 ``kern_replay_full`` and ``kern_replay_full_small`` are listed in
-``dv/known_issues.txt``.
+``dv/known_issues.txt``. Both were run again in the simulator after the
+load-store unit was split into modules, with the seeds of their list lines,
+and printed the same counts as the main line's RTL, line for line.
 
 Limitations
 ^^^^^^^^^^^
@@ -1465,6 +1467,13 @@ After the unit was split into modules, which changed no logic, every
 time beside a synthesis run, under a load average of about 30, and passed:
 progress in 642 seconds, books in 70, waits in 255, order in 101 and cover in
 84. ``make formal`` as a whole was not run on the split.
+
+The small build's entry reads were then limited to its two threads, and the
+bank of a line moved to a package function. Every ``lsu`` task was run
+again through ``dv/formal/run.sh --one``, two tasks at a time under a load
+average of about 20, and passed: waits in 202 seconds, books in 60,
+progress in 300, order in 62 and cover in 49. The ``lsu_open`` job and
+``make formal`` as a whole were not run.
 
 .. table:: ``lsu`` tasks in ``make formal``
 

@@ -41,7 +41,11 @@ Source files
 ``rtl/lsu/lsu.f`` lists the unit's files. ``gj_lsu`` decodes the new
 accesses and the entries' lines, drives the bank ports and the loss and
 landing reports, and connects the modules below by name. The span and lane
-record types are passed to the modules as type parameters.
+record types are passed to the modules as type parameters. Every module
+takes a line's bank from ``bank_of_line`` in the shared package. A thread's
+group of entries is indexed with only the thread bits that the build has
+(one in the small build), so that no read can pass the end of the entry
+arrays.
 
 .. table:: Files of the load-store unit
 
