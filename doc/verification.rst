@@ -857,10 +857,8 @@ committed RTL, where ``make test`` runs every line in the simulator and
 ``make coverage`` runs it again in Verilator. Every line but
 ``kern_replay_full`` and ``kern_replay_full_small`` passed in both.
 ``prot_exec_straddle`` and ``prot_small_exec_straddle`` came later and are
-not part of that run. In the simulator, on that RTL, their rounds without
-execute after the edge fail, because its front end checks the PC alone, and
-the other three rounds pass. With the front end's check of the bundle's last
-word merged in, every round passes in the simulator and in Verilator.
+not part of that run. With the front end's check of a bundle's second line,
+every round of both passes in the simulator and in Verilator.
 
 .. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list`` in the simulator
 
