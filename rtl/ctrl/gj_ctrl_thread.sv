@@ -386,6 +386,13 @@ module gj_ctrl_thread
         end
       end
 
+      // Restart the step pacing at a resume or step command. The write stays outside the state
+      // case, because writes in two exclusive arms leave x in the equivalence check's reference.
+      if (state_q == StHalted && !cmd_start_i && (cmd_resume_i || cmd_step_i)) begin
+        step_hold_q <= '0;
+        step_long_q <= 1'b0;
+      end
+
       unique case (state_q)
         StHalted: begin
           stepping_q <= 1'b0;
@@ -396,12 +403,10 @@ module gj_ctrl_thread
             skip_bp_q  <= 1'b0;
             state_q    <= StRunning;
           end else if (cmd_resume_i || cmd_step_i) begin
-            redirect_q  <= '{valid: 1'b1, pc: pc_q, loops: loops_q};
-            skip_bp_q   <= 1'b1;
-            stepping_q  <= cmd_step_i;
-            step_hold_q <= '0;
-            step_long_q <= 1'b0;
-            state_q     <= StRunning;
+            redirect_q <= '{valid: 1'b1, pc: pc_q, loops: loops_q};
+            skip_bp_q  <= 1'b1;
+            stepping_q <= cmd_step_i;
+            state_q    <= StRunning;
           end
         end
 

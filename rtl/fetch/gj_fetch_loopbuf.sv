@@ -154,11 +154,15 @@ module gj_fetch_loopbuf
       last_index_q   <= '0;
     end else begin
       read_pending_q <= read_issue;
+
+      // Step first and reload after it, so that the idle reload wins without an else-if, which would
+      // leave x in the equivalence check's reference
+      if (read_room) begin
+        read_index_q <= (read_index_q == last_index_q) ? '0 : read_index_q + 1'b1;
+      end
       if (!play_i) begin
         last_index_q <= IndexBits'(length_i - 6'd1);
         read_index_q <= (length_i > 6'(SeedEntries)) ? IndexBits'(SeedEntries) : '0;
-      end else if (read_room) begin
-        read_index_q <= (read_index_q == last_index_q) ? '0 : read_index_q + 1'b1;
       end
     end
   end

@@ -280,7 +280,14 @@ module gj_host
     end
   end
 
+  // Step the burst or load a new one. A load never meets a step, because ar_ready needs an idle
+  // port, and two plain ifs keep x out of the equivalence check's reference where an else-if
+  // would not.
   always_ff @(posedge clk_i) begin
+    if (r_issue) begin
+      ar_q.addr <= next_addr(ar_q.addr, ar_q.len, ar_q.size, ar_q.burst);
+      ar_q.left <= ar_q.left - 8'd1;
+    end
     if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) begin
       ar_q.id    <= axi_req_i.ar.id;
       ar_q.addr  <= axi_req_i.ar.addr;
@@ -288,9 +295,6 @@ module gj_host
       ar_q.len   <= axi_req_i.ar.len;
       ar_q.size  <= axi_req_i.ar.size;
       ar_q.burst <= axi_req_i.ar.burst;
-    end else if (r_issue) begin
-      ar_q.addr <= next_addr(ar_q.addr, ar_q.len, ar_q.size, ar_q.burst);
-      ar_q.left <= ar_q.left - 8'd1;
     end
     tag1_q.region <= r_region;
     tag1_q.word   <= ar_q.addr[LineOff-1:3];
