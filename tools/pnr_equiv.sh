@@ -54,11 +54,13 @@ if ! gatesyn ref --top "$top" -D GJ_ASAP7_MACROS "${parameters[@]}" "${library_a
   exit 1
 fi
 
-# Let an x of the reference take any value where the findings name one, as gatesyn ref asks
-golden_x=free
-if grep -q '^\(x\|undriven\|full_case\|parallel_case\) ' "$work_dir/in/findings.txt"; then
-  golden_x=dont_care
-  echo "pnr_equiv.sh: the reference holds x values, see $work_dir/in/findings.txt, so golden_x is dont_care"
+# Refuse a reference that holds x, z, an undriven net or a case taken as full or parallel
+[ -f "$work_dir/in/findings.txt" ] || { echo "pnr_equiv.sh: gatesyn ref wrote no findings" >&2; exit 1; }
+if grep '^\(x\|z\|undriven\|full_case\|parallel_case\|stop\) ' "$work_dir/in/findings.txt" \
+  > "$work_dir/x_findings.txt"; then
+  sed 's/^/pnr_equiv.sh: finding: /' "$work_dir/x_findings.txt" | head -20 >&2
+  echo "pnr_equiv.sh: the reference of $top holds values that are not 0 or 1, so it is not proved" >&2
+  exit 1
 fi
 
 # Write the job
@@ -77,7 +79,7 @@ fi
   done
   echo "]"
   echo "mode: replace"
-  echo "golden_x: $golden_x"
+  echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
   echo "hints: ['in/st']"
@@ -91,8 +93,11 @@ echo "pnr_equiv.sh: proving $netlist against the RTL of $top"
 status=0
 (cd "$(realpath "$work_dir")" && eqcheck --config job.yaml) > "$work_dir/equiv.log" 2>&1 || status=$?
 grep 'Verdict:' "$work_dir/equiv.log" | tail -1 | cut -c1-200 || true
-if [ $status -ne 0 ]; then
-  echo "pnr_equiv.sh: $top not proved equal (exit $status), see $work_dir/equiv.log" >&2
-  exit 1
-fi
+case $status in
+  0) ;;
+  2) echo "pnr_equiv.sh: $top undecided (exit 2, no answer within the budget), see $work_dir/equiv.log" >&2
+     exit 1 ;;
+  *) echo "pnr_equiv.sh: $top not proved equal (exit $status), see $work_dir/equiv.log" >&2
+     exit 1 ;;
+esac
 echo "pnr_equiv.sh: $top equal to its RTL"
