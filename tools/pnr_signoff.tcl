@@ -46,3 +46,15 @@ puts $handle "section routing"
 puts $handle "signal_nets $nets"
 puts $handle "unrouted_nets $unrouted"
 close $handle
+
+# List the ports and the constraints as timed, so that each port's delays can be checked
+set ports_file $::env(REPORTS_DIR)/6_signoff_ports.rpt
+set handle [open $ports_file w]
+foreach bterm [$block getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} {
+    continue
+  }
+  puts $handle "[string tolower [$bterm getIoType]] [$bterm getName]"
+}
+close $handle
+write_sdc -no_timestamp $::env(REPORTS_DIR)/6_signoff.sdc
