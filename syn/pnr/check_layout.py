@@ -47,6 +47,59 @@ def read_signoff(path):
     return sections
 
 
+def read_ports(path):
+    if not path.is_file():
+        raise Missing(f"no report {path}")
+    ports = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) != 2 or words[0] not in ("input", "output", "inout"):
+            raise Missing(f"unparsed line in {path}: {line}")
+        ports[words[1]] = words[0]
+    if not ports:
+        raise Missing(f"no ports in {path}")
+    return ports
+
+
+def port_names(line):
+    return [name for group in re.findall(r"\[get_ports \{([^}]*)\}\]", line) for name in group.split()]
+
+
+def read_port_delays(path):
+    if not path.is_file():
+        raise Missing(f"no report {path}")
+    clocks = set()
+    delays = {"input": {}, "output": {}}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "create_clock":
+            clocks.update(port_names(line))
+        elif words[0] in ("set_input_delay", "set_output_delay"):
+            kind = "input" if words[0] == "set_input_delay" else "output"
+            names = port_names(line)
+            if not names:
+                raise Missing(f"unparsed line in {path}: {line}")
+            bounds = {bound for bound in ("min", "max") if f"-{bound}" in words} or {"min", "max"}
+            for name in names:
+                delays[kind].setdefault(name, set()).update(bounds)
+    return clocks, delays
+
+
+def check_port_delays(ports, clocks, delays):
+    lacking = []
+    for name, direction in sorted(ports.items()):
+        if direction == "input" and name in clocks:
+            continue
+        kind = "output" if direction == "output" else "input"
+        have = delays[kind].get(name, set())
+        for bound in ("min", "max"):
+            if bound not in have:
+                lacking.append(f"{name} ({bound})")
+    return lacking
+
+
 def print_table(summary_path):
     path = Path(summary_path)
     if not path.is_file():
@@ -114,6 +167,20 @@ def main():
         figures["unrouted"] = int(routing["unrouted_nets"])
         if figures["nets"] == 0 or figures["unrouted"] != 0:
             failures.append(f"{figures['unrouted']} of {figures['nets']} signal nets unrouted")
+
+        # Check that every port but the clock has a minimum and a maximum delay
+        ports = read_ports(reports / "6_signoff_ports.rpt")
+        clocks, delays = read_port_delays(reports / "6_signoff.sdc")
+        lacking = check_port_delays(ports, clocks, delays)
+        figures["ports"] = len(ports)
+        figures["ports_lacking_delay"] = len(lacking)
+        if lacking:
+            failures.append(f"{len(lacking)} port delays missing, such as {', '.join(lacking[:5])}")
+
+        # Check that the worst paths were written
+        paths_path = reports / "6_signoff_paths.rpt"
+        if not paths_path.is_file() or paths_path.stat().st_size == 0:
+            raise Missing(f"no report {paths_path}")
     except (Missing, ValueError, json.JSONDecodeError) as error:
         failures.append(str(error))
 
