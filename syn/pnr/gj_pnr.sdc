@@ -61,42 +61,50 @@ set late_ports [inputs_of {kill_i* ctl_release_i* credit_ret_i* *gnt_i* pm_rdata
 set operand_ports [inputs_of {ex1_va_i* ex1_vb_i*}]
 set block_outputs [ports_of {axi_req_o* axi_rsp_o* apb_rsp_o* event_o*}]
 
-# Set maximum and minimum delays on every input
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $data_inputs
-if {[llength $late_ports] > 0} {
-  set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
-}
-if {[llength $operand_ports] > 0} {
-  set_input_delay -max [expr {$operand_input * $clock_period}] -clock clk_i $operand_ports
-}
-set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i $data_inputs
-
-# Refer the reset to the clock tree
-# The reset leaves the block's synchronizer, a register on this same clock tree, so both of its
-# delays start at the clock pin of one of the unit's own registers rather than at the ideal edge.
-# Without that, the tree's insertion delay counts against the reset's removal check alone.
-set reset_ports [get_ports -quiet rst_ni]
-set reset_reference {}
+# Find a clock pin of one of the unit's own registers
+set tree_pin {}
 foreach register [all_registers -edge_triggered -cells] {
   if {[string match "DFF*" [get_property $register ref_name]]} {
-    set reset_reference [get_pins -of_objects $register -filter "is_clock"]
+    set tree_pin [get_pins -of_objects $register -filter "is_clock"]
     break
   }
 }
-if {[llength $reset_ports] > 0 && [llength $reset_reference] > 0} {
-  set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i \
-    -reference_pin $reset_reference $reset_ports
-  set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i \
-    -reference_pin $reset_reference $reset_ports
+set tree_reference {}
+if {[llength $tree_pin] > 0} {
+  set tree_reference [list -reference_pin $tree_pin]
 }
 
-# Set maximum and minimum delays on every output
-set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
-if {[llength $block_outputs] > 0} {
-  set_output_delay -max [expr {$block_output * $clock_period}] -clock clk_i $block_outputs
+# Set maximum and minimum delays on every input, referred to the clock tree
+# In the block an input leaves a register on this same clock tree (another unit's, or the reset
+# synchronizer), so its delays start at a clock pin of the tree rather than at the ideal edge.
+# The block's own inputs take the same reference with their late budget. Against the ideal edge
+# the tree's insertion delay counted against every input's hold check, and hold repair ran out
+# of buffers on the inputs before it reached the unit's own paths.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i {*}$tree_reference \
+  $data_inputs
+if {[llength $late_ports] > 0} {
+  set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i {*}$tree_reference \
+    $late_ports
 }
-set_output_delay -min [expr {$hold_output * $clock_period}] -clock clk_i [all_outputs]
+if {[llength $operand_ports] > 0} {
+  set_input_delay -max [expr {$operand_input * $clock_period}] -clock clk_i {*}$tree_reference \
+    $operand_ports
+}
+set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i {*}$tree_reference \
+  $data_inputs
+
+# Set maximum and minimum delays on every output, referred to the clock tree
+# The receiving register sits on the same tree, so an output is timed against the tree as well.
+# Against the ideal edge a path from an input straight to an output lost the insertion delay.
+set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i {*}$tree_reference \
+  [all_outputs]
+if {[llength $block_outputs] > 0} {
+  set_output_delay -max [expr {$block_output * $clock_period}] -clock clk_i {*}$tree_reference \
+    $block_outputs
+}
+set_output_delay -min [expr {$hold_output * $clock_period}] -clock clk_i {*}$tree_reference \
+  [all_outputs]
 
 # Model the neighbours
 set_load 5 [all_outputs]
