@@ -83,7 +83,7 @@ synth:
 	$(call synth_cmd,gj_dsp,rtl/gj_large.f,syn/gj_dsp.sdc,$(BUILD)/synth) > $(BUILD)/synth/gj_dsp.log
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
-# Layout unit by unit, each under 40,000 cells, from one config and one SDC
+# Layout unit by unit from one config and one SDC
 PNR_UNITS ?= host sched agu ctrl_small fetch_small valu
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 2400
@@ -97,9 +97,13 @@ pnr_files_sched := rtl/sched/sched.f
 pnr_utilization_sched := 20
 pnr_top_agu := gj_agu
 pnr_files_agu := rtl/agu/agu.f
+pnr_top_ctrl := gj_ctrl
+pnr_files_ctrl := rtl/ctrl/ctrl.f
 pnr_top_ctrl_small := gj_ctrl
 pnr_files_ctrl_small := rtl/ctrl/ctrl.f
 pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_fetch := gj_fetch
+pnr_files_fetch := rtl/fetch/fetch.f
 pnr_top_fetch_small := gj_fetch
 pnr_files_fetch_small := rtl/fetch/fetch.f
 pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
