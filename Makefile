@@ -97,6 +97,8 @@ pnr_files_sched := rtl/sched/sched.f
 pnr_utilization_sched := 20
 pnr_top_agu := gj_agu
 pnr_files_agu := rtl/agu/agu.f
+# Size the address unit's die for its 8,992 pins
+pnr_utilization_agu := 30
 pnr_top_ctrl := gj_ctrl
 pnr_files_ctrl := rtl/ctrl/ctrl.f
 pnr_top_ctrl_small := gj_ctrl
