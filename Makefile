@@ -84,7 +84,7 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small fetch_small valu
+PNR_UNITS ?= host sched agu ctrl fetch valu
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 2400
 PNR_DIR = $(BUILD)/pnr
@@ -117,7 +117,7 @@ pnr_files_dma_small := rtl/dma/dma.f
 pnr_params_dma_small := Cfg=gj_pkg::GjSmallCfg axi_req_t=gj_pkg::gj_dma_req_small_t axi_rsp_t=gj_pkg::gj_dma_rsp_small_t
 pnr_top_valu := gj_valu
 pnr_files_valu := rtl/valu/valu.f
-# Size the vector ALU's die for its 10,805 pins
+# Size the vector ALU's die for its 10,828 pins
 pnr_utilization_valu := 25
 pnr_top_dec_small := gj_dec
 pnr_files_dec_small := rtl/dec/dec.f
