@@ -86,7 +86,7 @@ synth:
 # Layout unit by unit from one config and one SDC
 PNR_UNITS ?= host sched agu ctrl fetch valu
 PNR_CORES ?= 3
-PNR_TIMEOUT ?= 2400
+PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
 
 pnr_top_host := gj_host
