@@ -83,10 +83,10 @@ synth:
 	$(call synth_cmd,gj_dsp,rtl/gj_large.f,syn/gj_dsp.sdc,$(BUILD)/synth) > $(BUILD)/synth/gj_dsp.log
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
-# Layout unit by unit, each under 40,000 cells, from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small fetch_small valu
+# Layout unit by unit from one config and one SDC
+PNR_UNITS ?= host sched agu ctrl fetch valu
 PNR_CORES ?= 3
-PNR_TIMEOUT ?= 2400
+PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
 
 pnr_top_host := gj_host
@@ -97,9 +97,15 @@ pnr_files_sched := rtl/sched/sched.f
 pnr_utilization_sched := 20
 pnr_top_agu := gj_agu
 pnr_files_agu := rtl/agu/agu.f
+# Size the address unit's die for its 8,992 pins
+pnr_utilization_agu := 30
+pnr_top_ctrl := gj_ctrl
+pnr_files_ctrl := rtl/ctrl/ctrl.f
 pnr_top_ctrl_small := gj_ctrl
 pnr_files_ctrl_small := rtl/ctrl/ctrl.f
 pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_fetch := gj_fetch
+pnr_files_fetch := rtl/fetch/fetch.f
 pnr_top_fetch_small := gj_fetch
 pnr_files_fetch_small := rtl/fetch/fetch.f
 pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
@@ -111,7 +117,7 @@ pnr_files_dma_small := rtl/dma/dma.f
 pnr_params_dma_small := Cfg=gj_pkg::GjSmallCfg axi_req_t=gj_pkg::gj_dma_req_small_t axi_rsp_t=gj_pkg::gj_dma_rsp_small_t
 pnr_top_valu := gj_valu
 pnr_files_valu := rtl/valu/valu.f
-# Size the vector ALU's die for its 10,805 pins
+# Size the vector ALU's die for its 10,828 pins
 pnr_utilization_valu := 25
 pnr_top_dec_small := gj_dec
 pnr_files_dec_small := rtl/dec/dec.f
