@@ -84,7 +84,7 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit, each under 40,000 cells, from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small fetch_small valu
+PNR_UNITS ?= host sched agu ctrl_small fetch_small valu scalar
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 2400
 PNR_DIR = $(BUILD)/pnr
@@ -103,9 +103,13 @@ pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_fetch_small := gj_fetch
 pnr_files_fetch_small := rtl/fetch/fetch.f
 pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_scalar := gj_scalar
+pnr_files_scalar := rtl/scalar/scalar.f
 pnr_top_scalar_small := gj_scalar
 pnr_files_scalar_small := rtl/scalar/scalar.f
 pnr_params_scalar_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_dma := gj_dma
+pnr_files_dma := rtl/dma/dma.f
 pnr_top_dma_small := gj_dma
 pnr_files_dma_small := rtl/dma/dma.f
 pnr_params_dma_small := Cfg=gj_pkg::GjSmallCfg axi_req_t=gj_pkg::gj_dma_req_small_t axi_rsp_t=gj_pkg::gj_dma_rsp_small_t
@@ -113,6 +117,8 @@ pnr_top_valu := gj_valu
 pnr_files_valu := rtl/valu/valu.f
 # Size the vector ALU's die for its 10,805 pins
 pnr_utilization_valu := 25
+pnr_top_issue := gj_issue_unit
+pnr_files_issue := syn/pnr/issue.f
 pnr_top_dec_small := gj_dec
 pnr_files_dec_small := rtl/dec/dec.f
 pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg
