@@ -84,7 +84,7 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit, each under 40,000 cells, from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small fetch_small valu scalar
+PNR_UNITS ?= host sched agu ctrl_small fetch_small valu scalar issue
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 2400
 PNR_DIR = $(BUILD)/pnr
