@@ -119,6 +119,17 @@ pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_lsu_small := gj_lsu
 pnr_files_lsu_small := rtl/lsu/lsu.f
 pnr_params_lsu_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_vrf := gj_vrf
+pnr_files_vrf := rtl/vrf/vrf.f
+pnr_top_vrf_small := gj_vrf
+pnr_files_vrf_small := rtl/vrf/vrf.f
+pnr_params_vrf_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_vmac_small := gj_vmac
+pnr_files_vmac_small := rtl/vmac/vmac.f
+pnr_params_vmac_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_lsu_layout := gj_lsu
+pnr_files_lsu_layout := rtl/lsu/lsu.f
+pnr_params_lsu_layout := Cfg=gj_pkg::GjLayoutCfg
 
 .PHONY: pnr-units pnr-unit pnr-gate
 

@@ -24,6 +24,14 @@ package gj_pkg;
       axi_data_bits: 256
   };
 
+  // Narrower build that only the layout of the largest units uses
+  localparam gj_cfg_t GjLayoutCfg = '{
+      threads: 2,
+      vec_bits: 128,
+      dmem_bytes: 65536,
+      axi_data_bits: 128
+  };
+
   // Sizes common to both builds
   localparam int unsigned MaxThreads = 4;
   localparam int unsigned ThreadBits = 2;
