@@ -124,12 +124,16 @@ pnr_files_vrf := rtl/vrf/vrf.f
 pnr_top_vrf_small := gj_vrf
 pnr_files_vrf_small := rtl/vrf/vrf.f
 pnr_params_vrf_small := Cfg=gj_pkg::GjSmallCfg
+# Allow the largest units two hours, as the register file's layout passed 40 minutes on a loaded machine
+pnr_timeout_vrf_small := 7200
 pnr_top_vmac_small := gj_vmac
 pnr_files_vmac_small := rtl/vmac/vmac.f
 pnr_params_vmac_small := Cfg=gj_pkg::GjSmallCfg
+pnr_timeout_vmac_small := 7200
 pnr_top_lsu_layout := gj_lsu
 pnr_files_lsu_layout := rtl/lsu/lsu.f
 pnr_params_lsu_layout := Cfg=gj_pkg::GjLayoutCfg
+pnr_timeout_lsu_layout := 7200
 
 .PHONY: pnr-units pnr-unit pnr-gate
 
@@ -164,7 +168,7 @@ pnr-unit:
 	$(call pnr_synth_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,syn/pnr/gj_pnr.sdc,$(PNR_DIR)/$(PNR_UNIT)/synth,$(pnr_params_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/equiv/in/st) > $(PNR_DIR)/$(PNR_UNIT)/synth.log
 	@cat $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).area.rpt $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).slack.rpt
 	@echo "pnr: layout of $(PNR_UNIT), log in $(PNR_DIR)/$(PNR_UNIT)/flow.log"
-	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	timeout $(or $(pnr_timeout_$(PNR_UNIT)),$(PNR_TIMEOUT)) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
 	  GJ_TOP=$(pnr_top_$(PNR_UNIT)) GJ_UNIT=$(PNR_UNIT) GJ_SDC=$(abspath syn/pnr/gj_pnr.sdc) \
 	  GJ_NETLIST=$(abspath $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).v) \
