@@ -83,8 +83,8 @@ synth:
 	$(call synth_cmd,gj_dsp,rtl/gj_large.f,syn/gj_dsp.sdc,$(BUILD)/synth) > $(BUILD)/synth/gj_dsp.log
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
-# Layout unit by unit, each under 40,000 cells, from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small fetch_small valu
+# Layout unit by unit from one config and one SDC
+PNR_UNITS ?= host sched agu ctrl_small fetch_small valu vrf_small vmac_small lsu_layout
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 2400
 PNR_DIR = $(BUILD)/pnr
