@@ -126,6 +126,8 @@ pnr_files_vrf_small := rtl/vrf/vrf.f
 pnr_params_vrf_small := Cfg=gj_pkg::GjSmallCfg
 # Allow the largest units two hours, as the register file's layout passed 40 minutes on a loaded machine
 pnr_timeout_vrf_small := 7200
+pnr_top_vmac := gj_vmac
+pnr_files_vmac := rtl/vmac/vmac.f
 pnr_top_vmac_small := gj_vmac
 pnr_files_vmac_small := rtl/vmac/vmac.f
 pnr_params_vmac_small := Cfg=gj_pkg::GjSmallCfg
