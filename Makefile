@@ -84,7 +84,7 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl fetch valu scalar issue
+PNR_UNITS ?= host sched issue scalar agu vrf_small vmac_small valu lsu_layout dma ctrl fetch
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
@@ -131,6 +131,23 @@ pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_lsu_small := gj_lsu
 pnr_files_lsu_small := rtl/lsu/lsu.f
 pnr_params_lsu_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_vrf := gj_vrf
+pnr_files_vrf := rtl/vrf/vrf.f
+pnr_top_vrf_small := gj_vrf
+pnr_files_vrf_small := rtl/vrf/vrf.f
+pnr_params_vrf_small := Cfg=gj_pkg::GjSmallCfg
+# Allow the largest units two hours, as the register file's layout passed 40 minutes on a loaded machine
+pnr_timeout_vrf_small := 7200
+pnr_top_vmac := gj_vmac
+pnr_files_vmac := rtl/vmac/vmac.f
+pnr_top_vmac_small := gj_vmac
+pnr_files_vmac_small := rtl/vmac/vmac.f
+pnr_params_vmac_small := Cfg=gj_pkg::GjSmallCfg
+pnr_timeout_vmac_small := 7200
+pnr_top_lsu_layout := gj_lsu
+pnr_files_lsu_layout := rtl/lsu/lsu.f
+pnr_params_lsu_layout := Cfg=gj_pkg::GjLayoutCfg
+pnr_timeout_lsu_layout := 7200
 
 .PHONY: pnr-units pnr-unit pnr-gate
 
@@ -165,7 +182,7 @@ pnr-unit:
 	$(call pnr_synth_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,syn/pnr/gj_pnr.sdc,$(PNR_DIR)/$(PNR_UNIT)/synth,$(pnr_params_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/equiv/in/st) > $(PNR_DIR)/$(PNR_UNIT)/synth.log
 	@cat $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).area.rpt $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).slack.rpt
 	@echo "pnr: layout of $(PNR_UNIT), log in $(PNR_DIR)/$(PNR_UNIT)/flow.log"
-	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	timeout $(or $(pnr_timeout_$(PNR_UNIT)),$(PNR_TIMEOUT)) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
 	  GJ_TOP=$(pnr_top_$(PNR_UNIT)) GJ_UNIT=$(PNR_UNIT) GJ_SDC=$(abspath syn/pnr/gj_pnr.sdc) \
 	  GJ_NETLIST=$(abspath $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).v) \
