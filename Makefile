@@ -111,11 +111,14 @@ pnr_files_fetch_small := rtl/fetch/fetch.f
 pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_scalar := gj_scalar
 pnr_files_scalar := rtl/scalar/scalar.f
+# Allow the scalar unit and the DMA 90 minutes, as the scalar unit's flow took 44 on two threads
+pnr_timeout_scalar := 5400
 pnr_top_scalar_small := gj_scalar
 pnr_files_scalar_small := rtl/scalar/scalar.f
 pnr_params_scalar_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_dma := gj_dma
 pnr_files_dma := rtl/dma/dma.f
+pnr_timeout_dma := 5400
 pnr_top_dma_small := gj_dma
 pnr_files_dma_small := rtl/dma/dma.f
 pnr_params_dma_small := Cfg=gj_pkg::GjSmallCfg axi_req_t=gj_pkg::gj_dma_req_small_t axi_rsp_t=gj_pkg::gj_dma_rsp_small_t
