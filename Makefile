@@ -83,10 +83,10 @@ synth:
 	$(call synth_cmd,gj_dsp,rtl/gj_large.f,syn/gj_dsp.sdc,$(BUILD)/synth) > $(BUILD)/synth/gj_dsp.log
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
-# Layout unit by unit, each under 40,000 cells, from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small fetch_small valu
+# Layout unit by unit from one config and one SDC
+PNR_UNITS ?= host sched issue scalar agu vrf_small vmac_small valu lsu_layout dma ctrl fetch
 PNR_CORES ?= 3
-PNR_TIMEOUT ?= 2400
+PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
 
 pnr_top_host := gj_host
@@ -97,28 +97,60 @@ pnr_files_sched := rtl/sched/sched.f
 pnr_utilization_sched := 20
 pnr_top_agu := gj_agu
 pnr_files_agu := rtl/agu/agu.f
+# Size the address unit's die for its 8,992 pins
+pnr_utilization_agu := 30
+pnr_top_ctrl := gj_ctrl
+pnr_files_ctrl := rtl/ctrl/ctrl.f
 pnr_top_ctrl_small := gj_ctrl
 pnr_files_ctrl_small := rtl/ctrl/ctrl.f
 pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_fetch := gj_fetch
+pnr_files_fetch := rtl/fetch/fetch.f
 pnr_top_fetch_small := gj_fetch
 pnr_files_fetch_small := rtl/fetch/fetch.f
 pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_scalar := gj_scalar
+pnr_files_scalar := rtl/scalar/scalar.f
+# Allow the scalar unit and the DMA 90 minutes, as the scalar unit's flow took 44 on two threads
+pnr_timeout_scalar := 5400
 pnr_top_scalar_small := gj_scalar
 pnr_files_scalar_small := rtl/scalar/scalar.f
 pnr_params_scalar_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_dma := gj_dma
+pnr_files_dma := rtl/dma/dma.f
+pnr_timeout_dma := 5400
 pnr_top_dma_small := gj_dma
 pnr_files_dma_small := rtl/dma/dma.f
 pnr_params_dma_small := Cfg=gj_pkg::GjSmallCfg axi_req_t=gj_pkg::gj_dma_req_small_t axi_rsp_t=gj_pkg::gj_dma_rsp_small_t
 pnr_top_valu := gj_valu
 pnr_files_valu := rtl/valu/valu.f
-# Size the vector ALU's die for its 10,805 pins
+# Size the vector ALU's die for its 10,828 pins
 pnr_utilization_valu := 25
+pnr_top_issue := gj_issue_unit
+pnr_files_issue := syn/pnr/issue.f
 pnr_top_dec_small := gj_dec
 pnr_files_dec_small := rtl/dec/dec.f
 pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_lsu_small := gj_lsu
 pnr_files_lsu_small := rtl/lsu/lsu.f
 pnr_params_lsu_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_vrf := gj_vrf
+pnr_files_vrf := rtl/vrf/vrf.f
+pnr_top_vrf_small := gj_vrf
+pnr_files_vrf_small := rtl/vrf/vrf.f
+pnr_params_vrf_small := Cfg=gj_pkg::GjSmallCfg
+# Allow the largest units two hours, as the register file's layout passed 40 minutes on a loaded machine
+pnr_timeout_vrf_small := 7200
+pnr_top_vmac := gj_vmac
+pnr_files_vmac := rtl/vmac/vmac.f
+pnr_top_vmac_small := gj_vmac
+pnr_files_vmac_small := rtl/vmac/vmac.f
+pnr_params_vmac_small := Cfg=gj_pkg::GjSmallCfg
+pnr_timeout_vmac_small := 7200
+pnr_top_lsu_layout := gj_lsu
+pnr_files_lsu_layout := rtl/lsu/lsu.f
+pnr_params_lsu_layout := Cfg=gj_pkg::GjLayoutCfg
+pnr_timeout_lsu_layout := 7200
 
 .PHONY: pnr-units pnr-unit pnr-gate
 
@@ -153,7 +185,7 @@ pnr-unit:
 	$(call pnr_synth_cmd,$(pnr_top_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/files.f,syn/pnr/gj_pnr.sdc,$(PNR_DIR)/$(PNR_UNIT)/synth,$(pnr_params_$(PNR_UNIT)),$(PNR_DIR)/$(PNR_UNIT)/equiv/in/st) > $(PNR_DIR)/$(PNR_UNIT)/synth.log
 	@cat $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).area.rpt $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).slack.rpt
 	@echo "pnr: layout of $(PNR_UNIT), log in $(PNR_DIR)/$(PNR_UNIT)/flow.log"
-	timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	timeout $(or $(pnr_timeout_$(PNR_UNIT)),$(PNR_TIMEOUT)) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
 	  GJ_TOP=$(pnr_top_$(PNR_UNIT)) GJ_UNIT=$(PNR_UNIT) GJ_SDC=$(abspath syn/pnr/gj_pnr.sdc) \
 	  GJ_NETLIST=$(abspath $(PNR_DIR)/$(PNR_UNIT)/synth/$(pnr_top_$(PNR_UNIT)).v) \
