@@ -211,6 +211,19 @@ module gj_lsu_order
   end
 
 `ifndef SYNTHESIS
+  // Check that a request's thread exists in this build
+  // The entry groups are indexed with only the build's thread bits, so a higher thread would
+  // silently reach another thread's entries.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int s = 0; s < 2; s++) begin
+        assert (!mreq_i[s].valid || 32'(new_thread_i[s]) < Threads)
+        else $error("slot %0d: thread %0d is past the build's %0d threads", s, new_thread_i[s],
+                    Threads);
+      end
+    end
+  end
+
   // The offset form of the overlap test agrees with the masks
   always @(posedge clk_i) begin
     if (rst_ni) begin
