@@ -26,6 +26,14 @@ package gj_pkg;
       axi_data_bits: 256
   };
 
+  // Narrower build that only the layout of the largest units uses
+  localparam gj_cfg_t GjLayoutCfg = '{
+      threads: 2,
+      vec_bits: 128,
+      dmem_bytes: 65536,
+      axi_data_bits: 128
+  };
+
   // Sizes common to both builds
   localparam int unsigned MaxThreads = 4;
   localparam int unsigned ThreadBits = 2;
@@ -75,6 +83,11 @@ package gj_pkg;
 
   function automatic int unsigned dmem_addr_bits(gj_cfg_t cfg);
     return $clog2(cfg.dmem_bytes);
+  endfunction
+
+  // Data memory bank of a line, from its low bits
+  function automatic logic [$clog2(NumBanks)-1:0] bank_of_line(input logic [LineBits-1:0] line);
+    return line[$clog2(NumBanks)-1:0];
   endfunction
 
   // Issue slots, in encoding order
