@@ -910,6 +910,57 @@ is not known in advance. The protection check of the DMA is run with aligned
 system and local offsets only, so a failing line reached by a beat that
 straddles two lines is not covered.
 
+Host reads, loop lengths and single steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/corner.list`` (``dv/tb/gj_corner_tests_pkg.sv``) run
+in both builds and reach three behaviours that the other cases leave to
+chance: host read bursts at the edges of the address windows, loop bodies of
+every length around the loop buffer's size, and single steps of a thread
+while the other threads run.
+
+.. table:: Corner cases
+
+   ==================== ================================================================ ======================
+   Case                 What it checks                                                   Rule
+   ==================== ================================================================ ======================
+   corner_host_reads    The first and last 4 KiB page of both windows are written with   Transfers (host
+                        full-width bursts. INCR reads of every size, of every length     chapter)
+                        from 1 to 40 beats and of 44 longer lengths up to 256 (the
+                        multiples of 23 and the lengths around 64, 128 and 256), either
+                        end on the last byte of a page or start on its first byte, with
+                        a random offset below the beat size. WRAP reads of every length
+                        and size start on every beat of the first and the last wrap
+                        block of each page. FIXED reads of every length and size read
+                        the last beat of a page or an unaligned first beat. Every beat
+                        must return the whole aligned 64-bit word written. INCR, WRAP
+                        and FIXED reads of the unmapped pages beside each window must
+                        return DECERR and zero data on every beat
+   corner_loop_lengths  Every thread runs LOOPI bodies of 1 to 34 bundles of one to      Loop buffer (fetch
+                        three operations, with counts of 2 to 6, and of 9 for the        chapter), LOOP and
+                        lengths up to 5 and from 30. Each set-up follows a taken branch  LOOPI (ISA chapter)
+                        and a varying number of one-word bundles, so bodies start on
+                        every word of a packet. A third of the lengths per thread also
+                        run as a loop set up by MTCR and entered in the middle of its
+                        body by a branch. The threads run at once and are compared with
+                        the model
+   corner_step_busy     Every thread runs a counting loop, and each one in turn, the     Run control (control
+                        last thread first, is halted while at least one other thread     chapter)
+                        runs. It then takes five steps in a row, three rounds of resume,
+                        host halt at once or within 12 cycles and a step, a step off an
+                        enabled breakpoint at its PC, a resume that must stop on that
+                        breakpoint at its next visit, and two steps from there. Each step
+                        must commit exactly the model's next bundle within 2,000 cycles
+                        and halt with reason Step, and every run is compared with the
+                        model at the end
+   ==================== ================================================================ ======================
+
+The long INCR reads are thinned out, because a read of every length to 256 at
+every size took six minutes in the simulator on a loaded machine. The reads
+of the unmapped pages can check only the burst's worst response, because the
+host bus model returns one response per burst, so each beat is checked by
+its zero data.
+
 Kernels and targets
 -------------------
 

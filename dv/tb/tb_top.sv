@@ -703,6 +703,7 @@ module tb_top;
       "prot_":
       gj_prot_tests_pkg::run_prot_case(name, env, lsu_probe, verif_probe, prot_probe, seed, known);
       "stream_": gj_stream_tests_pkg::run_stream_case(name, env, lsu_probe, stream_probe, seed, known);
+      "corner_": gj_corner_tests_pkg::run_corner_case(name, env, seed, known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;
