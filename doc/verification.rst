@@ -961,6 +961,29 @@ of the unmapped pages can check only the burst's worst response, because the
 host bus model returns one response per burst, so each beat is checked by
 its zero data.
 
+Every line of ``dv/tests/corner.list`` passes in the simulator with the
+command that ``make test`` uses. In Verilator the top-level testbench with
+these cases passes ``--lint-only`` with the coverage run's language options,
+but no Verilator build of it has been run, so their coverage counts and their
+run time there are not known.
+
+These behaviours of the three chapters are still checked by no test:
+
+* the program memory write rate of 24 cycles for 16 beats, which
+  ``host_rate`` prints but does not compare,
+* INCR reads of the lengths from 41 to 256 beats that the corner case skips,
+* a change of a thread's regions reaching a buffered loop body only when
+  playback ends, and a host write into a buffered body, which the thread may
+  ignore until its next redirect,
+* the number of bundles played from the buffer for body lengths that the
+  front end's unit testbench does not use (6, 9 to 11, 13 to 15, 17 to 22
+  and 24 to 30), because the top-level case compares results only,
+* a halt or soft reset written while a step runs, a step onto a bundle that
+  faults or holds HALT, and a breakpoint reached while a thread drains after a
+  host halt,
+* a RUN_CTRL write with several command bits set, whose effect the control
+  chapter does not give.
+
 Kernels and targets
 -------------------
 
