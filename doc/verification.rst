@@ -631,6 +631,9 @@ window that it needs was never reached.
    random           same-thread store and load pairs on a few lines, every thread on the same
                     banks, two DMA streams, on six seeds
    overload         three threads and both DMA streams on one bank
+   host_starve      every thread keeps one bank busy while the host writes and reads back a
+                    line of that bank six times, and each burst must end within 15 cycles a
+                    beat of the same burst on the idle bank, the host's starvation bound
    ================ ==========================================================================
 
 The cases in ``dv/tests/debug_all.list`` (``dv/tb/gj_regs_tests_pkg.sv``)

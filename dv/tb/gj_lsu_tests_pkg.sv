@@ -1238,6 +1238,155 @@ package gj_lsu_tests_pkg;
     end
   endtask
 
+  // Host bursts on a bank that every thread keeps busy
+  //
+  // The host is the last requester of a bank and is forced through after losing 15 cycles
+  // running, so each beat may take at most 15 cycles longer than on an idle bank.
+  localparam int unsigned HostLine = 3840;
+  localparam int unsigned HostBursts = 6;
+  localparam int unsigned HostRounds = 400;
+  localparam int unsigned HostLostLimit = 15;
+
+  task automatic timed_host_write(input gj_sys_env env, input logic [31:0] addr,
+                                  input beat_t data[$], output longint unsigned cycles);
+    logic [7:0] strb[$];
+    logic [1:0] resp;
+    longint unsigned start;
+    foreach (data[n]) strb.push_back(8'hff);
+    start = env.now();
+    env.host_write(addr, AxiIncr, 3'd3, data, strb, resp);
+    cycles = env.now() - start;
+    if (resp != AxiOkay) env.fail($sformatf("host write at %h answered %0d", addr, resp));
+  endtask
+
+  task automatic timed_host_read(input gj_sys_env env, input logic [31:0] addr,
+                                 input int unsigned beats, output beat_t data[$],
+                                 output longint unsigned cycles);
+    logic [1:0] resp;
+    longint unsigned start;
+    start = env.now();
+    env.host_read(addr, AxiIncr, 3'd3, beats, data, resp);
+    cycles = env.now() - start;
+    if (resp != AxiOkay) env.fail($sformatf("host read at %h answered %0d", addr, resp));
+  endtask
+
+  task automatic host_starve(gj_sys_env env, int unsigned seed);
+    gj_cfg_t         cfg = env.cfg;
+    gj_run           run = new();
+    int unsigned     beats = vbytes(cfg) / 8;
+    logic     [31:0] line_start = line_addr(cfg, HostLine + HotBank);
+    logic     [31:0] host_addr = DmemWindow + line_start;
+    logic     [31:0] state = 32'h5bd1_e995 ^ (seed * 32'd2654435761);
+    logic     [31:0] replays;
+    beat_t           data [$];
+    beat_t           back [$];
+    bit              loaded [];
+    bit              written [];
+    byte unsigned    expected [];
+    longint unsigned idle_write;
+    longint unsigned idle_read;
+    longint unsigned cycles;
+    longint unsigned worst_write = 0;
+    longint unsigned worst_read = 0;
+    longint unsigned limit_write;
+    longint unsigned limit_read;
+
+    $display("lsu: case lsu_host_starve seed %0d, %0d threads on bank %0d, %0d-beat host bursts",
+             seed, cfg.threads, HotBank, beats);
+
+    // Hammer the bank from every thread and model each alone
+    for (int unsigned t = 0; t < cfg.threads; t++) begin
+      run.add(t, hammer_program(cfg, t, HotBank, HostRounds, 0));
+      hammer_image(cfg, run.image, t, HotBank, 100 * seed + t);
+    end
+    run.model_all(cfg);
+    load_run(env, run);
+
+    // Time one write and one read on the idle bank
+    env.host_pace(0, 100);
+    for (int unsigned n = 0; n < beats; n++) begin
+      state = state * 32'd1664525 + 32'd1013904223;
+      data.push_back({state, ~state ^ 32'(n)});
+    end
+    timed_host_write(env, host_addr, data, idle_write);
+    timed_host_read(env, host_addr, beats, back, idle_read);
+    if (back != data) env.fail("host read on the idle bank differs from the write");
+    limit_write = idle_write + HostLostLimit * beats;
+    limit_read = idle_read + HostLostLimit * beats;
+    $display("lsu: idle bank, write %0d cycles, read %0d cycles, limits %0d and %0d", idle_write,
+             idle_read, limit_write, limit_read);
+
+    // Start the threads and let their replay buffers fill
+    reg_wr(env, RegPerfCtrl, 32'h1);
+    start_run(env, run);
+    env.clocks(200);
+
+    // Write and read the line while the threads run
+    for (int unsigned b = 0; b < HostBursts; b++) begin
+      data.delete();
+      for (int unsigned n = 0; n < beats; n++) begin
+        state = state * 32'd1664525 + 32'd1013904223;
+        data.push_back({~state, state + 32'(b)});
+      end
+      timed_host_write(env, host_addr, data, cycles);
+      if (cycles > worst_write) worst_write = cycles;
+      if (cycles > limit_write)
+        env.fail($sformatf("host write %0d took %0d cycles, over %0d", b, cycles, limit_write));
+      timed_host_read(env, host_addr, beats, back, cycles);
+      if (cycles > worst_read) worst_read = cycles;
+      if (cycles > limit_read)
+        env.fail($sformatf("host read %0d took %0d cycles, over %0d", b, cycles, limit_read));
+      if (back != data) env.fail($sformatf("host read %0d differs from the write before it", b));
+    end
+    $display("lsu: busy bank, longest write %0d cycles, longest read %0d cycles", worst_write,
+             worst_read);
+
+    // Check that the bank stayed busy throughout
+    for (int unsigned t = 0; t < cfg.threads; t++) begin
+      int unsigned st;
+      int unsigned reason;
+      int unsigned cause;
+      thread_status(env, t, st, reason, cause);
+      if (st != StateRunning)
+        env.fail($sformatf("thread %0d stopped before the host bursts ended, so the bank was idle", t));
+    end
+    if (worst_write <= idle_write + beats || worst_read <= idle_read + beats)
+      env.fail("the host bursts were barely delayed, so the case missed its contention");
+
+    // Compare the threads and the memory with the model
+    wait_halted(env, run.mask, 400000);
+    env.host_pace(30, 70);
+    reg_rd(env, RegReplays, replays);
+    $display("lsu: %0d replayed accesses", replays);
+    if (replays == 0) env.fail("no access replayed, so the bank never saw a conflict");
+    loaded = new[cfg.dmem_bytes];
+    written = new[cfg.dmem_bytes];
+    expected = new[cfg.dmem_bytes];
+    foreach (run.image.addr[i])
+      foreach (run.image.bytes[i][k]) begin
+        int unsigned at = (run.image.addr[i] + k) % cfg.dmem_bytes;
+        loaded[at]   = 1'b1;
+        expected[at] = run.image.bytes[i][k];
+      end
+    foreach (run.models[t]) begin
+      if (run.models[t] == null) continue;
+      expect_halt(env, t, ReasonHaltOp, 0, $sformatf("thread %0d", t));
+      void'(compare_thread(env, t, run.models[t]));
+      for (int unsigned a = 0; a < cfg.dmem_bytes; a++)
+        if (run.models[t].mem_written[a]) begin
+          written[a]  = 1'b1;
+          expected[a] = run.models[t].mem[a];
+        end
+    end
+    foreach (data[n])
+      for (int unsigned k = 0; k < 8; k++) begin
+        loaded[line_start+8*n+k]   = 1'b1;
+        expected[line_start+8*n+k] = data[n][8*k+:8];
+      end
+    compare_data(env, expected, loaded, written);
+    $display("lsu: case lsu_host_starve seed %0d done, %0d errors so far", seed, env.errors);
+  endtask
+
   // Reach each case through a static method, which Verilator compiles as a function of its own
   // where it would copy a package task into the dispatch below
   class gj_lsu_cases;
@@ -1283,6 +1432,10 @@ package gj_lsu_tests_pkg;
     static task run_lsu_case(gj_sys_env env, gj_lsu_probe probe, gj_lsu_case lc,
                              gj_window_stats stats);
       gj_lsu_tests_pkg::run_lsu_case(env, probe, lc, stats);
+    endtask
+
+    static task host_starve(gj_sys_env env, int unsigned seed);
+      gj_lsu_tests_pkg::host_starve(env, seed);
     endtask
   endclass
 
@@ -1357,6 +1510,7 @@ package gj_lsu_tests_pkg;
         stats.need("same-bundle pair with its store waiting");
         gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::slot_case(cfg, seed, 36), stats);
       end
+      "lsu_host_starve": gj_lsu_cases::host_starve(env, seed);
       "lsu_random": begin
         stats.need("random load while its store waits");
         gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::random_case(cfg, seed), stats);
