@@ -632,9 +632,17 @@ window that it needs was never reached.
                     banks, two DMA streams, on six seeds
    overload         three threads and both DMA streams on one bank
    host_starve      every thread keeps one bank busy while the host writes and reads back a
-                    line of that bank six times, and each burst must end within 15 cycles a
-                    beat of the same burst on the idle bank, the host's starvation bound
+                    line of that bank six times, and each burst may take at most 15 cycles
+                    a beat longer than the same burst on the idle bank (the host's
+                    starvation bound)
    ================ ==========================================================================
+
+In ``host_starve`` every beat of every burst loses all 15 cycles, because the
+threads never leave the bank idle, so the longest burst equals the limit
+exactly. It took 130 cycles for an 8-beat write and 132 for the read in the
+large build, and 66 and 68 cycles for 4 beats in the small build
+(``make test``). A host port that lost one cycle more per beat than the
+bound allows fails the case.
 
 The cases in ``dv/tests/debug_all.list`` (``dv/tb/gj_regs_tests_pkg.sv``)
 halt one thread at a breakpoint inside a buffered loop while the others run,
