@@ -170,7 +170,7 @@ the worst path of each run and the attempts made.
 | DMA | -21.9 ps | 13,040 | `UNIT=dma` |
 | Issue stage (decode and scheduler) | -53.6 ps | 11,400 | `UNIT=issue` |
 | Vector MAC | -157.7 ps | 51,422 | `UNIT=vmac` |
-| Load-store unit | -519.4 ps | 216,100 | `UNIT=lsu` |
+| Load-store unit, split into modules | -600.3 ps | 215,631 | `UNIT=lsu` |
 
 The control unit, vector ALU, DMA, issue stage, vector MAC and front end
 were run on the committed RTL with the committed budgets, on a machine
@@ -262,7 +262,7 @@ test runner reads.
   a channel's reads return in order, and 8-beat inbound rows reach 68%
   against a bound of 100%.
 - Timing at 400 MHz is not met. Unit runs miss in the load-store unit
-  (-519.4 ps on its bank pick), the vector MAC
+  (-600.3 ps from the M1 request's thread into a new entry's age bits), the vector MAC
   (-157.7 ps on its scalar operand), the issue stage (-53.6 ps) and the DMA
   (-21.9 ps on `crw_i` into the descriptor registers). Two attempts at
   re-staging the load-store unit's pick (best -463.8 ps) and two at the
@@ -278,9 +278,20 @@ test runner reads.
   (-262.9 ps, the row step into `cur_sys_q`) and the host port's AXI request
   input (-161.4 ps) miss. The AGU, the scalar unit and the vector ALU rely
   on synthesis keeping the levels of their prefix adders (`keep`).
-- `rtl/lsu/gj_lsu.sv` holds 1,285 lines, past the 600 lines of logic at
-  which a module is split. Its split along the pick, the order search and
-  the lane claim was made with the re-staged pick and was kept out with it.
+- The load-store unit is split into entry, order, pick, grant and agent
+  modules, none past 600 lines, with one oldest-first selection for its
+  bank, lane-wait and lane-claim picks. The split changes no logic. The
+  equivalence checker proved the split unit equal at its ports, from reset,
+  to the single-file unit before it, at the LSU proof's reduced sizes and at
+  the layout configuration, for requests that name threads 0 and 1. With
+  requests of every thread left free the proof gave no answer, because the
+  unit before the split read past its entry arrays for a thread the build
+  does not have. These proofs were run by hand and are not a make target.
+  The replay figures of `kern_replay_full` and `kern_replay_full_small` are
+  the same counter for counter on both. The split's unit run missed by
+  600.3 ps where the same logic before it missed by 434.5 ps in a run on the
+  same day, both on paths from the thread of the M1 request
+  (`syn/units/README.rst`).
 - CI takes longer than it aims at. `.ci/run` took 2,966 s in a clean clone
   on 8 cores while a whole-block synthesis ran beside it, 1,533 s of it in
   `make coverage`. It was not run on 2 cores. Summed CPU times put it at
