@@ -560,12 +560,6 @@ Known limits
   and 600.3 ps, both on paths from the thread of the M1 request.
   ``syn/units/README.rst`` gives the figures.
 * At most one entry that waits only for a lane claims a lane per cycle.
-* The lane ranks are three bits wide, which holds eight claimers. When all
-  eight banks grant a replayed load that completes and the entry that waits
-  only for a lane asks in the same cycle, the youngest claimer's rank wraps
-  to 0 and two loads would take lane 0. The random tests of the LSU
-  testbench reach at most three claimers in a cycle, and an assertion in
-  ``gj_lsu_grant`` fails any test that reaches nine.
 * The order check of a new entry that waits for an older entry is covered by
   the random tests only. A fault that drops that wait for new entries passed
   ``lsu_directed``, because oldest-first grants on a shared bank keep the

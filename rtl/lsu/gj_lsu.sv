@@ -244,8 +244,6 @@ module gj_lsu
       .span_t    (span_t),
       .lane_ctl_t(lane_ctl_t)
   ) u_grant (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
       .mreq_i        (mreq_i),
       .new_span_i    (new_span),
       .new_req_i     (new_req),

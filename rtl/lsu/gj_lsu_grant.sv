@@ -11,8 +11,6 @@ module gj_lsu_grant
     localparam int unsigned AllEntries = Threads * Entries,
     localparam int unsigned EntryBits = $clog2(AllEntries)
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // The grants read the fields of a request that a lane carries
     input  gj_mreq_t  [            1:0]                 mreq_i,
@@ -55,6 +53,7 @@ module gj_lsu_grant
 
   localparam int unsigned LaneBits = $clog2(ReturnLanes);
   localparam int unsigned Claimers = NumBanks + 1;
+  localparam int unsigned RankBits = ($clog2(Claimers) > LaneBits + 1) ? $clog2(Claimers) : LaneBits + 1;
 
   typedef logic [EntryBits-1:0] entry_t;
 
@@ -89,7 +88,7 @@ module gj_lsu_grant
   entry_t [Claimers-1:0]                 claim_entry;
   logic   [Claimers-1:0][AllEntries-1:0] claim_hot;
   logic   [Claimers-1:0][  Claimers-1:0] claim_older;
-  logic   [Claimers-1:0][    LaneBits:0] claim_rank;
+  logic   [Claimers-1:0][  RankBits-1:0] claim_rank;
   logic   [Claimers-1:0]                 claim_ok;
   logic   [  LaneBits:0]                 replay_lanes;
 
@@ -123,7 +122,7 @@ module gj_lsu_grant
   gj_lsu_oldest #(
       .Width   (Claimers),
       .Ranked  (1'b1),
-      .RankBits(LaneBits + 1)
+      .RankBits(RankBits)
   ) u_claim_oldest (
       .req_i  (claim_req),
       .older_i(claim_older),
@@ -134,7 +133,7 @@ module gj_lsu_grant
 
   always_comb begin
     for (int i = 0; i < Claimers; i++) begin
-      claim_ok[i] = claim_req[i] && claim_rank[i] < (LaneBits + 1)'(ReturnLanes);
+      claim_ok[i] = claim_req[i] && claim_rank[i] < RankBits'(ReturnLanes);
     end
     replay_lanes = $countones(claim_req) > ReturnLanes ?
         (LaneBits + 1)'(ReturnLanes) : (LaneBits + 1)'($countones(claim_req));
@@ -284,15 +283,5 @@ module gj_lsu_grant
       end
     end
   end
-
-`ifndef SYNTHESIS
-  // The ranks hold eight claimers, and with all nine the youngest would share lane 0
-  int unsigned claimers;
-
-  assign claimers = $countones(claim_req);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claimers <= 2 ** (LaneBits + 1))
-  else $error("%0d lane claimers at once, past what the lane ranks hold", claimers);
-`endif
 
 endmodule
