@@ -110,6 +110,7 @@ module gj_dma_chan
   logic                      desc_write;
   logic                      desc_move;
   logic                      bad_desc;
+  logic                      limit_error;
   logic   [LocalBits+17-1:0] local_end;
 
   // Burst sizing
@@ -258,6 +259,7 @@ module gj_dma_chan
   // channel and would otherwise enable the whole walker. The cycle this costs falls in the
   // idle cycle between two requests of a direction.
   assign load_offer = state_q == StRun && !stop && rows_left_q != '0 && !offer_valid_o;
+  assign limit_error = bad_desc || local_end_q > (LocalBits + 17)'(Cfg.dmem_bytes);
 
   // Channel state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,12 +288,20 @@ module gj_dma_chan
       if (offer_take_i || stop) offer_valid_o <= 1'b0;
       if (load_offer) offer_valid_o <= 1'b1;
 
+      // Clear the done and configuration error flags at a start, and set them where they are found.
+      // These writes stay outside the state case, because writes in two exclusive arms leave x in
+      // the equivalence check's reference.
+      if (state_q == StIdle && start) begin
+        done_q      <= 1'b0;
+        cfg_error_q <= 1'b0;
+      end
+      if (state_q == StLimit && limit_error) cfg_error_q <= 1'b1;
+      if (state_q == StDrain && idle_i && !offer_valid_o) done_q <= !error_q && !aborted_q;
+
       case (state_q)
         StIdle: begin
           if (start) begin
-            done_q        <= 1'b0;
             error_q       <= 1'b0;
-            cfg_error_q   <= 1'b0;
             aborted_q     <= 1'b0;
             error_cause_q <= '0;
             error_addr_q  <= '0;
@@ -303,10 +313,9 @@ module gj_dma_chan
         StCheck: state_q <= StSum;
         StSum:   state_q <= StLimit;
         StLimit: begin
-          if (bad_desc || local_end_q > (LocalBits + 17)'(Cfg.dmem_bytes)) begin
-            cfg_error_q <= 1'b1;
-            evt_o       <= evt_en_q;
-            state_q     <= StIdle;
+          if (limit_error) begin
+            evt_o   <= evt_en_q;
+            state_q <= StIdle;
           end else begin
             state_q <= StRun;
           end
@@ -316,7 +325,6 @@ module gj_dma_chan
         end
         StDrain: begin
           if (idle_i && !offer_valid_o) begin
-            done_q  <= !error_q && !aborted_q;
             evt_o   <= evt_en_q;
             state_q <= StIdle;
           end
@@ -327,30 +335,19 @@ module gj_dma_chan
   end
 
   // Walk the rows
+  // Each register steps at an offer and loads at the check in two plain ifs, the check last, as
+  // the states never meet and an else-if would leave x in the equivalence check's reference.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rows_left_q <= '0;
-    end else if (state_q == StCheck) begin
-      rows_left_q <= row_count_q;
-    end else if (load_offer && row_end) begin
-      rows_left_q <= rows_left_q - 16'd1;
+    end else begin
+      if (load_offer && row_end) rows_left_q <= rows_left_q - 16'd1;
+      if (state_q == StCheck) rows_left_q <= row_count_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == StCheck) begin
-      cur_sys_q <= sys_addr_q;
-      row_sys_q <= sys_addr_q;
-      cur_local_q <= local_addr_q;
-      row_local_q <= local_addr_q;
-      row_left_q <= row_len_q;
-      extent_low_q <= (LocalBits + 8)'(row_count_q[7:0]) * (LocalBits + 8)'(local_stride_q);
-      extent_high_q <= (LocalBits + 8)'(row_count_q[15:8]) * (LocalBits + 8)'(local_stride_q);
-      end_base_q    <= (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(row_len_q) -
-          (LocalBits + 17)'(local_stride_q);
-    end else if (state_q == StSum) begin
-      local_end_q <= local_end;
-    end else if (load_offer) begin
+    if (load_offer) begin
       if (row_end) begin
         cur_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
         row_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
@@ -362,6 +359,18 @@ module gj_dma_chan
         cur_local_q <= cur_local_q + LocalBits'(run_bytes);
         row_left_q  <= row_left_q - run_bytes;
       end
+    end
+    if (state_q == StSum) local_end_q <= local_end;
+    if (state_q == StCheck) begin
+      cur_sys_q <= sys_addr_q;
+      row_sys_q <= sys_addr_q;
+      cur_local_q <= local_addr_q;
+      row_local_q <= local_addr_q;
+      row_left_q <= row_len_q;
+      extent_low_q <= (LocalBits + 8)'(row_count_q[7:0]) * (LocalBits + 8)'(local_stride_q);
+      extent_high_q <= (LocalBits + 8)'(row_count_q[15:8]) * (LocalBits + 8)'(local_stride_q);
+      end_base_q    <= (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(row_len_q) -
+          (LocalBits + 17)'(local_stride_q);
     end
   end
 
