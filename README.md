@@ -111,13 +111,15 @@ the RAM macros. The tools that run each step, and their versions, are listed
 in `tools/README.rst`. Lint waivers are in `rtl/common/lint_waivers.vlt` or
 inline, each with its reason.
 
-The block is far past 40,000 cells, so `make pnr` lays it out unit by unit
-from one config and one SDC (`syn/pnr/`, described in `syn/pnr/README.rst`):
-the host port, the scheduler, the AGU and the vector ALU at full size, and
-the control unit and the front end at the small build's sizes. The scalar
-unit, the DMA, decode and the load-store unit are past 40,000 cells even at
-the small sizes and are not laid out. The vector MAC and the vector register
-file have not been tried.
+The block is far past what one layout run can take on the shared machine,
+so `make pnr` lays it out unit by unit from one config and one SDC
+(`syn/pnr/`, described in `syn/pnr/README.rst`). Every unit is taken at full
+size where it routes on this machine. The register file is laid out at the
+small build's sizes, because its full size would need about 12 GB, and the
+vector MAC at the small build's sizes until its full-size run is made. The
+load-store unit's entry uses a narrower layout configuration (two threads,
+128-bit vectors), and its layout is still to come. Decode is laid out
+joined with the scheduler as the issue stage.
 
 ## Results
 
@@ -204,24 +206,35 @@ and `syn/units/README.rst` lists the attempts made at each group.
 | `u_vrf` | +282.1 ps | +882.9 ps | `u_ctrl` | +424.7 ps | +174.9 ps |
 | `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +498.3 ps | |
 
-Layout results, each from `make pnr-unit PNR_UNIT=...` at 400 MHz with the
-slow (WC) and fast (BC) corners. Cells are standard cells after layout
-without fill, and area is their area. Every unit was laid out on RTL older than the present one, and none has
-been laid out again since.
+Layout results at 400 MHz with the slow (WC) and fast (BC) corners. Each
+row was measured by the `make pnr-unit` call in its last column, and
+`make pnr` as one run of every unit was not run end to end. Cells are
+standard cells after layout without fill, and area is their area. Rows
+marked with an asterisk were laid out under the earlier port constraints
+(data ports referred to the ideal clock edge), as `syn/pnr/README.rst`
+explains, and empty rows are layouts still to come.
 
-| Unit | Cells | Area (µm²) | Utilization | Setup WC / BC | Hold WC / BC | Router DRC | Routed netlist equal to RTL |
-|---|---|---|---|---|---|---|---|
-| `host` | 8,564 | 926.3 | 56.9% | +448.2 / +691.6 ps | +40.8 / +20.0 ps | 0 | proved, x as any value |
-| `sched` | 15,503 | 1,617.2 | 32.5% | +301.1 / +688.3 ps | +42.4 / +19.5 ps | 0 | proved |
-| `agu` | 28,851 | 3,457.2 | 55.1% | +176.2 / +629.5 ps | +51.6 / +17.8 ps | 0 | proved |
-| `ctrl_small` | 23,883 | 3,061.7 | 50.5% | +53.6 / +129.4 ps | +33.2 / +15.3 ps | 0 | proved, x as any value |
-| `fetch_small` | 53,975 | 6,011.4 and 23,774 of macros | 43.2% | +103.4 / +153.5 ps | +3.4 / -13.1 ps | 0 | proved, x as any value |
-| `valu` | 44,133 | 5,176.7 | 29.3% | +59.5 / +132.4 ps | +44.2 / +19.2 ps | 0 | proved |
+| Unit | Size | Cells | Area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Routed netlist equal to RTL | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| `host` | full | 8,520 | 923.7 | 56.6% | +474.1 / +715.5 | +74.4 / +18.8 | 0 | proved | `make pnr-unit PNR_UNIT=host` |
+| `fetch` | full | 94,206 | 10,563.6 + 25,204 macros | 43.7% | +65.2 / +134.3 | +25.2 / +14.2 | 0 | proved | `make pnr-unit PNR_UNIT=fetch` |
+| `issue`* | full | 124,884 | 13,735.2 | 48.8% | +203.8 / +610.0 | +53.8 / +18.0 | 0 | proved | `make pnr-unit PNR_UNIT=issue` |
+| `sched` | full | 14,616 | 1,542.1 | 31.0% | +290.6 / +628.5 | +55.2 / +15.6 | 0 | proved | `make pnr-unit PNR_UNIT=sched` |
+| `scalar`* | full | 111,305 | 13,575.8 | 48.5% | +48.3 / +125.8 | +71.1 / +17.3 | 0 | proved | `make pnr-unit PNR_UNIT=scalar` |
+| `agu` | full | 42,160 | 4,841.1 | 36.7% | +337.1 / +649.2 | +54.6 / +14.8 | 0 | proved | `make pnr-unit PNR_UNIT=agu` |
+| `vrf_small`* | small | 205,516 | 23,385.7 | 54.9% | +124.3 / +565.1 | +54.4 / +20.7 | 0 | proved | `make pnr-unit PNR_UNIT=vrf_small` |
+| `vmac` | full |  |  |  |  |  |  |  | `make pnr-unit PNR_UNIT=vmac` |
+| `vmac_small`* | small | 151,448 | 19,012.1 | 45.5% | +204.5 / +619.2 | +63.0 / +15.8 | 0 | proved | `make pnr-unit PNR_UNIT=vmac_small` |
+| `valu` | full | 47,538 | 5,584.4 | 28.1% | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | `make pnr-unit PNR_UNIT=valu` |
+| `lsu_layout` | layout |  |  |  |  |  |  |  | `make pnr-unit PNR_UNIT=lsu_layout` |
+| `dma` | full | 136,436 | 16,673.7 | 51.2% | +87.4 / +144.0 | +85.8 / +14.7 | 0 | proved | `make pnr-unit PNR_UNIT=dma` |
+| `ctrl` | full | 43,171 | 5,475.6 | 50.0% | +302.4 / +723.5 | +58.1 / +16.2 | 0 | proved | `make pnr-unit PNR_UNIT=ctrl` |
 
-`make pnr-gate` synthesizes the whole small build (742,693 cells), runs the
-scalar case on it against the reference model, and starts it from unknown
-state to check that every control output is known after reset. It passed on
-an earlier RTL and has not been run again since the timing changes.
+`make pnr-gate` synthesizes the whole small build (768,805 cells,
+170,673.5 µm²), runs the scalar case on it against the reference model, and
+starts it from unknown state to check that every control output is known
+after reset. It passed on the present RTL: thread 0 halted after 115 cycles
+and the register dump matched.
 
 The issue-stall counter counts cycles in which a ready bundle was held back
 for lack of replay credits, the only way the memory system can stop issue.
@@ -296,15 +309,13 @@ test runner reads.
   single-beat bursts, with some of its address and data signals left free
   and every region open, so no DMA protection stop is proved. What each
   proof leaves out is in the verification chapter.
-- `make pnr` was not run in this round. Its last run failed on the front end
-  at the small build's sizes, which missed hold at the fast corner by
-  13.1 ps, and laid out only the host port, scheduler, AGU, vector ALU,
-  control unit and front end, all on RTL older than the present one. The
-  reads past the end of a three-entry array that made the equivalence of
-  the front end take an x value as any value are gone from the RTL, but the
-  layouts and their equivalence proofs have not been run again. The scalar
-  unit, DMA, decode, load-store unit, vector MAC and register file have no
-  layout.
+- `make pnr` was not run end to end in this round. Each unit of its list was
+  laid out alone by `make pnr-unit`. The issue stage, the scalar unit, and
+  the register file and vector MAC at small sizes were laid out under the
+  earlier port constraints, and the register file's and scalar unit's rows
+  come from flows resumed after the time limit stopped them, as
+  `syn/pnr/README.rst` describes. The load-store unit and the full-size
+  vector MAC have no layout yet.
 - `make model` can miss its five minutes on a loaded machine, because the
   compile of the generated C is part of the time (164 s at a load of 33 to
   39, over 300 s at 34 to 48). The models hold no protection, faults or
