@@ -26,6 +26,10 @@ package gj_lsu_tests_pkg;
   localparam int unsigned FaultBuiltRounds = 8;
   localparam int unsigned FaultRounds = 16;
 
+  // Split windows, which the built split case must reach in every pair
+  localparam string SplitStoreWindow = "split store with a younger overlapping store waiting";
+  localparam string SplitLoadWindow = "younger store waits behind a split load";
+
   // Testbench services beyond the system ones
   virtual class gj_lsu_probe;
     pure virtual function void clear();
@@ -539,12 +543,19 @@ package gj_lsu_tests_pkg;
 
   // An unaligned access whose first line waits on the hot bank while its second is done, and a
   // younger overlapping store of the thread
+  //
+  // A built case reaches both windows by construction, whatever the seed. Thread 0 alone uses
+  // the hot bank and goes first at issue, and before each older bundle it queues pairs of stores
+  // to its other hot lines, one pair more than the bundles from the older one to the younger one.
+  // The older access's first line then waits on the bank behind them while its second line, on
+  // the next bank, is done, and the younger bundle commits before that first line is written.
+  // The traffic case leaves the hot bank to the other threads, where the wait depends on the seed.
   function automatic gj_lsu_case split_case(gj_cfg_t cfg, int unsigned seed,
-                                            int unsigned iterations);
-    gj_lsu_case  lc = new("lsu_split_younger_store");
+                                            int unsigned iterations, bit built = 1'b0);
+    gj_lsu_case  lc = new(built ? "lsu_split_built" : "lsu_split_younger_store");
     gj_program   prog = new(code_base(0));
     int unsigned vb = vbytes(cfg);
-    int unsigned banks[$] = '{HotBank};
+    int unsigned banks[$] = '{built ? QuietBank : HotBank};
     thread_init(cfg, prog, HotBank, line_addr(cfg, SeedLine));
     for (int unsigned i = 0; i < iterations; i++) begin
       int unsigned k = i % 6;
@@ -586,6 +597,20 @@ package gj_lsu_tests_pkg;
           younger_op = m_mem(MemSth, 1 + i % 8, k, imm + int'(vb / 2) - 1, SlotM1);
         end
       endcase
+
+      // Drain the bank, then queue stores on the other hot lines ahead of the older bundle. The
+      // sixth store is a word at the start of the older access's own line, below its bytes.
+      if (built) begin
+        nops(prog, 8);
+        for (int unsigned p = 0; p <= gap; p++)
+        void'(prog.bundle(
+            '{
+                m_mem(MemStv, (i + p) % 8, (k + 1 + 2 * p) % 6, 0, SlotM0),
+                p < 2 ? m_mem(MemStv, (i + p + 4) % 8, (k + 2 + 2 * p) % 6, 0, SlotM1) :
+                        m_mem(MemStw, 1 + i % 8, k, 0, SlotM1)
+            }
+        ));
+      end
       if (older_store) older = prog.bundle('{m_mem(MemStv, i % 8, k, imm, SlotM0)});
       else older = prog.bundle('{m_mem(MemLdv, 8 + i % 7, k, imm, SlotM0)});
       if (gap == 2) void'(prog.bundle('{s_alui(SopAddi, 20, 20, 1)}));
@@ -597,20 +622,28 @@ package gj_lsu_tests_pkg;
                                                                    int'(vb / 2), SlotM1)}
       ));
       if (older_store)
-        lc.window("split store with a younger overlapping store waiting", 0, 16'(older),
+        lc.window(SplitStoreWindow, 0, 16'(older),
                   16'(younger), line_of(cfg, older_at),
                   line_mask(cfg, older_at, vb, line_of(cfg, older_at)), 0, 1000,
                   int'(line_of(cfg, older_at)) + 1);
       else
-        lc.window("younger store waits behind a split load", 0, 16'(younger), 16'(younger),
+        lc.window(SplitLoadWindow, 0, 16'(younger), 16'(younger),
                   line_of(cfg, younger_at),
                   line_mask(cfg, younger_at, younger_bytes, line_of(cfg, younger_at)), 1, 1000);
     end
     void'(prog.bundle('{c_halt()}));
     lc.run.add(0, prog);
     hot_image(cfg, lc.run.image, HotBank, seed);
-    add_hammers(cfg, lc, banks, 60 + 4 * iterations, seed);
-    lc.start_delay = 20 + 5 * seed;
+
+    // Keep the traffic case's thread 0 inside the hammers' run for any seed
+    if (built) begin
+      add_hammers(cfg, lc, banks, 40, seed, 1 + seed % 3);
+      lc.issue_share[0] = 255;
+      lc.start_delay = 20 + 7 * (seed % 8);
+    end else begin
+      add_hammers(cfg, lc, banks, 60 + 4 * iterations, seed);
+      lc.start_delay = 20 + 5 * (seed % 16);
+    end
     return lc;
   endfunction
 
@@ -1406,8 +1439,8 @@ package gj_lsu_tests_pkg;
     endfunction
 
     static function gj_lsu_case split_case(gj_cfg_t cfg, int unsigned seed,
-                                           int unsigned iterations);
-      return gj_lsu_tests_pkg::split_case(cfg, seed, iterations);
+                                           int unsigned iterations, bit built = 1'b0);
+      return gj_lsu_tests_pkg::split_case(cfg, seed, iterations, built);
     endfunction
 
     static function gj_lsu_case wrap_case(gj_cfg_t cfg, int unsigned seed,
@@ -1498,8 +1531,26 @@ package gj_lsu_tests_pkg;
                  stats.hits[KillGrantWindow], FaultRounds, built);
       end
       "lsu_split": begin
-        stats.need("split store with a younger overlapping store waiting");
-        stats.need("younger store waits behind a split load");
+        gj_lsu_case  lc = gj_lsu_cases::split_case(cfg, seed, 20, 1'b1);
+        int unsigned earlier[string];
+        int unsigned built[string];
+        stats.need(SplitStoreWindow);
+        stats.need(SplitLoadWindow);
+
+        // Require every window of the built case, then run the traffic case beside the hammers
+        foreach (lc.windows[w]) begin
+          if (!built.exists(lc.windows[w].kind)) built[lc.windows[w].kind] = 0;
+          built[lc.windows[w].kind]++;
+        end
+        foreach (built[kind]) earlier[kind] = stats.hits[kind];
+        gj_lsu_cases::run_lsu_case(env, probe, lc, stats);
+        foreach (built[kind]) begin
+          $display("lsu: built case hit '%s' %0d of %0d times", kind,
+                   stats.hits[kind] - earlier[kind], built[kind]);
+          if (stats.hits[kind] - earlier[kind] != built[kind])
+            env.fail($sformatf("built case hit '%s' %0d of the %0d times it was built to", kind,
+                               stats.hits[kind] - earlier[kind], built[kind]));
+        end
         gj_lsu_cases::run_lsu_case(env, probe, gj_lsu_cases::split_case(cfg, seed, 40), stats);
       end
       "lsu_wrap_top": begin
