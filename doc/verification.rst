@@ -624,7 +624,9 @@ window that it needs was never reached.
                     fault's EX2 cycle (each round with a store must reach it) and eight
                     rounds of random traffic
    split            an unaligned access whose two lines are written in different cycles, with
-                    a younger overlapping store of the same thread waiting
+                    a younger overlapping store of the same thread waiting, first in a case
+                    built so that the access's first line waits behind stores of its own
+                    thread (every pair must reach its window), then beside hammer traffic
    wrap_top         unaligned accesses over the top of memory with both banks contended
    slot_overlap     M0 and M1 of one bundle overlapping, in both slot and word orders
    wrap_regions     protection of wrapped, aliased and holed accesses
