@@ -392,7 +392,9 @@ package gj_lsu_tests_pkg;
     hot_image(cfg, lc.run.image, HotBank, seed);
     if (hammers) add_hammers(cfg, lc, banks, 60 + iterations * 3, seed, spacing);
     if (dma) add_dma(cfg, lc, HotBank, dma_lines);
-    lc.start_delay = 20 + 3 * seed;
+
+    // Start thread 0 while the hammers still run, whatever the seed
+    lc.start_delay = 20 + 3 * (seed % 16);
     return lc;
   endfunction
 
@@ -717,7 +719,7 @@ package gj_lsu_tests_pkg;
     lc.run.image.add_random(0, 4 * vb, seed + 2);
     add_hammers(cfg, lc, banks, 60 + 4 * iterations, seed);
     add_dma(cfg, lc, 0);
-    lc.start_delay = 20 + 5 * seed;
+    lc.start_delay = 20 + 5 * (seed % 16);
     return lc;
   endfunction
 
@@ -801,7 +803,7 @@ package gj_lsu_tests_pkg;
     hot_image(cfg, lc.run.image, HotBank, seed);
     add_hammers(cfg, lc, banks, 60 + 3 * iterations, seed);
     add_dma(cfg, lc, HotBank);
-    lc.start_delay = 20 + 5 * seed;
+    lc.start_delay = 20 + 5 * (seed % 16);
     return lc;
   endfunction
 
