@@ -138,7 +138,7 @@ requirements' figures.
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 with random vector addresses on M0 and M1 from all threads and an inbound and an outbound DMA stream at once (22,126 cycles large, both builds); 0 with one inbound stream | `kern_replay_full`, `kern_replay_full_small`, `kern_replay` |
 | Longest replay | at most 12 cycles | 7 large and 7 small under the full conditions; 4 with one inbound stream; 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: 97.1% of replays within 3 cycles (16,699 of 17,204) and a 99th percentile of 4 cycles for the replayed loads in the large build, 95.9% and 5 cycles in the small one; 99.7% with one inbound stream (1,068 of 1,071); 99th percentile 4 to 5 cycles under LSU unit traffic | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: 97.1% of replays within 3 cycles (16,699 of 17,204) and a 99th percentile of 4 cycles for the replayed loads in the large build, 95.9% and 5 cycles in the small one; 99.7% with one inbound stream (1,068 of 1,071) with the list's seed, but 97.8% to 99.9% over 12 other seeds, 4 of which miss; 99th percentile 4 to 5 cycles under LSU unit traffic | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (longest bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | no error; 164 s for both models with the machine's load at 33 to 39 (message model 601,997 states, pipeline model 88,334) | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -279.4 ps, 403,992 µm² with the RAM macros; per unit below | `make synth` |
@@ -249,6 +249,14 @@ test runner reads.
   under the required 1.6. The kernels' own slot mix bounds the ratio at about
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
+- `kern_replay` (random vector traffic of every thread beside one inbound
+  DMA stream) passes with the seed of its list line, but not with every
+  seed. Of 12 other seeds run one at a time through `dv/run_tests.sh --one`,
+  4 failed, with 97.8% to 98.7% of replays within 3 cycles where 99% are
+  needed, and the share over the 12 spread from 97.8% to 99.9%. It is the
+  same limit as the full-condition cases below, met only narrowly with one
+  stream. The case prints bins only, so for a failing seed the 99th
+  percentile is known to lie between 4 cycles and the longest wait (5).
 - `kern_replay_full`, `kern_replay_full_small`: under the requirements' full
   conditions (random vector addresses on M0 and M1 from every thread in every
   cycle, an inbound and an outbound DMA stream at once, over 20,000 cycles)
