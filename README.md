@@ -256,7 +256,7 @@ test runner reads.
   needed, and the share over the 12 spread from 97.8% to 99.9%. It is the
   same limit as the full-condition cases below, met only narrowly with one
   stream. The case prints bins only, so for a failing seed the 99th
-  percentile is known to lie between 4 cycles and the longest wait (5).
+  percentile is known only to lie between 4 cycles and the longest wait.
 - `kern_replay_full`, `kern_replay_full_small`: under the requirements' full
   conditions (random vector addresses on M0 and M1 from every thread in every
   cycle, an inbound and an outbound DMA stream at once, over 20,000 cycles)
