@@ -128,6 +128,8 @@ pnr_params_vrf_small := Cfg=gj_pkg::GjSmallCfg
 pnr_timeout_vrf_small := 7200
 pnr_top_vmac := gj_vmac
 pnr_files_vmac := rtl/vmac/vmac.f
+# Allow the full-size vector MAC two hours, as it has three times the cells of its small run
+pnr_timeout_vmac := 7200
 pnr_top_vmac_small := gj_vmac
 pnr_files_vmac_small := rtl/vmac/vmac.f
 pnr_params_vmac_small := Cfg=gj_pkg::GjSmallCfg
