@@ -119,6 +119,7 @@ pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_lsu_small := gj_lsu
 pnr_files_lsu_small := rtl/lsu/lsu.f
 pnr_params_lsu_small := Cfg=gj_pkg::GjSmallCfg
+pnr_timeout_lsu_small := 7200
 pnr_top_vrf := gj_vrf
 pnr_files_vrf := rtl/vrf/vrf.f
 pnr_top_vrf_small := gj_vrf
