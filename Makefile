@@ -60,6 +60,8 @@ elab: elab-common
 	$(call need,$(ELAB_TOOLS))
 	@echo "elab gj_dsp"
 	$(call elab_cmd,gj_dsp,rtl/gj_large.f)
+	@echo "elab gj_dsp_small"
+	$(call elab_cmd,gj_dsp_small,rtl/gj_small.f)
 
 elab-common:
 	$(call need,$(ELAB_TOOLS))
@@ -84,9 +86,9 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit from one config and one SDC
-PNR_UNITS ?= host sched agu ctrl_small fetch_small valu vrf_small vmac_small lsu_layout
+PNR_UNITS ?= host sched issue scalar agu vrf_small vmac_small valu lsu_layout dma ctrl fetch
 PNR_CORES ?= 3
-PNR_TIMEOUT ?= 2400
+PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
 
 pnr_top_host := gj_host
@@ -97,22 +99,37 @@ pnr_files_sched := rtl/sched/sched.f
 pnr_utilization_sched := 20
 pnr_top_agu := gj_agu
 pnr_files_agu := rtl/agu/agu.f
+# Size the address unit's die for its 8,992 pins
+pnr_utilization_agu := 30
+pnr_top_ctrl := gj_ctrl
+pnr_files_ctrl := rtl/ctrl/ctrl.f
 pnr_top_ctrl_small := gj_ctrl
 pnr_files_ctrl_small := rtl/ctrl/ctrl.f
 pnr_params_ctrl_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_fetch := gj_fetch
+pnr_files_fetch := rtl/fetch/fetch.f
 pnr_top_fetch_small := gj_fetch
 pnr_files_fetch_small := rtl/fetch/fetch.f
 pnr_params_fetch_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_scalar := gj_scalar
+pnr_files_scalar := rtl/scalar/scalar.f
+# Allow the scalar unit and the DMA 90 minutes, as the scalar unit's flow took 44 on two threads
+pnr_timeout_scalar := 5400
 pnr_top_scalar_small := gj_scalar
 pnr_files_scalar_small := rtl/scalar/scalar.f
 pnr_params_scalar_small := Cfg=gj_pkg::GjSmallCfg
+pnr_top_dma := gj_dma
+pnr_files_dma := rtl/dma/dma.f
+pnr_timeout_dma := 5400
 pnr_top_dma_small := gj_dma
 pnr_files_dma_small := rtl/dma/dma.f
 pnr_params_dma_small := Cfg=gj_pkg::GjSmallCfg axi_req_t=gj_pkg::gj_dma_req_small_t axi_rsp_t=gj_pkg::gj_dma_rsp_small_t
 pnr_top_valu := gj_valu
 pnr_files_valu := rtl/valu/valu.f
-# Size the vector ALU's die for its 10,805 pins
+# Size the vector ALU's die for its 10,828 pins
 pnr_utilization_valu := 25
+pnr_top_issue := gj_issue_unit
+pnr_files_issue := syn/pnr/issue.f
 pnr_top_dec_small := gj_dec
 pnr_files_dec_small := rtl/dec/dec.f
 pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg

@@ -74,6 +74,66 @@ reach each case through a static method of a class of its package, because
 Verilator copies package tasks into their callers and would otherwise compile
 the whole package as one function (see ``dv/coverage/README.rst``).
 
+Running every test
+------------------
+
+``make test`` runs every line of ``dv/tests/*.list`` in the simulator and
+prints a verdict per line, then the totals and the time the run took. The
+lines of the top-level testbench start first because they run longest.
+``GJ_TEST_JOBS`` lines run at a time (one per core by default), and each
+line gets one simulation thread and one build thread (``GJ_SIM_THREADS`` and
+``GJ_SIM_BUILD_THREADS``, described in ``tools/README.rst``). You can set
+any of the three on the command line. ``make mutants`` takes the same
+defaults. A single ``tools/sim.sh`` call without them uses the simulator's
+own thread counts, which finish one test sooner at a higher CPU cost.
+
+Fourteen lines chosen evenly by their run time (six of the top-level
+testbench and eight unit lines) were run with each setting below, confined
+to two cores (``taskset -c 0,1``) while other work kept the 8-core machine
+at a load average of 29 to 35.
+
+.. table:: Fourteen lines on two cores
+
+   ================================================ ========= ==========
+   Setting                                          Wall      CPU time
+   ================================================ ========= ==========
+   2 lines at a time, one thread of each kind       255 s     217 s
+   2 lines at a time, the simulator's own counts    258 s     203 s
+   1 line at a time, the simulator's own counts     266 s     227 s
+   ================================================ ========= ==========
+
+The three settings are equal within the noise of the shared machine. A
+sample of 40 lines (20 of the top-level testbench and 20 unit lines, chosen
+the same way) was then run on all eight cores, where the load average from
+other work was 17 to 34 before the runs.
+
+.. table:: Forty lines on eight cores
+
+   ================================================ ========= ==========
+   Setting                                          Wall      CPU time
+   ================================================ ========= ==========
+   8 lines at a time, one thread of each kind       437 s     591 s
+   7 lines at a time, the simulator's own counts    558 s     1,288 s
+   ================================================ ========= ==========
+
+With its own counts every test takes twice the CPU time on eight cores, so
+one thread of each kind is the setting for every core count.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages it needs, runs ``make -j3 lint`` and then
+the other targets, and prints the time and exit status of each. On a
+machine with four cores or more, ``make formal`` and then ``make mutants``
+run beside ``make test``, ``make elab`` and ``make coverage``, with a
+quarter of the cores as their job count, and their output lines start with
+``[side]``. They fill the cores that the longest proofs, the last long tests
+and the coverage builds of the top-level testbench leave idle. With fewer
+cores every target runs in turn, because no core is left idle to fill. Each
+target keeps its own exit status, and the run fails when any target fails.
+The formal tasks start with the scheduler's and then the load-store unit's,
+which take longest.
+
 Reference model
 ---------------
 
@@ -82,7 +142,12 @@ sources first, memory accesses then take effect in encoded slot order (M0
 before M1), and register writes follow. A bundle that breaks a bundle rule,
 runs past program memory, lies outside every execute region, or holds a
 misaligned or unpermitted access writes nothing and stops the thread with
-the fault code of the ISA chapter. For each thread the model records:
+the fault code of the ISA chapter. The model checks the execute permission
+of the PC first, then the end of program memory and then the execute
+permission of every other byte of the bundle. When a bundle ends on the last
+word of program memory and the thread goes on in sequence, the next bundle
+faults with the fetch cause at PC 0, as in the front end's fault list. For
+each thread the model records:
 
 * the PC of every committed bundle, in order,
 * for every scalar, predicate, address, modifier and vector register, the
@@ -730,6 +795,14 @@ testbench services of these cases and their cycle monitor are in
                         line. A load at the top of memory minus 6 passes under region
                         0's reset value and under regions on the top and the bottom
                         line, and faults with the top line alone
+   prot_exec_straddle   Thread 0 has execute on three lines below an edge and a bundle   Execute permission
+                        of 2 to 8 words (a store first) starts 1 to 7 words before it.   (fault table of the
+                        With no execute after the edge the bundle faults with cause 3,   ISA chapter, faults
+                        FAULT_PC and PC at the bundle and nothing written. With a        of the fetch chapter)
+                        region of its own on the next line it runs on to a HALT on that
+                        line's last word. The same below the top line of program
+                        memory, and with execute everywhere a bundle that ends on the
+                        last word is followed by the fetch fault at PC 0
    prot_readback        Unaligned base and limit values written to every region of       Protection regions
                         every thread read back with the line bits forced, and aligned    (control chapter)
                         values read back unchanged
@@ -783,6 +856,9 @@ The figures below are from one clean-clone run of ``.ci/run`` on the
 committed RTL, where ``make test`` runs every line in the simulator and
 ``make coverage`` runs it again in Verilator. Every line but
 ``kern_replay_full`` and ``kern_replay_full_small`` passed in both.
+``prot_exec_straddle`` and ``prot_small_exec_straddle`` came later and are
+not part of that run. With the front end's check of a bundle's second line,
+every round of both passes in the simulator and in Verilator.
 
 .. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list`` in the simulator
 
@@ -819,7 +895,9 @@ wait meet theirs. The DMA columns are the shares of cycles with an R or a W
 beat while the threads ran. The memory answers every beat at once after its
 latency, so the streams ran as fast as the banks let them beside the threads.
 ``kern_replay_full`` and ``kern_replay_full_small`` are listed in
-``dv/known_issues.txt``.
+``dv/known_issues.txt``. Both were run again in the simulator after the
+load-store unit was split into modules, with the seeds of their list lines,
+and printed the same counts as the main line's RTL, line for line.
 
 Limitations
 ^^^^^^^^^^^
@@ -1381,6 +1459,19 @@ average above 100), order in 201, progress in 356, waits in 138 and cover in
 64. The ``dec_sb`` tasks with the registered reports passed too, regs2 in
 3,257 seconds and regs2_cover in 142, both under a load average near 100.
 ``make formal`` as a whole was not run.
+
+After the unit was split into modules, which changed no logic, every
+``lsu`` task was run again through ``dv/formal/run.sh --one``, one task at a
+time beside a synthesis run, under a load average of about 30, and passed:
+progress in 642 seconds, books in 70, waits in 255, order in 101 and cover in
+84. ``make formal`` as a whole was not run on the split.
+
+The small build's entry reads were then limited to its two threads, and the
+bank of a line moved to a package function. Every ``lsu`` task was run
+again through ``dv/formal/run.sh --one``, two tasks at a time under a load
+average of about 20, and passed: waits in 202 seconds, books in 60,
+progress in 300, order in 62 and cover in 49. The ``lsu_open`` job and
+``make formal`` as a whole were not run.
 
 .. table:: ``lsu`` tasks in ``make formal``
 
