@@ -86,7 +86,7 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit from one config and one SDC
-PNR_UNITS ?= host sched issue scalar agu vrf_small vmac_small valu lsu_layout dma ctrl fetch
+PNR_UNITS ?= host sched issue scalar agu vrf_small vmac valu lsu_layout dma ctrl fetch
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
@@ -146,7 +146,7 @@ pnr_params_vrf_small := Cfg=gj_pkg::GjSmallCfg
 pnr_timeout_vrf_small := 7200
 pnr_top_vmac := gj_vmac
 pnr_files_vmac := rtl/vmac/vmac.f
-# Allow the full-size vector MAC two hours, as it has three times the cells of its small run
+# Allow the full-size vector MAC two hours, as its flow took 57 minutes on two threads
 pnr_timeout_vmac := 7200
 pnr_top_vmac_small := gj_vmac
 pnr_files_vmac_small := rtl/vmac/vmac.f
