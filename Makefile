@@ -86,7 +86,7 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit from one config and one SDC
-PNR_UNITS ?= host sched issue scalar agu vrf_small vmac valu lsu_layout dma ctrl fetch
+PNR_UNITS ?= host sched issue scalar agu vrf_small vmac valu lsu_small dma ctrl fetch
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
@@ -136,6 +136,7 @@ pnr_params_dec_small := Cfg=gj_pkg::GjSmallCfg
 pnr_top_lsu_small := gj_lsu
 pnr_files_lsu_small := rtl/lsu/lsu.f
 pnr_params_lsu_small := Cfg=gj_pkg::GjSmallCfg
+# Allow the load-store unit two hours at small sizes, as its flow took 87 minutes on two threads
 pnr_timeout_lsu_small := 7200
 pnr_top_vrf := gj_vrf
 pnr_files_vrf := rtl/vrf/vrf.f
