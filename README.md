@@ -218,7 +218,7 @@ explains, and empty rows are layouts still to come.
 |---|---|---|---|---|---|---|---|---|---|
 | `host` | full | 8,520 | 923.7 | 56.6% | +474.1 / +715.5 | +74.4 / +18.8 | 0 | proved | `make pnr-unit PNR_UNIT=host` |
 | `fetch` | full | 94,206 | 10,563.6 + 25,204 macros | 43.7% | +65.2 / +134.3 | +25.2 / +14.2 | 0 | proved | `make pnr-unit PNR_UNIT=fetch` |
-| `issue`* | full | 124,884 | 13,735.2 | 48.8% | +203.8 / +610.0 | +53.8 / +18.0 | 0 | proved | `make pnr-unit PNR_UNIT=issue` |
+| `issue` | full | 115,557 | 13,083.3 | 46.5% | +239.7 / +611.4 | +89.5 / +15.2 | 0 | proved | `make pnr-unit PNR_UNIT=issue` |
 | `sched` | full | 14,616 | 1,542.1 | 31.0% | +290.6 / +628.5 | +55.2 / +15.6 | 0 | proved | `make pnr-unit PNR_UNIT=sched` |
 | `scalar` | full | 106,095 | 13,483.1 | 48.2% | +18.7 / +110.2 | +36.7 / +19.2 | 0 | proved | `make pnr-unit PNR_UNIT=scalar` |
 | `agu` | full | 42,160 | 4,841.1 | 36.7% | +337.1 / +649.2 | +54.6 / +14.8 | 0 | proved | `make pnr-unit PNR_UNIT=agu` |
@@ -310,9 +310,8 @@ test runner reads.
   and every region open, so no DMA protection stop is proved. What each
   proof leaves out is in the verification chapter.
 - `make pnr` was not run end to end in this round. Each unit of its list was
-  laid out alone by `make pnr-unit`. The issue stage, and the register file
-  and vector MAC at small sizes, were laid out under the earlier port
-  constraints, and the register file's row comes from a flow resumed after
+  laid out alone by `make pnr-unit`. The register file and vector MAC at
+  small sizes were laid out under the earlier port constraints, and the register file's row comes from a flow resumed after
   the time limit stopped it, as `syn/pnr/README.rst` describes. The load-store unit and the full-size
   vector MAC have no layout yet.
 - `make model` can miss its five minutes on a loaded machine, because the
