@@ -224,7 +224,7 @@ explains, and empty rows are layouts still to come.
 | `agu` | full | 42,160 | 4,841.1 | 36.7% | +337.1 / +649.2 | +54.6 / +14.8 | 0 | proved | `make pnr-unit PNR_UNIT=agu` |
 | `vrf_small`* | small | 205,516 | 23,385.7 | 54.9% | +124.3 / +565.1 | +54.4 / +20.7 | 0 | proved | `make pnr-unit PNR_UNIT=vrf_small` |
 | `vmac` | full |  |  |  |  |  |  |  | `make pnr-unit PNR_UNIT=vmac` |
-| `vmac_small`* | small | 151,448 | 19,012.1 | 45.5% | +204.5 / +619.2 | +63.0 / +15.8 | 0 | proved | `make pnr-unit PNR_UNIT=vmac_small` |
+| `vmac_small` | small | 145,463 | 18,493.4 | 44.2% | +84.9 / +530.7 | +58.3 / +15.9 | 0 | proved | `make pnr-unit PNR_UNIT=vmac_small` |
 | `valu` | full | 47,538 | 5,584.4 | 28.1% | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | `make pnr-unit PNR_UNIT=valu` |
 | `lsu_layout` | layout |  |  |  |  |  |  |  | `make pnr-unit PNR_UNIT=lsu_layout` |
 | `dma` | full | 136,436 | 16,673.7 | 51.2% | +87.4 / +144.0 | +85.8 / +14.7 | 0 | proved | `make pnr-unit PNR_UNIT=dma` |
@@ -310,8 +310,8 @@ test runner reads.
   and every region open, so no DMA protection stop is proved. What each
   proof leaves out is in the verification chapter.
 - `make pnr` was not run end to end in this round. Each unit of its list was
-  laid out alone by `make pnr-unit`. The register file and vector MAC at
-  small sizes were laid out under the earlier port constraints, and the register file's row comes from a flow resumed after
+  laid out alone by `make pnr-unit`. The register file at small sizes was
+  laid out under the earlier port constraints, and the register file's row comes from a flow resumed after
   the time limit stopped it, as `syn/pnr/README.rst` describes. The load-store unit and the full-size
   vector MAC have no layout yet.
 - `make model` can miss its five minutes on a loaded machine, because the
