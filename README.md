@@ -209,10 +209,8 @@ and `syn/units/README.rst` lists the attempts made at each group.
 Layout results at 400 MHz with the slow (WC) and fast (BC) corners. Each
 row was measured by the `make pnr-unit` call in its last column, and
 `make pnr` as one run of every unit was not run end to end. Cells are
-standard cells after layout without fill, and area is their area. Rows
-marked with an asterisk were laid out under the earlier port constraints
-(data ports referred to the ideal clock edge), as `syn/pnr/README.rst`
-explains, and empty rows are layouts still to come.
+standard cells after layout without fill, and area is their area. Empty
+rows are layouts still to come.
 
 | Unit | Size | Cells | Area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Routed netlist equal to RTL | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
@@ -222,7 +220,7 @@ explains, and empty rows are layouts still to come.
 | `sched` | full | 14,616 | 1,542.1 | 31.0% | +290.6 / +628.5 | +55.2 / +15.6 | 0 | proved | `make pnr-unit PNR_UNIT=sched` |
 | `scalar` | full | 106,095 | 13,483.1 | 48.2% | +18.7 / +110.2 | +36.7 / +19.2 | 0 | proved | `make pnr-unit PNR_UNIT=scalar` |
 | `agu` | full | 42,160 | 4,841.1 | 36.7% | +337.1 / +649.2 | +54.6 / +14.8 | 0 | proved | `make pnr-unit PNR_UNIT=agu` |
-| `vrf_small`* | small | 205,516 | 23,385.7 | 54.9% | +124.3 / +565.1 | +54.4 / +20.7 | 0 | proved | `make pnr-unit PNR_UNIT=vrf_small` |
+| `vrf_small` | small | 172,602 | 20,645.0 | 48.5% | +165.6 / +546.2 | +103.3 / +20.8 | 0 | proved | `make pnr-unit PNR_UNIT=vrf_small` |
 | `vmac` | full |  |  |  |  |  |  |  | `make pnr-unit PNR_UNIT=vmac` |
 | `vmac_small` | small | 145,463 | 18,493.4 | 44.2% | +84.9 / +530.7 | +58.3 / +15.9 | 0 | proved | `make pnr-unit PNR_UNIT=vmac_small` |
 | `valu` | full | 47,538 | 5,584.4 | 28.1% | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | `make pnr-unit PNR_UNIT=valu` |
@@ -310,10 +308,8 @@ test runner reads.
   and every region open, so no DMA protection stop is proved. What each
   proof leaves out is in the verification chapter.
 - `make pnr` was not run end to end in this round. Each unit of its list was
-  laid out alone by `make pnr-unit`. The register file at small sizes was
-  laid out under the earlier port constraints, and the register file's row comes from a flow resumed after
-  the time limit stopped it, as `syn/pnr/README.rst` describes. The load-store unit and the full-size
-  vector MAC have no layout yet.
+  laid out alone by `make pnr-unit`. The load-store unit and the full-size
+  vector MAC have no layout yet, so `make pnr` has no figures for them.
 - `make model` can miss its five minutes on a loaded machine, because the
   compile of the generated C is part of the time (164 s at a load of 33 to
   39, over 300 s at 34 to 48). The models hold no protection, faults or
