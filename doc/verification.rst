@@ -624,14 +624,27 @@ window that it needs was never reached.
                     fault's EX2 cycle (each round with a store must reach it) and eight
                     rounds of random traffic
    split            an unaligned access whose two lines are written in different cycles, with
-                    a younger overlapping store of the same thread waiting
+                    a younger overlapping store of the same thread waiting, first in a case
+                    built so that the access's first line waits behind stores of its own
+                    thread (every pair must reach its window), then beside hammer traffic
    wrap_top         unaligned accesses over the top of memory with both banks contended
    slot_overlap     M0 and M1 of one bundle overlapping, in both slot and word orders
    wrap_regions     protection of wrapped, aliased and holed accesses
    random           same-thread store and load pairs on a few lines, every thread on the same
                     banks, two DMA streams, on six seeds
    overload         three threads and both DMA streams on one bank
+   host_starve      every thread keeps one bank busy while the host writes and reads back a
+                    line of that bank six times, and each burst may take at most 15 cycles
+                    a beat longer than the same burst on the idle bank (the host's
+                    starvation bound)
    ================ ==========================================================================
+
+In ``host_starve`` every beat of every burst loses all 15 cycles, because the
+threads never leave the bank idle, so the longest burst equals the limit
+exactly. It took 130 cycles for an 8-beat write and 132 for the read in the
+large build, and 66 and 68 cycles for 4 beats in the small build
+(``make test``). A host port that lost one cycle more per beat than the
+bound allows fails the case.
 
 The cases in ``dv/tests/debug_all.list`` (``dv/tb/gj_regs_tests_pkg.sv``)
 halt one thread at a breakpoint inside a buffered loop while the others run,
@@ -857,10 +870,8 @@ committed RTL, where ``make test`` runs every line in the simulator and
 ``make coverage`` runs it again in Verilator. Every line but
 ``kern_replay_full`` and ``kern_replay_full_small`` passed in both.
 ``prot_exec_straddle`` and ``prot_small_exec_straddle`` came later and are
-not part of that run. In the simulator, on that RTL, their rounds without
-execute after the edge fail, because its front end checks the PC alone, and
-the other three rounds pass. With the front end's check of the bundle's last
-word merged in, every round passes in the simulator and in Verilator.
+not part of that run. With the front end's check of a bundle's second line,
+every round of both passes in the simulator and in Verilator.
 
 .. table:: Results of ``dv/tests/prot.list`` and ``dv/tests/stream.list`` in the simulator
 
@@ -897,7 +908,9 @@ wait meet theirs. The DMA columns are the shares of cycles with an R or a W
 beat while the threads ran. The memory answers every beat at once after its
 latency, so the streams ran as fast as the banks let them beside the threads.
 ``kern_replay_full`` and ``kern_replay_full_small`` are listed in
-``dv/known_issues.txt``.
+``dv/known_issues.txt``. Both were run again in the simulator after the
+load-store unit was split into modules, with the seeds of their list lines,
+and printed the same counts as the main line's RTL, line for line.
 
 Limitations
 ^^^^^^^^^^^
@@ -909,6 +922,80 @@ different write slots return in any order and the first failing B response
 is not known in advance. The protection check of the DMA is run with aligned
 system and local offsets only, so a failing line reached by a beat that
 straddles two lines is not covered.
+
+Host reads, loop lengths and single steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/corner.list`` (``dv/tb/gj_corner_tests_pkg.sv``) run
+in both builds and reach three behaviours that the other cases leave to
+chance: host read bursts at the edges of the address windows, loop bodies of
+every length around the loop buffer's size, and single steps of a thread
+while the other threads run.
+
+.. table:: Corner cases
+
+   ==================== ================================================================ ======================
+   Case                 What it checks                                                   Rule
+   ==================== ================================================================ ======================
+   corner_host_reads    The first and last 4 KiB page of both windows are written with   Transfers (host
+                        full-width bursts. INCR reads of every size, of every length     chapter)
+                        from 1 to 40 beats and of 44 longer lengths up to 256 (the
+                        multiples of 23 and the lengths around 64, 128 and 256), either
+                        end on the last byte of a page or start on its first byte, with
+                        a random offset below the beat size. WRAP reads of every length
+                        and size start on every beat of the first and the last wrap
+                        block of each page. FIXED reads of every length and size read
+                        the last beat of a page or an unaligned first beat. Every beat
+                        must return the whole aligned 64-bit word written. INCR, WRAP
+                        and FIXED reads of the unmapped pages beside each window must
+                        return DECERR and zero data on every beat
+   corner_loop_lengths  Every thread runs LOOPI bodies of 1 to 34 bundles of one to      Loop buffer (fetch
+                        three operations, with counts of 2 to 6, and of 9 for the        chapter), LOOP and
+                        lengths up to 5 and from 30. Each set-up follows a taken branch  LOOPI (ISA chapter)
+                        and a varying number of one-word bundles, so bodies start on
+                        every word of a packet. A third of the lengths per thread also
+                        run as a loop set up by MTCR and entered in the middle of its
+                        body by a branch. The threads run at once and are compared with
+                        the model
+   corner_step_busy     Every thread runs a counting loop, and each one in turn, the     Run control (control
+                        last thread first, is halted while at least one other thread     chapter)
+                        runs. It then takes five steps in a row, three rounds of resume,
+                        host halt at once or within 12 cycles and a step, a step off an
+                        enabled breakpoint at its PC, a resume that must stop on that
+                        breakpoint at its next visit, and two steps from there. Each step
+                        must commit exactly the model's next bundle within 2,000 cycles
+                        and halt with reason Step, and every run is compared with the
+                        model at the end
+   ==================== ================================================================ ======================
+
+The long INCR reads are thinned out, because a read of every length to 256 at
+every size took six minutes in the simulator on a loaded machine. The reads
+of the unmapped pages can check only the burst's worst response, because the
+host bus model returns one response per burst, so each beat is checked by
+its zero data.
+
+Every line of ``dv/tests/corner.list`` passes in the simulator with the
+command that ``make test`` uses. In Verilator the top-level testbench with
+these cases passes ``--lint-only`` with the coverage run's language options,
+but no Verilator build of it has been run, so their coverage counts and their
+run time there are not known.
+
+These behaviours of the three chapters are still checked by no test:
+
+* the program memory write rate of 24 cycles for 16 beats, which
+  ``host_rate`` prints but does not compare,
+* INCR reads of the lengths from 41 to 256 beats that the corner case skips,
+* a change of a thread's regions reaching a buffered loop body only when
+  playback ends, and a host write into a buffered body, which the thread may
+  ignore until its next redirect,
+* the number of bundles played from the buffer for body lengths that the
+  front end's unit testbench does not use (6, 9 to 11, 13 to 15, 17 to 22
+  and 24 to 30), because the top-level case compares results only,
+* a halt or soft reset written while a step runs, a step onto a bundle that
+  faults or holds HALT, and a breakpoint reached while a thread drains after a
+  host halt,
+* a RUN_CTRL write with several command bits set, whose effect the control
+  chapter does not give.
 
 Kernels and targets
 -------------------
@@ -1459,6 +1546,19 @@ average above 100), order in 201, progress in 356, waits in 138 and cover in
 64. The ``dec_sb`` tasks with the registered reports passed too, regs2 in
 3,257 seconds and regs2_cover in 142, both under a load average near 100.
 ``make formal`` as a whole was not run.
+
+After the unit was split into modules, which changed no logic, every
+``lsu`` task was run again through ``dv/formal/run.sh --one``, one task at a
+time beside a synthesis run, under a load average of about 30, and passed:
+progress in 642 seconds, books in 70, waits in 255, order in 101 and cover in
+84. ``make formal`` as a whole was not run on the split.
+
+The small build's entry reads were then limited to its two threads, and the
+bank of a line moved to a package function. Every ``lsu`` task was run
+again through ``dv/formal/run.sh --one``, two tasks at a time under a load
+average of about 20, and passed: waits in 202 seconds, books in 60,
+progress in 300, order in 62 and cover in 49. The ``lsu_open`` job and
+``make formal`` as a whole were not run.
 
 .. table:: ``lsu`` tasks in ``make formal``
 

@@ -9,6 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*/gj_pkg.sv"
 // Size functions take the whole configuration struct and read one field of it
 lint_off -rule UNUSEDSIGNAL -file "*/gj_pkg.sv" -match "*function variable*cfg*"
 
+// The bank of a line is its low bits, so the rest of the line is not read
+lint_off -rule UNUSEDSIGNAL -file "*/gj_pkg.sv" -match "*function variable*line*"
+
 // The synchronized reset feeds asynchronous resets and the assertions' disable iff, which is simulation only
 lint_off -rule SYNCASYNCNET -file "*/gj_rst_sync.sv" -match "*stages_q*"
 
@@ -16,7 +19,7 @@ lint_off -rule SYNCASYNCNET -file "*/gj_rst_sync.sv" -match "*stages_q*"
 lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*'trace_*"
 
 // The LSU's span helpers take whole spans and lines and read only the fields they compare
-lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*function variable*"
+lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu*.sv" -match "*function variable*"
 
 // Each DMA stream has a fixed direction, so its write bit is not read
 lint_off -rule UNUSEDSIGNAL -file "*/gj_lsu.sv" -match "*dma_*_req_i'[12]*"

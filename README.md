@@ -96,7 +96,7 @@ make lint test elab formal mutants coverage
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | Every test in `dv/tests/*.list` in the simulator, from random initial state with assertions on |
-| `make elab` | Elaboration by the synthesis tool, refusing latches, loops, undriven and multiply driven nets |
+| `make elab` | Elaboration of both builds by the synthesis tool, refusing latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs of the FIFO, the arbiter, the thread scheduler, the semaphores and barrier, the scoreboard, the DMA's bursts in flight with its idle and stop rules, and the load-store unit's credits, entries, order and progress |
 | `make mutants` | The 30-row mutant table of deliberate test bugs, each applied to a copy and run against its test |
 | `make coverage` | Every test of `dv/tests/*.list` again in Verilator, with line, branch and cover point coverage of the RTL |
@@ -138,7 +138,7 @@ requirements' figures.
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 with random vector addresses on M0 and M1 from all threads and an inbound and an outbound DMA stream at once (22,126 cycles large, both builds); 0 with one inbound stream | `kern_replay_full`, `kern_replay_full_small`, `kern_replay` |
 | Longest replay | at most 12 cycles | 7 large and 7 small under the full conditions; 4 with one inbound stream; 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: 97.1% of replays within 3 cycles (16,699 of 17,204) and a 99th percentile of 4 cycles for the replayed loads in the large build, 95.9% and 5 cycles in the small one; 99.7% with one inbound stream (1,068 of 1,071); 99th percentile 4 to 5 cycles under LSU unit traffic | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: 97.1% of replays within 3 cycles (16,699 of 17,204) and a 99th percentile of 4 cycles for the replayed loads in the large build, 95.9% and 5 cycles in the small one; 99.7% with one inbound stream (1,068 of 1,071) with the list's seed, but 97.8% to 99.9% over 12 other seeds, 4 of which miss; 99th percentile 4 to 5 cycles under LSU unit traffic | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (longest bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | no error; 164 s for both models with the machine's load at 33 to 39 (message model 601,997 states, pipeline model 88,334) | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -279.4 ps, 403,992 µm² with the RAM macros; per unit below | `make synth` |
@@ -172,7 +172,7 @@ the worst path of each run and the attempts made.
 | DMA | -21.9 ps | 13,040 | `UNIT=dma` |
 | Issue stage (decode and scheduler) | -53.6 ps | 11,400 | `UNIT=issue` |
 | Vector MAC | -157.7 ps | 51,422 | `UNIT=vmac` |
-| Load-store unit | -519.4 ps | 216,100 | `UNIT=lsu` |
+| Load-store unit, split into modules | -600.3 ps | 215,631 | `UNIT=lsu` |
 
 The control unit, vector ALU, DMA, issue stage, vector MAC and front end
 were run on the committed RTL with the committed budgets, on a machine
@@ -247,6 +247,14 @@ test runner reads.
   under the required 1.6. The kernels' own slot mix bounds the ratio at about
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
+- `kern_replay` (random vector traffic of every thread beside one inbound
+  DMA stream) passes with the seed of its list line, but not with every
+  seed. Of 12 other seeds run one at a time through `dv/run_tests.sh --one`,
+  4 failed, with 97.8% to 98.7% of replays within 3 cycles where 99% are
+  needed, and the share over the 12 spread from 97.8% to 99.9%. It is the
+  same limit as the full-condition cases below, met only narrowly with one
+  stream. The case prints bins only, so for a failing seed the 99th
+  percentile is known only to lie between 4 cycles and the longest wait.
 - `kern_replay_full`, `kern_replay_full_small`: under the requirements' full
   conditions (random vector addresses on M0 and M1 from every thread in every
   cycle, an inbound and an outbound DMA stream at once, over 20,000 cycles)
@@ -273,7 +281,7 @@ test runner reads.
   a channel's reads return in order, and 8-beat inbound rows reach 68%
   against a bound of 100%.
 - Timing at 400 MHz is not met. Unit runs miss in the load-store unit
-  (-519.4 ps on its bank pick), the vector MAC
+  (-600.3 ps from the M1 request's thread into a new entry's age bits), the vector MAC
   (-157.7 ps on its scalar operand), the issue stage (-53.6 ps) and the DMA
   (-21.9 ps on `crw_i` into the descriptor registers). Two attempts at
   re-staging the load-store unit's pick (best -463.8 ps) and two at the
@@ -289,9 +297,20 @@ test runner reads.
   (-262.9 ps, the row step into `cur_sys_q`) and the host port's AXI request
   input (-161.4 ps) miss. The AGU, the scalar unit and the vector ALU rely
   on synthesis keeping the levels of their prefix adders (`keep`).
-- `rtl/lsu/gj_lsu.sv` holds 1,285 lines, past the 600 lines of logic at
-  which a module is split. Its split along the pick, the order search and
-  the lane claim was made with the re-staged pick and was kept out with it.
+- The load-store unit is split into entry, order, pick, grant and agent
+  modules, none past 600 lines, with one oldest-first selection for its
+  bank, lane-wait and lane-claim picks. The split changes no logic. The
+  equivalence checker proved the split unit equal at its ports, from reset,
+  to the single-file unit before it, at the LSU proof's reduced sizes and at
+  the layout configuration, for requests that name threads 0 and 1. With
+  requests of every thread left free the proof gave no answer, because the
+  unit before the split read past its entry arrays for a thread the build
+  does not have. These proofs were run by hand and are not a make target.
+  The replay figures of `kern_replay_full` and `kern_replay_full_small` are
+  the same counter for counter on both. The split's unit run missed by
+  600.3 ps where the same logic before it missed by 434.5 ps in a run on the
+  same day, both on paths from the thread of the M1 request
+  (`syn/units/README.rst`).
 - CI takes longer than it aims at. `.ci/run` took 2,966 s in a clean clone
   on 8 cores while a whole-block synthesis ran beside it, 1,533 s of it in
   `make coverage`. It was not run on 2 cores. Summed CPU times put it at
