@@ -228,8 +228,8 @@ rows are layouts still to come.
 | `dma` | full | 136,436 | 16,673.7 | 51.2% | +87.4 / +144.0 | +85.8 / +14.7 | 0 | proved | `make pnr-unit PNR_UNIT=dma` |
 | `ctrl` | full | 43,171 | 5,475.6 | 50.0% | +302.4 / +723.5 | +58.1 / +16.2 | 0 | proved | `make pnr-unit PNR_UNIT=ctrl` |
 
-`make pnr-gate` synthesizes the whole small build (768,805 cells,
-170,673.5 µm²), runs the scalar case on it against the reference model, and
+`make pnr-gate` synthesizes the whole small build (764,950 cells,
+170,561.5 µm²), runs the scalar case on it against the reference model, and
 starts it from unknown state to check that every control output is known
 after reset. It passed on the present RTL: thread 0 halted after 115 cycles
 and the register dump matched.
