@@ -114,12 +114,10 @@ inline, each with its reason.
 The block is far past what one layout run can take on the shared machine,
 so `make pnr` lays it out unit by unit from one config and one SDC
 (`syn/pnr/`, described in `syn/pnr/README.rst`). Every unit is taken at full
-size where it routes on this machine. The register file is laid out at the
-small build's sizes, because its full size would need about 12 GB, and the
-vector MAC at the small build's sizes until its full-size run is made. The
-load-store unit's entry uses a narrower layout configuration (two threads,
-128-bit vectors), and its layout is still to come. Decode is laid out
-joined with the scheduler as the issue stage.
+size where it routes on this machine. The register file and the load-store
+unit are laid out at the small build's sizes, because their full sizes
+would need about 12 GB and 25 GB. Decode is laid out joined with the
+scheduler as the issue stage.
 
 ## Results
 
@@ -209,32 +207,34 @@ and `syn/units/README.rst` lists the attempts made at each group.
 Layout results at 400 MHz with the slow (WC) and fast (BC) corners. Each
 row was measured by the `make pnr-unit` call in its last column, and
 `make pnr` as one run of every unit was not run end to end. Cells are
-standard cells after layout without fill, and area is their area. Rows
-marked with an asterisk were laid out under the earlier port constraints
-(data ports referred to the ideal clock edge), as `syn/pnr/README.rst`
-explains, and empty rows are layouts still to come.
+standard cells after layout without fill, and area is their area. The
+full-size vector MAC was laid out under the earlier port constraints (data
+ports referred to the ideal clock edge, not to the clock tree), and the
+load-store unit on the RTL before its lane ranks were widened by one bit,
+as `syn/pnr/README.rst` says.
 
 | Unit | Size | Cells | Area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Routed netlist equal to RTL | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | `host` | full | 8,520 | 923.7 | 56.6% | +474.1 / +715.5 | +74.4 / +18.8 | 0 | proved | `make pnr-unit PNR_UNIT=host` |
 | `fetch` | full | 94,206 | 10,563.6 + 25,204 macros | 43.7% | +65.2 / +134.3 | +25.2 / +14.2 | 0 | proved | `make pnr-unit PNR_UNIT=fetch` |
-| `issue`* | full | 124,884 | 13,735.2 | 48.8% | +203.8 / +610.0 | +53.8 / +18.0 | 0 | proved | `make pnr-unit PNR_UNIT=issue` |
+| `issue` | full | 115,557 | 13,083.3 | 46.5% | +239.7 / +611.4 | +89.5 / +15.2 | 0 | proved | `make pnr-unit PNR_UNIT=issue` |
 | `sched` | full | 14,616 | 1,542.1 | 31.0% | +290.6 / +628.5 | +55.2 / +15.6 | 0 | proved | `make pnr-unit PNR_UNIT=sched` |
 | `scalar` | full | 106,095 | 13,483.1 | 48.2% | +18.7 / +110.2 | +36.7 / +19.2 | 0 | proved | `make pnr-unit PNR_UNIT=scalar` |
 | `agu` | full | 42,160 | 4,841.1 | 36.7% | +337.1 / +649.2 | +54.6 / +14.8 | 0 | proved | `make pnr-unit PNR_UNIT=agu` |
-| `vrf_small`* | small | 205,516 | 23,385.7 | 54.9% | +124.3 / +565.1 | +54.4 / +20.7 | 0 | proved | `make pnr-unit PNR_UNIT=vrf_small` |
-| `vmac` | full |  |  |  |  |  |  |  | `make pnr-unit PNR_UNIT=vmac` |
-| `vmac_small`* | small | 151,448 | 19,012.1 | 45.5% | +204.5 / +619.2 | +63.0 / +15.8 | 0 | proved | `make pnr-unit PNR_UNIT=vmac_small` |
+| `vrf_small` | small | 172,602 | 20,645.0 | 48.5% | +165.6 / +546.2 | +103.3 / +20.8 | 0 | proved | `make pnr-unit PNR_UNIT=vrf_small` |
+| `vmac` | full | 533,882 | 64,224.7 | 50.0% | +20.1 / +534.4 | +69.9 / +13.9 | 0 | proved | `make pnr-unit PNR_UNIT=vmac` |
+| `vmac_small` | small | 145,463 | 18,493.4 | 44.2% | +84.9 / +530.7 | +58.3 / +15.9 | 0 | proved | `make pnr-unit PNR_UNIT=vmac_small` |
 | `valu` | full | 47,538 | 5,584.4 | 28.1% | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | `make pnr-unit PNR_UNIT=valu` |
-| `lsu_layout` | layout |  |  |  |  |  |  |  | `make pnr-unit PNR_UNIT=lsu_layout` |
+| `lsu_small` | small | 408,178 | 46,814.0 + 44,943 macros | 44.6% | **-112.5** / +40.0 | +83.6 / +1.0 | 0 | proved | `make pnr-unit PNR_UNIT=lsu_small` |
 | `dma` | full | 136,436 | 16,673.7 | 51.2% | +87.4 / +144.0 | +85.8 / +14.7 | 0 | proved | `make pnr-unit PNR_UNIT=dma` |
 | `ctrl` | full | 43,171 | 5,475.6 | 50.0% | +302.4 / +723.5 | +58.1 / +16.2 | 0 | proved | `make pnr-unit PNR_UNIT=ctrl` |
 
-`make pnr-gate` synthesizes the whole small build (768,805 cells,
-170,673.5 µm²), runs the scalar case on it against the reference model, and
+`make pnr-gate` synthesizes the whole small build (764,950 cells,
+170,561.5 µm²), runs the scalar case on it against the reference model, and
 starts it from unknown state to check that every control output is known
-after reset. It passed on the present RTL: thread 0 halted after 115 cycles
-and the register dump matched.
+after reset. It passed on the RTL before the load-store unit's lane ranks
+were widened by one bit: thread 0 halted after 115 cycles and the register
+dump matched.
 
 The issue-stall counter counts cycles in which a ready bundle was held back
 for lack of replay credits, the only way the memory system can stop issue.
@@ -328,12 +328,19 @@ test runner reads.
   single-beat bursts, with some of its address and data signals left free
   and every region open, so no DMA protection stop is proved. What each
   proof leaves out is in the verification chapter.
-- `make pnr` was not run end to end in this round. Each unit of its list was
-  laid out alone by `make pnr-unit`. The issue stage, and the register file
-  and vector MAC at small sizes, were laid out under the earlier port
-  constraints, and the register file's row comes from a flow resumed after
-  the time limit stopped it, as `syn/pnr/README.rst` describes. The load-store unit and the full-size
-  vector MAC have no layout yet.
+- `make pnr` fails on the load-store unit, which misses setup at the slow
+  corner by 112.5 ps at the small build's sizes (`make pnr-unit
+  PNR_UNIT=lsu_small`, one attempt, 87 minutes). Its worst paths run from a
+  late input straight to an output in the same cycle (`kill_i` to
+  `credit_ret_o`, `host_req_i` to `host_gnt_o`), which only an RTL change or
+  other port budgets can mend, so the run was not repeated. Its fast-corner
+  hold slack is +1.0 ps. Every other unit passes. `make pnr` was not run end
+  to end. Each unit of its list was laid out alone by `make pnr-unit`. The
+  full-size vector MAC's row comes from the earlier port constraints, the
+  load-store unit's from the RTL before its lane ranks were widened, and the
+  gate-level test ran before that change too. The front end's hold miss was
+  mended in the constraints (ports referred to the unit's clock tree), not
+  in the hold repair or the RTL.
 - `make model` can miss its five minutes on a loaded machine, because the
   compile of the generated C is part of the time (164 s at a load of 33 to
   39, over 300 s at 34 to 48). The models hold no protection, faults or
