@@ -126,13 +126,13 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 231 of 234 pass; the known issues `kern_smt`, `kern_replay_full` and `kern_replay_full_small` fail | `make test` |
+| Tests | all pass | 241 of 244 pass; the known issues `kern_smt`, `kern_replay_full` and `kern_replay_full_small` fail | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | 30 tasks proved in 390 s with a synthesis run beside them: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
+| Formal proofs | proved | 30 tasks proved, in 1,826 s with two jobs beside `make test` and `make coverage` in `.ci/run`: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
-| CI command in a clean clone | about 30 minutes on 8 cores, within 90 minutes on 2 | 2,966 s on 8 cores with a whole-block synthesis beside it (coverage 1,533 s); not measured on 2 cores, estimated at about 113 minutes | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.2%, branch 99.1%, 308 of 308 cover points hit; every test passes in Verilator but the three known issues | `make coverage` |
+| CI command in a clean clone | about 30 minutes on 8 cores, within 90 minutes on 2 | 2,001 s on 8 cores of a quiet machine (lint 57 s, test 794 s, elab 9 s, coverage 1,019 s, and beside them formal 1,826 s and mutants 111 s); 6,038 s confined to 2 cores (`taskset -c 0,1`) while other jobs kept the other six busy, on an earlier commit with 234 tests | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.1%, branch 99.1%, 308 of 308 cover points hit; every test passes in Verilator but the three known issues | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 with random vector addresses on M0 and M1 from all threads and an inbound and an outbound DMA stream at once (22,126 cycles large, both builds); 0 with one inbound stream | `kern_replay_full`, `kern_replay_full_small`, `kern_replay` |
 | Longest replay | at most 12 cycles | 7 large and 7 small under the full conditions; 4 with one inbound stream; 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*`, `top_lsu_overload` |
@@ -313,12 +313,17 @@ test runner reads.
   600.3 ps where the same logic before it missed by 434.5 ps in a run on the
   same day, both on paths from the thread of the M1 request
   (`syn/units/README.rst`).
-- CI takes longer than it aims at. `.ci/run` took 2,966 s in a clean clone
-  on 8 cores while a whole-block synthesis ran beside it, 1,533 s of it in
-  `make coverage`. It was not run on 2 cores. Summed CPU times put it at
-  about 113 minutes there, close to the 120-minute stop, mostly the
-  top-level tests run once in the simulator (about 3,650 s of CPU) and again
-  in Verilator at -O0 for coverage (about 5,200 s).
+- CI takes longer than it aims at on two cores. Confined to two cores
+  (`taskset -c 0,1`) in a clean clone of an earlier commit with 234 tests,
+  `.ci/run` passed in 6,038 s (lint 36 s, test 1,817 s, elab 6 s, formal
+  782 s, mutants 136 s, coverage 3,250 s), over the 90 minutes it aims at
+  and under the 120-minute stop, while layout and simulation jobs kept the
+  machine's other six cores busy. A second two-core run, on the code with
+  the 244 tests of today, took 2,947 s for `make test` alone, 63% longer
+  for the same tests, and was stopped in coverage, so the two-core time
+  depends on the rest of the machine's load and was not measured on a quiet
+  machine. On 8 cores of a quiet machine the run took 2,001 s, of which the
+  proofs beside the tests took 1,826 s with two jobs.
 - Two Verilator 5.052 code generation faults (an unmasked one-bit
   constructor argument and forked locals kept on a shared object) are worked
   around in the testbench, as `dv/coverage/README.rst` describes. Every
