@@ -319,8 +319,8 @@ test runner reads.
   782 s, mutants 136 s, coverage 3,250 s), over the 90 minutes it aims at
   and under the 120-minute stop, while layout and simulation jobs kept the
   machine's other six cores busy. A second two-core run, on the code with
-  the 244 tests of today, took 2,947 s for `make test` alone, 63% longer
-  for the same tests, and was stopped in coverage, so the two-core time
+  the 244 tests of today, took 2,947 s for `make test` alone, where the 234
+  tests of both runs took 49% longer in sum, and it was stopped in coverage, so the two-core time
   depends on the rest of the machine's load and was not measured on a quiet
   machine. On 8 cores of a quiet machine the run took 2,001 s, of which the
   proofs beside the tests took 1,826 s with two jobs.
