@@ -123,15 +123,21 @@ module gj_lsu_check
   logic [   Threads-1:0][CreditBits-1:0] arrivals;
   logic [   Threads-1:0][CreditBits-1:0] held;
   logic [   Threads-1:0][CreditBits-1:0] freed;
+  logic [   Threads-1:0][CreditBits-1:0] dropped;
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
       arrivals[t] = '0;
       held[t] = '0;
       freed[t] = '0;
+      dropped[t] = '0;
       for (int i = 0; i < Entries; i++) freed[t] += CreditBits'(free_now_i[t*Entries+i]);
       for (int s = 0; s < 2; s++) begin
         if (mreq_i[s].valid && 32'(mreq_i[s].thread) == t) arrivals[t] += 1'b1;
+        if (mreq_i[s].valid && mreq_i[s].exec && !new_done_i[s] && kill_i[t]
+            && 32'(mreq_i[s].thread) == t) begin
+          dropped[t] += 1'b1;
+        end
       end
       for (int i = 0; i < Entries; i++) held[t] += CreditBits'(valid_i[t*Entries+i]);
     end
@@ -152,8 +158,8 @@ module gj_lsu_check
         free_q[t] <= free_q[t] - arrivals[t] + CreditBits'(credit_ret_i[t]);
       end
 
-      // Credits of freed entries are owed for one cycle
-      owed_q <= freed;
+      // Credits of freed entries, and of waiting accesses killed on arrival, are owed for one cycle
+      for (int t = 0; t < Threads; t++) owed_q[t] <= freed[t] + dropped[t];
 
       // Retire lines, finished accesses and freed entries
       for (int e = 0; e < AllEntries; e++) begin
@@ -187,8 +193,8 @@ module gj_lsu_check
     end
   end
 
-  // Credits: free credits, held entries and credits owed for entries freed in the last cycle
-  // make up each thread's credits
+  // Credits: free credits, held entries and credits owed for entries freed, or accesses killed
+  // on arrival, in the last cycle make up each thread's credits
   logic [Threads-1:0] credit_ok;
 
   always_comb begin

@@ -375,8 +375,9 @@ module gj_lsu_entries
 
   // Credits back to the scheduler
   // Entries freed in a cycle return their credits in the next one from a register, which keeps
-  // the grants and lane claims out of the scheduler's credit count. Both counts are formed
-  // before the late kill, which only selects one of them.
+  // the grants and lane claims out of the scheduler's credit count. A new access that would have
+  // waited in an entry but is killed on arrival returns its credit with that register as well, so
+  // that the late kill reaches only registers and no output.
   logic [Threads-1:0][3:0] freed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,24 +385,27 @@ module gj_lsu_entries
       freed_q <= '0;
     end else begin
       for (int t = 0; t < Threads; t++) begin
-        freed_q[t] <= 4'($countones(free_now[t*Entries+:Entries]));
+        logic [3:0] dropped;
+        dropped = '0;
+        for (int s = 0; s < 2; s++) begin
+          if (settle[s] && kill_i[t] && new_thread_i[s] == ThreadBits'(t)) begin
+            dropped = dropped + 1'b1;
+          end
+        end
+        freed_q[t] <= 4'($countones(free_now[t*Entries+:Entries])) + dropped;
       end
     end
   end
 
   always_comb begin
     for (int t = 0; t < Threads; t++) begin
-      logic [3:0] live_count;
-      logic [3:0] killed_count;
-      live_count   = freed_q[t];
-      killed_count = freed_q[t];
+      credit_ret_o[t] = freed_q[t];
       for (int s = 0; s < 2; s++) begin
-        if (mreq_i[s].valid && new_thread_i[s] == ThreadBits'(t)) begin
-          killed_count = killed_count + 1'b1;
-          if (!mreq_i[s].exec || new_done_i[s]) live_count = live_count + 1'b1;
+        if (mreq_i[s].valid && new_thread_i[s] == ThreadBits'(t)
+            && (!mreq_i[s].exec || new_done_i[s])) begin
+          credit_ret_o[t] = credit_ret_o[t] + 1'b1;
         end
       end
-      credit_ret_o[t] = kill_i[t] ? killed_count : live_count;
     end
   end
 
