@@ -86,8 +86,10 @@ synth:
 	@cat $(BUILD)/synth/gj_dsp.area.rpt $(BUILD)/synth/gj_dsp.slack.rpt $(BUILD)/synth/gj_dsp.groups.rpt
 
 # Layout unit by unit from one config and one SDC
-PNR_UNITS ?= host sched issue scalar agu vrf_small vmac valu lsu_small dma ctrl fetch
+# Largest first, so that parallel jobs end together
+PNR_UNITS ?= lsu_small vmac scalar fetch vrf_small dma issue valu agu ctrl sched host
 PNR_CORES ?= 3
+PNR_JOBS ?= 1
 PNR_TIMEOUT ?= 3600
 PNR_DIR = $(BUILD)/pnr
 
@@ -170,15 +172,15 @@ pnr-units:
 	$(call need,$(PNR_TOOLS) python3 timeout)
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point to OpenROAD-flow-scripts))
 	@mkdir -p $(PNR_DIR)
-	@rm -f $(PNR_DIR)/summary.jsonl $(PNR_DIR)/verdicts.txt
-	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || failed="$$failed $$unit"; \
-	done; \
-	echo "pnr: verdicts"; \
+	@rm -f $(PNR_DIR)/summary.jsonl $(PNR_DIR)/verdicts.txt $(PNR_DIR)/failed.txt
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time, each unit's output in $(PNR_DIR)/UNIT.log"
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory pnr-unit PNR_UNIT={} > $(PNR_DIR)/{}.log 2>&1 \
+	   && echo "pnr: {} done" || { echo "pnr: {} failed"; echo {} >> $(PNR_DIR)/failed.txt; }' || true
+	@echo "pnr: verdicts"; \
 	cat $(PNR_DIR)/verdicts.txt 2>/dev/null || true; \
 	python3 syn/pnr/check_layout.py --table $(PNR_DIR)/summary.jsonl || true; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed" >&2; exit 1; fi; \
+	if [ -s $(PNR_DIR)/failed.txt ]; then echo "pnr: failed: $$(cat $(PNR_DIR)/failed.txt)" >&2; exit 1; fi; \
 	echo "pnr: every unit passed"
 
 pnr-unit:

@@ -8,8 +8,10 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 set early_input 0.2
 set late_input 0.6
 set operand_input 0.4
+set request_input 0.4
 set output_budget 0.3
 set block_output 0.6
+set request_output 0.6
 set hold_input 0.05
 set hold_output 0.0
 
@@ -45,21 +47,26 @@ proc ports_of {patterns} {
 # Each port takes the budget of its driver in the block, as in the unit constraints of
 # syn/units. Kill and release follow the commit decision, and the credit return adds the new
 # accesses to a registered count. Grants follow arbitration, and read data pass a row or bank
-# select after the RAM macros. The host port forms its requests and merged program memory data
-# in the cycle, and the DMA forms its beat strobes from the bus handshake and its register read
-# data in a read multiplexer. The EX1 guards and scalar operands leave the scalar unit's bypass
-# select, the vector register file's V2 write ports carry the kill or the V2 guard, and the
-# control register read data leave the control unit's read multiplexer. The top bit of ctl_i,
-# its valid bit, is gated by the kill in the scalar unit. Ports that are also ports of the block
-# (AXI, APB, interrupts) take the block's own budget, which is as late.
+# select after the RAM macros. The DMA forms its beat strobes from the bus handshake and its
+# register read data in a read multiplexer. The EX1 guards and scalar operands leave the scalar
+# unit's bypass select, the vector register file's V2 write ports carry the kill or the V2 guard,
+# and the control register read data leave the control unit's read multiplexer. The top bit of
+# ctl_i, its valid bit, is gated by the kill in the scalar unit. Ports that are also ports of the
+# block (AXI, APB, interrupts) take the block's own budget, which is as late.
 set late_ports [inputs_of {kill_i* ctl_release_i* credit_ret_i* *gnt_i* pm_rdata_i* bank_rdata_i*
-  rd_data_i* pm_req_i* pm_wdata_i* host_req_i* host_mask_i* dma_beat_i* dma_reg_rsp_i*
+  rd_data_i* dma_beat_i* dma_reg_rsp_i*
   ex1_guard_i* ex1_sa_i* ex1_sb_i* alu_wb_i* alu_wb_next_i* cr_rdata_i* ctl_i[97]
   axi_req_i* axi_rsp_i* apb_req_i* irq_i*}]
 
 # Collect the vector operands, which pass the register file's EX1 select
 set operand_ports [inputs_of {ex1_va_i* ex1_vb_i*}]
 set block_outputs [ports_of {axi_req_o* axi_rsp_o* apb_rsp_o* event_o*}]
+
+# Collect the host port's requests to the banks and the program memory, with their byte mask and
+# merged write data. The host port must present them within the first 40% of the period, so that
+# the grant can return in the same cycle, and its own run holds its outputs to that.
+set request_ports [inputs_of {pm_req_i* pm_wdata_i* host_req_i* host_mask_i*}]
+set request_outputs [ports_of {pm_req_o* pm_wdata_o* bank_req_o* bank_mask_o*}]
 
 # Find a clock pin of one of the unit's own registers
 set tree_pin {}
@@ -91,6 +98,10 @@ if {[llength $operand_ports] > 0} {
   set_input_delay -max [expr {$operand_input * $clock_period}] -clock clk_i {*}$tree_reference \
     $operand_ports
 }
+if {[llength $request_ports] > 0} {
+  set_input_delay -max [expr {$request_input * $clock_period}] -clock clk_i {*}$tree_reference \
+    $request_ports
+}
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i {*}$tree_reference \
   $data_inputs
 
@@ -102,6 +113,10 @@ set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i {*}$t
 if {[llength $block_outputs] > 0} {
   set_output_delay -max [expr {$block_output * $clock_period}] -clock clk_i {*}$tree_reference \
     $block_outputs
+}
+if {[llength $request_outputs] > 0} {
+  set_output_delay -max [expr {$request_output * $clock_period}] -clock clk_i {*}$tree_reference \
+    $request_outputs
 }
 set_output_delay -min [expr {$hold_output * $clock_period}] -clock clk_i {*}$tree_reference \
   [all_outputs]

@@ -6,7 +6,7 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 
 # Input budgets as fractions of the period
 set early_input 0.2
-set late_input 0.6
+set request_input 0.4
 set output_budget 0.3
 set hold_input 0.05
 
@@ -14,11 +14,12 @@ set hold_input 0.05
 # unit's thread state through a few gates
 set early_ports [get_ports {redirect_i* run_i* regions_i* bundle_ready_i*}]
 
-# The host request and its merged write data are formed in the cycle
-set late_ports [get_ports {pm_req_i* pm_wdata_i*}]
+# The host request and its merged write data pass the host port's decode, engine select and byte
+# merge, which the host port's own run holds to the first 40% of the period
+set request_ports [get_ports {pm_req_i* pm_wdata_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
-set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+set_input_delay -max [expr {$request_input * $clock_period}] -clock clk_i $request_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
 # Outputs leave the receiving unit the rest of the period

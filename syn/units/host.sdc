@@ -8,6 +8,7 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 set early_input 0.2
 set late_input 0.6
 set output_budget 0.3
+set request_output 0.6
 set hold_input 0.05
 
 # Every other input comes straight from a register
@@ -22,6 +23,12 @@ set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inpu
 
 # Outputs leave the receiving unit the rest of the period
 set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
+
+# Hold the requests to the banks and the program memory to the first 40% of the period, the
+# budget that the load-store unit and the front end give them, so that the grant can return in
+# the same cycle
+set request_ports [get_ports {pm_req_o* pm_wdata_o* bank_req_o* bank_mask_o*}]
+set_output_delay -max [expr {$request_output * $clock_period}] -clock clk_i $request_ports
 set_output_delay -min 0 -clock clk_i [all_outputs]
 
 set_load 5 [all_outputs]

@@ -16,7 +16,7 @@ set hold_input 0.05
 set early_ports [get_ports {bundle_i* redirect_i* run_i* share_i* wait_bound_i* mloss_i* mland_i*}]
 
 # Kill and release follow the commit decision. The credit return adds the new accesses that
-# finish in bank arbitration to a registered count, and the kill picks one of two sums.
+# finish in bank arbitration to a registered count.
 set late_ports [get_ports {kill_i* ctl_release_i* credit_ret_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports

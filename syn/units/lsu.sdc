@@ -7,6 +7,7 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 # Input budgets as fractions of the period
 set early_input 0.2
 set late_input 0.6
+set request_input 0.4
 set output_budget 0.3
 set hold_input 0.05
 
@@ -14,11 +15,16 @@ set hold_input 0.05
 # and the host's through their queue selects
 set early_ports [get_ports {mreq_i* mreq_data_i* dma_wr_req_i* dma_wr_mask_i* dma_wr_data_i* dma_rd_req_i* host_wdata_i* perf_clear_i}]
 
-# Kill follows the commit decision, and the host request and byte mask are formed in the cycle
-set late_ports [get_ports {kill_i* host_req_i* host_mask_i*}]
+# Kill follows the commit decision
+set late_ports [get_ports {kill_i*}]
+
+# The host request and byte mask pass the host port's decode and engine select, which the host
+# port's own run holds to the first 40% of the period
+set request_ports [get_ports {host_req_i* host_mask_i*}]
 
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
+set_input_delay -max [expr {$request_input * $clock_period}] -clock clk_i $request_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
 # Outputs leave the receiving unit the rest of the period
