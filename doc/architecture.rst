@@ -243,7 +243,9 @@ the thread's accesses between IS and EX2. With 8 credits alone, a thread that
 issues two memory operations in every bundle would stop at its first loss,
 although it depends on nothing that the loss delays. A bundle takes one
 credit per memory operation at issue and issues only if it holds enough. The LSU returns them through ``credit_ret``, those of a
-freed entry one cycle after it is freed. When ``kill[t]``
+freed entry one cycle after it is freed, and those of an access that is killed on
+arrival in EX2 but would have waited in an entry one cycle after the kill, from the
+same register, so that the kill never reaches ``credit_ret`` in its own cycle. When ``kill[t]``
 is asserted, the scheduler returns the credits of the thread's bundles in RD
 and EX1 itself, because they never reach the LSU.
 

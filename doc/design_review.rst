@@ -179,7 +179,8 @@ and run under ``make test``. Timing runs name their own make target.
        credits were not returned, the thread would run out and never issue a
        memory bundle again after it resumes.
      - Medium
-     - Credits of killed accesses return from EX2, and the scheduler refunds
+     - Credits of killed accesses return from EX2 (a cycle later for an
+       access that would have waited in an entry), and the scheduler refunds
        those of killed bundles in RD and EX1.
      - Assertion in ``gj_dsp`` that a thread with no memory access between
        IS and EX2 and an empty replay buffer holds all 16 credits, checked

@@ -206,7 +206,7 @@ Credits
 A thread starts with 16 credits. An issued bundle takes ``num_mem`` of them,
 ``credit_ret_i`` adds its count at the clock edge, and ``kill_i[t]`` adds back
 the memory operations of the thread's bundles in RD and EX1. The LSU returns
-those of the killed bundle in EX2.
+those of the killed bundle in EX2, some of them a cycle later.
 
 Events
 ~~~~~~

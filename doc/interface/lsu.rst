@@ -204,15 +204,16 @@ Credits
 -------
 
 ``credit_ret_o[t]`` counts every new access of thread t that leaves EX2
-without an entry in the current cycle (completed, forwarded, killed or
-``exec`` low), and every entry of thread t that was freed in the cycle
-before. The freed entries are counted into a register, so the scheduler's
-credit count does not wait for the grants and lane claims of the cycle. An
-entry's credit therefore comes back one cycle after the entry is free, and
-the entry can be taken again before that. The count of the new accesses is
-formed for both values of ``kill_i[t]``, which selects one of them at the
-end. Because a thread never holds more credits than it has free entries, a
-losing access always finds a free entry. An assertion checks this.
+complete in the current cycle (completed, forwarded or ``exec`` low), every
+entry of thread t that was freed in the cycle before, and every new access
+of thread t that was killed in the cycle before although it would have
+waited in an entry. The freed entries and the killed waiting accesses are
+counted into a register, so the scheduler's credit count waits neither for
+the grants and lane claims of the cycle nor for ``kill_i``, which reaches no
+output. An entry's credit therefore comes back one cycle after the entry is
+free, and the entry can be taken again before that. Because a thread never
+holds more credits than it has free entries, a losing access always finds a
+free entry. An assertion checks this.
 
 Replay bound
 ------------
