@@ -12,6 +12,7 @@ set request_input 0.4
 set output_budget 0.3
 set block_output 0.6
 set request_output 0.6
+set grant_output 0.4
 set hold_input 0.05
 set hold_output 0.0
 
@@ -68,6 +69,9 @@ set block_outputs [ports_of {axi_req_o* axi_rsp_o* apb_rsp_o* event_o*}]
 set request_ports [inputs_of {pm_req_i* pm_wdata_i* host_req_i* host_mask_i*}]
 set request_outputs [ports_of {pm_req_o* pm_wdata_o* bank_req_o* bank_mask_o*}]
 
+# Collect the grants, which their receivers take as late inputs at 60% of the period
+set grant_outputs [ports_of {*gnt_o*}]
+
 # Find a clock pin of one of the unit's own registers
 set tree_pin {}
 foreach register [all_registers -edge_triggered -cells] {
@@ -117,6 +121,10 @@ if {[llength $block_outputs] > 0} {
 if {[llength $request_outputs] > 0} {
   set_output_delay -max [expr {$request_output * $clock_period}] -clock clk_i {*}$tree_reference \
     $request_outputs
+}
+if {[llength $grant_outputs] > 0} {
+  set_output_delay -max [expr {$grant_output * $clock_period}] -clock clk_i {*}$tree_reference \
+    $grant_outputs
 }
 set_output_delay -min [expr {$hold_output * $clock_period}] -clock clk_i {*}$tree_reference \
   [all_outputs]

@@ -8,6 +8,7 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 set early_input 0.2
 set request_input 0.4
 set output_budget 0.3
+set grant_output 0.4
 set hold_input 0.05
 
 # Redirects, regions and decode's ready come straight from registers, and run from the control
@@ -24,6 +25,9 @@ set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inpu
 
 # Outputs leave the receiving unit the rest of the period
 set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
+
+# Hold the grants to the first 60% of the period, as their receivers take them late
+set_output_delay -max [expr {$grant_output * $clock_period}] -clock clk_i [get_ports {*gnt_o*}]
 set_output_delay -min 0 -clock clk_i [all_outputs]
 
 set_load 5 [all_outputs]

@@ -9,6 +9,7 @@ set early_input 0.2
 set late_input 0.6
 set request_input 0.4
 set output_budget 0.3
+set grant_output 0.4
 set hold_input 0.05
 
 # Requests, store data, the DMA streams and the host write data come from registers, the DMA's
@@ -29,6 +30,9 @@ set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inpu
 
 # Outputs leave the receiving unit the rest of the period
 set_output_delay -max [expr {$output_budget * $clock_period}] -clock clk_i [all_outputs]
+
+# Hold the grants to the first 60% of the period, as their receivers take them late
+set_output_delay -max [expr {$grant_output * $clock_period}] -clock clk_i [get_ports {*gnt_o*}]
 set_output_delay -min 0 -clock clk_i [all_outputs]
 
 set_load 5 [all_outputs]
