@@ -1082,16 +1082,18 @@ module tb_lsu;
       ex2 = cycle;
 
       // Credits of entries come back the cycle after they are freed, here the two stores
-      expect_counts($sformatf("case %0d EX2", i), 0, m0_lives ? 1 : 2, 2, 0);
-      expect_counts($sformatf("case %0d EX2", i), 1, kill_m1 ? 2 : 1, 2, 0);
+      // A killed load that would have waited for its lane returns its credit a cycle later.
+      expect_counts($sformatf("case %0d EX2", i), 0, m0_store ? 2 : 1, 2, 0);
+      expect_counts($sformatf("case %0d EX2", i), 1, 1, 2, 0);
       if (m0_lives && !lost[0][m0_dest]) fail($sformatf("case %0d: live M0 load found a lane", i));
       if (!kill_m1 && !lost[1][m1_dest]) fail($sformatf("case %0d: live M1 load found a lane", i));
 
       // Check the cycle after EX2, when the held load claims its lane
       mark_counts();
       idle(1);
-      expect_counts($sformatf("case %0d EX2+1", i), 0, 0, m0_lives ? 1 : 0, 0);
-      expect_counts($sformatf("case %0d EX2+1", i), 1, 0, kill_m1 ? 0 : 1, 0);
+      expect_counts($sformatf("case %0d EX2+1", i), 0, !kill_m1 && !m0_store ? 1 : 0,
+                    m0_lives ? 1 : 0, 0);
+      expect_counts($sformatf("case %0d EX2+1", i), 1, kill_m1 ? 1 : 0, kill_m1 ? 0 : 1, 0);
       if (!kill_m1 && land_cycle[1][m1_dest] != ex2 + 1)
         fail($sformatf("case %0d: held M1 load did not land in cycle %0d", i, ex2 + 1));
 
