@@ -1069,6 +1069,7 @@ Target cases
    kern_smt           each kernel alone, then all four at once, with operations per cycle
                       measured over windows
    kern_replay        random vector loads and stores on every thread with one DMA channel busy
+   kern_replay_small  the same in the small build
    kern_dma           a 256 KiB 2D transfer into the data memory and back out
    ================== ==========================================================================
 
@@ -1084,14 +1085,19 @@ figures. Each run also gets the full trace and NumPy checks.
 ``kern_replay`` gives every thread a 32-bundle loop of two vector accesses a
 bundle. Each access is a load or a store with equal chance, at a random
 unaligned or aligned address in the thread's own 16 KiB circular buffer, and
-the program is fixed by the seed. Channel 0 meanwhile moves 256 KiB inbound in
-128 overlapping rows into the upper half of the data memory, with the memory
-model answering every beat at once after 20 to 200 cycles. The case clears
+the program is fixed by the seed. Channel 0 meanwhile moves 128 overlapping
+rows inbound into the upper half of the data memory, with the memory model
+answering every beat at once after 20 to 200 cycles. The rows are sized from
+the build. A row is 1/128 of the data memory (2,048 bytes in the large build
+and 1,024 in the small one), which is 32 bus words in either build, and the
+next row starts 63/128 of a row later. The system rows start 4 bytes past a
+bus word, so the transfer takes 4,224 beats in both builds. The case clears
 the counters before the threads start and reads them after the threads halt.
 It fails on any issue-stall cycle, on a replay wait over 12 cycles, when fewer
 than 99% of replays fall in the short bin, when no access replayed, when the
 bins do not add up to REPLAYS, or when the DMA was no longer busy when the
-threads halted.
+threads halted. It prints the channel's STATUS at the halt, so a refused
+descriptor shows as CFG_ERROR.
 
 The interface chapter does not give the bounds of the replay wait bins. The
 case assumes that WAIT_SHORT counts waits of up to 3 cycles, so the 99th
@@ -1145,6 +1151,38 @@ almost every bundle, and the gold kernel and the butterfly use V2 in every
 bundle, so two slot groups limit the four together. The kernels are not
 reshaped to meet the ratio.
 
+The replay case depends on its seed. The table below gives the list lines
+and further seeds run by hand, each with ``dv/run_tests.sh --one`` on the
+list line's plusargs and only the seed changed.
+
+.. table:: Replay figures of ``kern_replay`` by build and seed, simulator
+
+   ====== ==== ====== ======== ======= ================ ======= ======
+   Build  Seed Stalls Replays  Longest Within 3 cycles  Beats   Result
+   ====== ==== ====== ======== ======= ================ ======= ======
+   large  1    0      1,071    4       1,068 (99.72%)   4,224   met
+   large  2    0      1,138    6       1,118 (98.24%)   4,224   missed
+   large  3    0      1,091    4       1,090 (99.91%)   4,224   met
+   small  1    0      512      3       512 (100.00%)    4,224   met
+   small  2    0      589      4       580 (98.47%)     4,224   missed
+   small  3    0      551      5       544 (98.73%)     4,224   missed
+   small  4    0      525      3       525 (100.00%)    4,224   met
+   small  5    0      491      6       486 (98.98%)     4,224   missed
+   ====== ==== ====== ======== ======= ================ ======= ======
+
+The list lines are large seed 1 (``kern_replay``) and small seed 2
+(``kern_replay_small``). Beats is DMA_BEATS, read after the threads halted
+and the memory was read back. Every run had the channel still busy when the
+threads halted. Stalls and the longest wait meet their targets on every
+seed, and the short bin misses 99% on some seeds of both builds. The large
+seed 1 row differs from the target results above (1,073 of 1,078, longest 5
+cycles), which came from an earlier ``make test`` run. That difference was
+not traced. The two list lines were also run in Verilator by
+``dv/coverage/run.py`` alone. ``kern_replay`` passed with 1,067 of 1,076
+replays within 3 cycles (99.16%), and ``kern_replay_small`` missed with 568
+of 576 (98.61%), with 0 stalls, a longest wait of 5 cycles and 4,224 beats
+in both.
+
 On this machine each kernel case takes 12 to 40 seconds of simulation,
 ``kern_replay`` about 20 seconds, ``kern_dma`` about 10 seconds and
 ``kern_smt`` about 60 seconds, all within a ``make test`` run.
@@ -1152,11 +1190,18 @@ On this machine each kernel case takes 12 to 40 seconds of simulation,
 Known issues
 ~~~~~~~~~~~~
 
-``kern_smt`` misses the SMT ratio, as the results show, and is listed in
-``dv/known_issues.txt``. Every other kernel case passes.
+``kern_smt`` misses the SMT ratio, as the results show, and
+``kern_replay_small`` misses the 99% short bin with its seed. Both are listed
+in ``dv/known_issues.txt``. Every other kernel case passes.
 
-The kernel cases are not run in the small build, because the Gold kernel
-takes 32 soft bits per vector and the layouts assume 64-byte vectors.
+Only ``kern_replay`` is run in the small build. The four kernels,
+``kern_all4`` and ``kern_smt`` refuse it, because the Gold kernel takes 32
+soft bits per vector and the layouts and the NumPy reference assume 64-byte
+vectors. ``kern_dma`` has fixed sizes for the large build. Its 64 rows of
+4 KiB at a local stride of 4 KiB need 256 KiB of data memory, so the small
+build's channel refuses the descriptor, and its beat count assumes 64-byte
+beats. Run once in the small build with seed 1, it saw no beat and ended at
+the cycle watchdog.
 
 Formal proofs
 -------------

@@ -54,7 +54,10 @@ package gj_kernels_pkg;
     bit                     window_ok                      = 1'b0;
     int unsigned            min_bundles  [MaxThreads];
     bit                     start_dma                      = 1'b0;
-    bit                     dma_busy_end                   = 1'b0;
+    logic            [31:0] dma_local                      = '0;
+    int unsigned            dma_row_bytes                  = 0;
+    int unsigned            dma_local_stride               = 0;
+    logic            [31:0] dma_status_end                 = '0;
 
     function new(string name);
       super.new(name);
@@ -645,6 +648,11 @@ package gj_kernels_pkg;
     gj_kernel_case tc = new("kern_replay");
     tc.max_bundles = 200_000;
     tc.start_dma   = 1'b1;
+
+    // Place the inbound rows above the threads' buffers, in the upper half of either build
+    tc.dma_local        = cfg.dmem_bytes / 2;
+    tc.dma_row_bytes    = cfg.dmem_bytes / 128;
+    tc.dma_local_stride = tc.dma_row_bytes * 63 / 128;
     for (int unsigned t = 0; t < cfg.threads; t++) begin
       tc.progs[t] = replay_program(t, seed, rounds);
       tc.add_random_data(t * ReplayRegion, ReplayBuffer + 4 * VecBytes, seed * 16 + t);

@@ -764,7 +764,9 @@ module tb_top;
   task automatic after_start(gj_test_case tc);
     gj_kernel_case kc;
     if (!$cast(kc, tc)) return;
-    if (kc.start_dma) dma_start(0, 1'b0, 40'h10_0004, 32'h2_0000, 2048, 128, 8192, 1008, 15);
+    if (kc.start_dma)
+      dma_start(0, 1'b0, 40'h10_0004, kc.dma_local, kc.dma_row_bytes, 128, 8192,
+                kc.dma_local_stride, 15);
     if (kc.window != 0) measure_window(kc);
   endtask
 
@@ -774,7 +776,7 @@ module tb_top;
     logic [31:0] status;
     if (!$cast(kc, tc) || !kc.start_dma) return;
     dma_reg_read(0, 1, status);
-    kc.dma_busy_end = status[0];
+    kc.dma_status_end = status;
   endtask
 
   // Operations of every thread of the case over a window of cycles
@@ -903,10 +905,11 @@ module tb_top;
              replays);
     $display("tb_top: replay waits short %0d, middle %0d, long %0d, longest %0d cycles",
              wait_short, wait_mid, wait_long, wait_max);
-    $display("tb_top: DMA moved %0d beats, still busy when the threads halted: %0d", beats,
-             kc.dma_busy_end);
-    if (!kc.dma_busy_end)
-      fail("the DMA transfer ended before the threads, so it did not cover the run");
+    $display("tb_top: DMA moved %0d beats, still busy when the threads halted: %0d (status %h)",
+             beats, kc.dma_status_end[0], kc.dma_status_end);
+    if (!kc.dma_status_end[0])
+      fail($sformatf("the DMA ended before the threads with status %h, so it did not cover the run",
+                     kc.dma_status_end));
     if (replays == 0) fail("no access replayed, so the replay figures were not exercised");
     if (wait_short + wait_mid + wait_long != replays)
       fail("the replay wait bins do not add up to the replay count");
