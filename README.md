@@ -163,10 +163,10 @@ the worst path of each run and the attempts made.
 | Control unit | +99.3 ps | 4,392 | `make -f syn/units/units.mk UNIT=ctrl` |
 | Scalar unit | +57.7 ps | 11,244 | `UNIT=scalar` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
-| Host port | +110.5 ps | 658 | `UNIT=host` |
+| Host port | +117.9 ps | 662 | `UNIT=host` |
 | AGU with the protection check | +38.1 ps | 4,031 | `UNIT=agu` |
 | Vector ALU and Gold generator | +4.8 ps | 5,031 | `UNIT=valu` |
-| Front end with the execute check of a bundle's second line | +85.2 ps | 31,879 | `UNIT=fetch` |
+| Front end with the execute check of a bundle's second line | +119.5 ps | 31,878 | `UNIT=fetch` |
 | DMA | -21.9 ps | 13,040 | `UNIT=dma` |
 | Issue stage (decode and scheduler) | -53.6 ps | 11,400 | `UNIT=issue` |
 | Vector MAC | -157.7 ps | 51,422 | `UNIT=vmac` |
@@ -174,18 +174,23 @@ the worst path of each run and the attempts made.
 
 The control unit, vector ALU, DMA, issue stage, vector MAC and front end
 were run on the committed RTL with the committed budgets, on a machine
-loaded by other runs. The port budgets now follow each port's driver, which
-gives the vector units' scalar operands and guards the late budget. Under
-the budgets before that change the vector MAC's carry-save pipeline met with
-+111.2 ps. The vector MAC now misses on its scalar operand into the EX2 rows
-(`ex1_sb_i` to `ex2_rows_q`). The front end was run twice on its present
-RTL, with the same figure. Its worst path is the same one that missed by
-275.7 ps on the RTL before the execute check (`head_q` through the stop-bit
-scan into the loop buffer's `queue_count_q`), so most of the change is
-synthesis arranging that path differently rather than a shorter path. The AGU's figure is from its committed RTL and
-budgets. The scalar unit, register file, host port and load-store unit
-keep their figures from earlier runs. The register file's RTL changed only
-in sharing one lane-to-port function since its run.
+loaded by other runs. The host port, front end and issue stage were run
+again after the host port's requests took a budget of 40% of the period at
+both ends, and the issue stage gave the same figure. The port budgets now
+follow each port's driver, which gives the vector units' scalar operands
+and guards the late budget. Under the budgets before that change the vector
+MAC's carry-save pipeline met with +111.2 ps. The vector MAC now misses on
+its scalar operand into the EX2 rows (`ex1_sb_i` to `ex2_rows_q`). The
+front end's worst path is the same one that missed by 275.7 ps on the RTL
+before the execute check (`head_q` through the stop-bit scan into the loop
+buffer's `queue_count_q`), so most of the change is synthesis arranging
+that path differently rather than a shorter path. The host port's request
+outputs meet their new budget, and `syn/units/README.rst` gives their
+paths. The AGU's figure is from its committed RTL and budgets. The scalar
+unit, register file and load-store unit keep their figures from earlier
+runs, and the load-store unit's predates the host request budget. The
+register file's RTL changed only in sharing one lane-to-port function since
+its run.
 
 `make synth` also gives the worst setup slack of every unit's path group in
 the whole block, to the group's registers and from them. The run below
