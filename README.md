@@ -166,7 +166,7 @@ the worst path of each run and the attempts made.
 | Host port | +117.9 ps | 662 | `UNIT=host` |
 | AGU with the protection check | +38.1 ps | 4,031 | `UNIT=agu` |
 | Vector ALU and Gold generator | +4.8 ps | 5,031 | `UNIT=valu` |
-| Front end with the execute check of a bundle's second line | +119.5 ps | 31,878 | `UNIT=fetch` |
+| Front end with the execute check of a bundle's second line | +55.1 ps | 31,878 | `UNIT=fetch` |
 | DMA | -21.9 ps | 13,040 | `UNIT=dma` |
 | Issue stage (decode and scheduler) | -53.6 ps | 11,400 | `UNIT=issue` |
 | Vector MAC | -157.7 ps | 51,422 | `UNIT=vmac` |
