@@ -1070,7 +1070,8 @@ Target cases
                       measured over windows
    kern_replay        random vector loads and stores on every thread with one DMA channel busy
    kern_replay_small  the same in the small build
-   kern_dma           a 256 KiB 2D transfer into the data memory and back out
+   kern_dma           a 2D transfer that fills the data memory, then the same rows back out
+   kern_dma_small     the same in the small build
    ================== ==========================================================================
 
 ``kern_smt`` runs each kernel alone for at least 3,000 cycles. It reads
@@ -1105,13 +1106,29 @@ percentile is within 3 cycles exactly when WAIT_SHORT holds at least 99% of
 REPLAYS. If the LSU sets another bound, this check measures a different
 percentile.
 
-``kern_dma`` sets MAX_LEN to 63, so bursts run to the 4 KiB boundary, and
-moves 64 rows of 4 KiB with a system stride of 8 KiB. The system rows start 4
-bytes past a bus word. The case reads DMA_BEATS and CYCLE_LO once the first
-sixteenth of the beats has passed and again before the last sixteenth, so the
-first burst's latency and the drain are outside the window. It fails when
-the busy share is under 90% in either direction. It also compares one row in
-each direction with the memory model.
+``kern_dma`` sets MAX_LEN to 63 and moves 64 rows on channel 0, first inbound
+into the data memory and then from there out to a second system area. The rows
+are sized from the build. A row is 1/64 of the data memory (4 KiB in the large
+build and 2 KiB in the small one), the local stride is one row, so the rows
+fill the data memory from address 0, and the system stride is two rows. The
+system rows start 4 bytes past a bus word, so each row touches 65 bus words
+and is moved as one burst of 64 beats and one of a single beat. In the large
+build the 4 KiB boundary and MAX_LEN end the long burst together, and in the
+small build MAX_LEN alone does. Each direction therefore takes 4,160 beats in
+both builds.
+
+The case reads DMA_BEATS and CYCLE_LO once the first sixteenth of the beats
+has passed and again before the last sixteenth, so the first burst's latency
+and the drain are outside the window. It fails when the busy share is under
+90% in either direction, when a transfer does not end with DONE alone, or
+when DMA_BEATS does not grow by exactly 4,160 in each direction. At the end it
+prints each direction's beats and STATUS. It also compares row 16 in each
+direction with the memory model. A transfer that has not reached the end of
+its window and gone idle within 32,768 cycles (eight per beat) of its start
+fails the case, which prints the beats seen and STATUS, so a refused
+descriptor shows as CFG_ERROR instead of running into the cycle watchdog. The
+limit is counted in testbench cycles and not by reading STATUS in the wait
+loops, because another APB read there would move the measured window.
 
 Results
 ~~~~~~~
@@ -1183,6 +1200,35 @@ replays within 3 cycles (99.16%), and ``kern_replay_small`` missed with 568
 of 576 (98.61%), with 0 stalls, a longest wait of 5 cycles and 4,224 beats
 in both.
 
+The DMA case was run on both builds with its list lines and further seeds, in
+the same way as the replay case.
+
+.. table:: Busy share of ``kern_dma`` by build and seed, simulator
+
+   ====== ==== ============================ ============================ ======= ======
+   Build  Seed Inbound window               Outbound window              Beats   Result
+   ====== ==== ============================ ============================ ======= ======
+   large  1    3,582 in 3,582 (100.0%)      3,583 in 3,585 (99.9%)       4,160   met
+   large  2    3,585 in 3,585 (100.0%)      3,582 in 3,582 (100.0%)      4,160   met
+   large  3    3,585 in 3,585 (100.0%)      3,582 in 3,582 (100.0%)      4,160   met
+   small  1    3,582 in 3,582 (100.0%)      3,583 in 3,585 (99.9%)       4,160   met
+   small  2    3,585 in 3,585 (100.0%)      3,582 in 3,582 (100.0%)      4,160   met
+   small  3    3,585 in 3,585 (100.0%)      3,582 in 3,582 (100.0%)      4,160   met
+   small  4    3,582 in 3,582 (100.0%)      3,582 in 3,582 (100.0%)      4,160   met
+   small  5    3,582 in 3,582 (100.0%)      3,582 in 3,582 (100.0%)      4,160   met
+   ====== ==== ============================ ============================ ======= ======
+
+The windows give beats over cycles, and Beats is the growth of DMA_BEATS over
+each whole transfer, the same in both directions. The list lines are large
+seed 1 (``kern_dma``) and small seed 2 (``kern_dma_small``). Every transfer
+ended with DONE alone (STATUS 0x2), and row 16 matched in both directions.
+The large build's figures for seeds 1 to 3 are the same as before the rows
+were sized from the build. A seed gives the same figures in both builds,
+which is expected, because both builds issue the same sequence of bursts and
+the memory model draws its latencies from the seed. The outbound figure of
+seed 1 differs from the target results above (99.6% over 3,597 cycles), which
+came from an earlier ``make test`` run. That difference was not traced.
+
 On this machine each kernel case takes 12 to 40 seconds of simulation,
 ``kern_replay`` about 20 seconds, ``kern_dma`` about 10 seconds and
 ``kern_smt`` about 60 seconds, all within a ``make test`` run.
@@ -1192,16 +1238,23 @@ Known issues
 
 ``kern_smt`` misses the SMT ratio, as the results show, and
 ``kern_replay_small`` misses the 99% short bin with its seed. Both are listed
-in ``dv/known_issues.txt``. Every other kernel case passes.
+in ``dv/known_issues.txt``. Every other kernel case passes, ``kern_dma_small``
+included.
 
-Only ``kern_replay`` is run in the small build. The four kernels,
-``kern_all4`` and ``kern_smt`` refuse it, because the Gold kernel takes 32
-soft bits per vector and the layouts and the NumPy reference assume 64-byte
-vectors. ``kern_dma`` has fixed sizes for the large build. Its 64 rows of
-4 KiB at a local stride of 4 KiB need 256 KiB of data memory, so the small
-build's channel refuses the descriptor, and its beat count assumes 64-byte
-beats. Run once in the small build with seed 1, it saw no beat and ended at
-the cycle watchdog.
+Only ``kern_replay`` and ``kern_dma`` are run in the small build. The four
+kernels, ``kern_all4`` and ``kern_smt`` refuse it, because the Gold kernel
+takes 32 soft bits per vector and the layouts and the NumPy reference assume
+64-byte vectors.
+
+``kern_dma`` used to move 4 KiB rows in both builds, which need 256 KiB of
+data memory, so the small build's channel refused the descriptor and the case
+waited for beats until the cycle watchdog. A copy of the present case with
+the rows set back to 4 KiB was run in the small build with seed 2. It stopped
+after 65,556 cycles (the limit of eight cycles per beat for those rows) with
+no beat and STATUS 0x8 (CFG_ERROR), and failed. In the small build the long
+burst of a row ends at MAX_LEN, so this case does not reach the 4 KiB
+boundary there. The busy share is at or near 100% on every seed, so the case
+shows that the target is met but says little about the margin.
 
 Formal proofs
 -------------

@@ -929,8 +929,14 @@ module tb_top;
     localparam logic [39:0] Source = 40'h100_0004;
     localparam logic [39:0] Target = 40'h200_0004;
     localparam int unsigned Rows = 64;
-    localparam int unsigned RowBytes = 4096;
-    localparam int unsigned Beats = Rows * RowBytes / 64;
+    localparam int unsigned RowBytes = Cfg.dmem_bytes / Rows;
+    localparam int unsigned Beats = Rows * RowBytes / VecBytes;
+    // Both system bases sit 4 bytes past a bus word
+    localparam int unsigned RowBeats = (int'(Source % VecBytes) + RowBytes + VecBytes - 1) /
+        VecBytes;
+    localparam longint unsigned WaitCycles = 8 * Beats;
+    logic [31:0] marks [3];
+    logic [31:0] ends  [2];
     memory_full_rate();
     for (int dir = 0; dir < 2; dir++) begin
       logic [31:0] base_beats;
@@ -940,16 +946,35 @@ module tb_top;
       logic [31:0] last_beats;
       logic [31:0] beats;
       logic [31:0] status;
+      longint unsigned started;
       real         share;
       reg_read(RegDmaBeats, base_beats);
+      marks[dir] = base_beats;
       dma_start(0, dir[0], dir ? Target : Source, 0, RowBytes, Rows, 2 * RowBytes, RowBytes, 63);
-      do reg_read(RegDmaBeats, beats); while (beats - base_beats < Beats / 16);
+
+      // Bound the waits by the cycle count and not by STATUS reads, because an extra APB read
+      // in these loops would move the measured window
+      started = cycle;
+      do reg_read(RegDmaBeats, beats);
+      while (beats - base_beats < Beats / 16 && cycle - started < WaitCycles);
       reg_read(RegCycleLo, first_cycle);
       reg_read(RegDmaBeats, first_beats);
-      do reg_read(RegDmaBeats, beats); while (beats - base_beats < Beats - Beats / 16);
+      do reg_read(RegDmaBeats, beats);
+      while (beats - base_beats < Beats - Beats / 16 && cycle - started < WaitCycles);
       reg_read(RegCycleLo, last_cycle);
       reg_read(RegDmaBeats, last_beats);
-      do dma_reg_read(0, 1, status); while (status[0]);
+      do dma_reg_read(0, 1, status); while (status[0] && cycle - started < WaitCycles);
+      ends[dir] = status;
+
+      // Stop at a transfer that never reached its window or never ended
+      if (beats - base_beats < Beats - Beats / 16 || status[0]) begin
+        $display("tb_top: DMA %s, %0d beats after %0d cycles, status %h",
+                 dir ? "outbound" : "inbound", beats - base_beats, cycle - started, status);
+        fail($sformatf("DMA transfer stopped short with status %h", status));
+        if (status[0]) dma_reg_write(0, 0, 32'h2);
+        return;
+      end
+
       share = real'(last_beats - first_beats) / real'(last_cycle - first_cycle);
       $display("tb_top: DMA %s, %0d beats in %0d cycles, %.1f%% busy, status %h",
                dir ? "outbound" : "inbound", last_beats - first_beats, last_cycle - first_cycle,
@@ -958,11 +983,21 @@ module tb_top;
       if (share < 0.90)
         fail($sformatf("DMA busy share %.1f%% is under the specification's 90%%", 100.0 * share));
     end
+    reg_read(RegDmaBeats, marks[2]);
+
+    // Count the beats of each whole transfer, one per bus word a row touches
+    for (int dir = 0; dir < 2; dir++) begin
+      $display("tb_top: DMA %s moved %0d beats, expected %0d, status %h",
+               dir ? "outbound" : "inbound", marks[dir+1] - marks[dir], Rows * RowBeats, ends[dir]);
+      if (marks[dir+1] - marks[dir] != Rows * RowBeats)
+        fail($sformatf("DMA %s moved %0d beats, %0d expected", dir ? "outbound" : "inbound",
+                       marks[dir+1] - marks[dir], Rows * RowBeats));
+    end
 
     // Sample the moved data: one row in, the same row out again
     begin
       byte unsigned back[$];
-      read_data(32'h1_0000, RowBytes, back);
+      read_data(32'(16 * RowBytes), RowBytes, back);
       foreach (back[k]) begin
         if (back[k] !== u_mem.peek(Source + 40'(2 * RowBytes * 16 + k)))
           fail($sformatf("inbound byte %0d of row 16 is %h", k, back[k]));
