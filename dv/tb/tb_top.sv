@@ -108,6 +108,15 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  gj_credit_mon #(
+      .Threads  (Threads),
+      .VecBytes (VecBytes),
+      .DmemBytes(Cfg.dmem_bytes)
+  ) u_credit_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   function automatic void fail(string what);
     errors++;
     $error("%s", what);
@@ -570,6 +579,38 @@ module tb_top;
     endfunction
   endclass
 
+  // Kill counts and credit stall cycles of the credit monitor
+  class tb_credit_probe extends gj_credit_tests_pkg::gj_credit_probe;
+    virtual function void clear(int unsigned bank);
+      u_credit_mon.clear(bank);
+    endfunction
+
+    virtual function int unsigned kills(int unsigned thread);
+      return u_credit_mon.kills[thread];
+    endfunction
+
+    virtual function int unsigned paired(int unsigned thread);
+      return u_credit_mon.paired[thread];
+    endfunction
+
+    virtual function int unsigned contended(int unsigned thread);
+      return u_credit_mon.contended[thread];
+    endfunction
+
+    virtual function longint unsigned first_contended(int unsigned thread);
+      return u_credit_mon.first_contended[thread];
+    endfunction
+
+    virtual function int unsigned stalls_within(int unsigned thread, longint unsigned lo,
+                                                longint unsigned hi);
+      int unsigned count = 0;
+      foreach (u_credit_mon.stall_cycles[thread][i])
+        if (u_credit_mon.stall_cycles[thread][i] >= lo && u_credit_mon.stall_cycles[thread][i] <= hi)
+          count++;
+      return count;
+    endfunction
+  endclass
+
   class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
     virtual function void error_response(logic [1:0] resp);
       u_mem.error_resp = resp;
@@ -690,6 +731,7 @@ module tb_top;
     tb_cover_hooks cover_hooks = new();
     tb_prot_probe  prot_probe = new();
     tb_stream_probe stream_probe = new();
+    tb_credit_probe credit_probe = new();
     bit            known;
     taken = 1'b1;
     case (name_prefix(name))
@@ -704,6 +746,8 @@ module tb_top;
       gj_prot_tests_pkg::run_prot_case(name, env, lsu_probe, verif_probe, prot_probe, seed, known);
       "stream_": gj_stream_tests_pkg::run_stream_case(name, env, lsu_probe, stream_probe, seed, known);
       "corner_": gj_corner_tests_pkg::run_corner_case(name, env, seed, known);
+      "credit_":
+      gj_credit_tests_pkg::run_credit_case(name, env, lsu_probe, credit_probe, seed, known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;

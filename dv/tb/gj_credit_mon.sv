@@ -1,0 +1,67 @@
+// Kill and credit stall monitor
+
+module gj_credit_mon
+  import gj_pkg::*;
+#(
+    parameter int unsigned Threads   = 4,
+    parameter int unsigned VecBytes  = 64,
+    parameter int unsigned DmemBytes = 262144
+) (
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  longint unsigned cycle = 0;
+  int unsigned     watch_bank = 0;
+  int unsigned     kills           [MaxThreads];
+  int unsigned     paired          [MaxThreads];
+  int unsigned     contended       [MaxThreads];
+  longint unsigned first_contended [MaxThreads];
+  longint unsigned stall_cycles    [MaxThreads] [$];
+
+  function automatic void clear(int unsigned bank);
+    watch_bank = bank;
+    foreach (kills[t]) begin
+      kills[t] = 0;
+      paired[t] = 0;
+      contended[t] = 0;
+      first_contended[t] = 0;
+      stall_cycles[t].delete();
+    end
+  endfunction
+
+  initial clear(0);
+
+  function automatic int unsigned bank_of(logic [31:0] addr);
+    return ((addr % DmemBytes) / VecBytes) % NumBanks;
+  endfunction
+
+  // Count kills, those that meet both memory slots of the thread, and those whose two accesses
+  // both sit on the watched bank while the thread holds replay entries. Its own older entries
+  // then take the bank first, so neither access can be granted.
+  always @(posedge clk_i) begin
+    cycle++;
+    if (rst_ni) begin
+      for (int t = 0; t < Threads; t++) begin
+        if (u_dut.u_lsu.kill_i[t]) begin
+          automatic bit both = 1'b1;
+          automatic bit on_bank = 1'b1;
+          kills[t]++;
+          for (int s = 0; s < 2; s++) begin
+            if (!(u_dut.u_lsu.mreq_i[s].valid && u_dut.u_lsu.mreq_i[s].exec &&
+                  int'(u_dut.u_lsu.mreq_i[s].thread) == t))
+              both = 1'b0;
+            else if (bank_of(u_dut.u_lsu.mreq_i[s].addr) != watch_bank) on_bank = 1'b0;
+          end
+          if (both) paired[t]++;
+          if (both && on_bank && !u_dut.u_lsu.replay_empty_o[t]) begin
+            if (contended[t] == 0) first_contended[t] = cycle;
+            contended[t]++;
+          end
+        end
+        if (u_dut.u_sched.perf_o.credit_stall[t]) stall_cycles[t].push_back(cycle);
+      end
+    end
+  end
+
+endmodule
