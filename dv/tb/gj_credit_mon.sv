@@ -17,6 +17,7 @@ module gj_credit_mon
   int unsigned     paired          [MaxThreads];
   int unsigned     contended       [MaxThreads];
   longint unsigned first_contended [MaxThreads];
+  int unsigned     last_class      [MaxThreads];
   longint unsigned stall_cycles    [MaxThreads] [$];
 
   function automatic void clear(int unsigned bank);
@@ -26,6 +27,7 @@ module gj_credit_mon
       paired[t] = 0;
       contended[t] = 0;
       first_contended[t] = 0;
+      last_class[t] = 0;
       stall_cycles[t].delete();
     end
   endfunction
@@ -53,10 +55,15 @@ module gj_credit_mon
               both = 1'b0;
             else if (bank_of(u_dut.u_lsu.mreq_i[s].addr) != watch_bank) on_bank = 1'b0;
           end
-          if (both) paired[t]++;
+          last_class[t] = 1;
+          if (both) begin
+            paired[t]++;
+            last_class[t] = 2;
+          end
           if (both && on_bank && !u_dut.u_lsu.replay_empty_o[t]) begin
             if (contended[t] == 0) first_contended[t] = cycle;
             contended[t]++;
+            last_class[t] = 3;
           end
         end
         if (u_dut.u_sched.perf_o.credit_stall[t]) stall_cycles[t].push_back(cycle);

@@ -22,9 +22,19 @@ package gj_credit_tests_pkg;
     pure virtual function int unsigned paired(int unsigned thread);
     pure virtual function int unsigned contended(int unsigned thread);
     pure virtual function longint unsigned first_contended(int unsigned thread);
+    // 0 no kill, 1 a kill, 2 with both slots, 3 with both on the watched bank and entries held
+    pure virtual function int unsigned last_kill(int unsigned thread);
     pure virtual function int unsigned stalls_within(int unsigned thread, longint unsigned lo,
                                                      longint unsigned hi);
   endclass
+
+  // How thread 0's last bundle ends a round
+  typedef enum int unsigned {
+    EndHalt,
+    EndDataFault,
+    EndIllegal,
+    EndMisalign
+  } gj_end_e;
 
   typedef enum int unsigned {
     KillWithdraw,
@@ -71,6 +81,7 @@ package gj_credit_tests_pkg;
     int unsigned releases = 0;
     int unsigned host_bursts = 0;
     int unsigned stretches = 0;
+    int unsigned fault_kills[4] = '{0, 0, 0, 0};
   endclass
 
   // Programs ------------------------------------------------------------------
@@ -111,7 +122,7 @@ package gj_credit_tests_pkg;
   function automatic gj_victim victim_program(gj_cfg_t cfg, gj_kill_kind_e kind,
                                               int unsigned seed, int unsigned round,
                                               int unsigned iterations,
-                                              int unsigned stretch_rounds, bit fault,
+                                              int unsigned stretch_rounds, gj_end_e ending,
                                               logic [31:0] guard_lo);
     gj_victim    victim = new();
     gj_program   prog = new(code_base(0));
@@ -171,14 +182,23 @@ package gj_credit_tests_pkg;
     nops(prog, 4);
     void'(prog.bundle('{m_mem(MemStv, 4, 6, 0, SlotM0), m_mem(MemStv, 8, 7, 0, SlotM1)}));
 
-    // Fault on the hot bank line of the read-only page, with entries still held
-    if (fault) begin
-      set_areg(prog, 6, guard_lo + 3 * vb);
+    // Fault with both memory slots on the hot bank and entries still held: a store into the
+    // read-only page, two loads into one register, or a vector store at an odd address
+    if (ending != EndHalt) begin
+      set_areg(prog, 6, ending == EndDataFault ? guard_lo + 3 * vb :
+                        line_addr(cfg, HotLine + HotBank + 48) + 1);
       hot_fill(prog, 2, mix + 3);
-      void'(prog.bundle(
-          '{m_mem(MemStw, 1, 6, 0, SlotM0), m_mem(MemStv, 3, 0, 0, SlotM1), s_alui(SopAddi, 22,
-                                                                                     22, 1)}
-      ));
+      case (ending)
+        EndIllegal:
+        void'(prog.bundle('{m_mem(MemLdv, 9, 4, 0, SlotM0), m_mem(MemLdv, 9, 5, 0, SlotM1)}));
+        EndMisalign:
+        void'(prog.bundle('{m_mem(MemStv, 2, 6, 0, SlotM0), m_mem(MemStv, 3, 0, 0, SlotM1)}));
+        default:
+        void'(prog.bundle(
+            '{m_mem(MemStw, 1, 6, 0, SlotM0), m_mem(MemStv, 3, 0, 0, SlotM1), s_alui(SopAddi, 22,
+                                                                                       22, 1)}
+        ));
+      endcase
       hot_fill(prog, 2, mix + 4);
     end
     void'(prog.bundle('{c_halt()}));
@@ -189,16 +209,17 @@ package gj_credit_tests_pkg;
   // One round: thread 0's program and regions, hammers, and the DMA and host traffic
   function automatic gj_credit_round kill_round(gj_cfg_t cfg, gj_kill_kind_e kind,
                                                 int unsigned seed, int unsigned round,
-                                                bit fault, bit dma, bit host, bit light);
-    gj_credit_round rc = new($sformatf("%s round %0d%s%s%s", kind.name(), round, dma ? ", DMA" : "",
-                                       host ? ", host" : "", light ? ", light hammers" : ""));
+                                                gj_end_e ending, bit dma, bit host, bit light);
+    gj_credit_round rc = new($sformatf("%s round %0d, %s%s%s%s", kind.name(), round, ending.name(),
+                                       dma ? ", DMA" : "", host ? ", host" : "",
+                                       light ? ", light hammers" : ""));
     logic [31:0] guard_lo = 3 * cfg.dmem_bytes / 4;
     int unsigned banks[$] = '{HotBank};
     int unsigned iterations = kind == KillDebug ? 10 + seed % 5 : 14 + (seed + round) % 8;
 
     rc.kind = kind;
     rc.victim = victim_program(cfg, kind, seed, round, iterations, 120 + 16 * ((seed + round) % 4),
-                               fault, guard_lo);
+                               ending, guard_lo);
     rc.run.add(0, rc.victim.prog);
     hot_image(cfg, rc.run.image, HotBank, seed + round);
     rc.run.image.add_random(line_addr(cfg, QuietLine), 8 * vbytes(cfg), seed + round);
@@ -480,6 +501,13 @@ package gj_credit_tests_pkg;
       $display("credit: %s, thread 0 killed %0d times, %0d with both memory slots, %0d of them both on the hot bank with entries held (first in cycle %0d)",
                rc.name, probe.kills(0), probe.paired(0), probe.contended(0),
                probe.first_contended(0));
+      if (rc.run.models[0] != null && rc.run.models[0].state == RunFaulted) begin
+        string classes[4] = '{"no kill", "a kill without both slots", "a kill with both slots",
+                              "a kill with both slots on the hot bank and entries held"};
+        $display("credit: %s, the fault at %h was %s", rc.name, rc.run.models[0].fault_pc,
+                 classes[probe.last_kill(0)]);
+        stats.fault_kills[probe.last_kill(0)]++;
+      end
       stats.kills += probe.kills(0);
       stats.paired += probe.paired(0);
       stats.contended += probe.contended(0);
@@ -541,21 +569,24 @@ package gj_credit_tests_pkg;
   task automatic report(gj_sys_env env, gj_credit_stats stats, string what, int unsigned needed);
     $display("credit: %s, thread 0 killed %0d times, %0d with both slots, %0d with both on the contended bank, %0d stretches without a credit stall",
              what, stats.kills, stats.paired, stats.contended, stats.stretches);
+    $display("credit: %s, fault kills by class (none, alone, both slots, both losing) %p", what,
+             stats.fault_kills);
     if (stats.contended < needed)
       env.fail($sformatf("%s: %0d kills met both slots losing on the hot bank, at least %0d needed",
                          what, stats.contended, needed));
   endtask
 
-  // Withdrawn BARRIER bundles and data faults, every round beside the hammers, with the DMA
-  // and the host added in turn
+  // Withdrawn BARRIER bundles, and data, illegal-bundle and misalignment faults, every round
+  // beside the hammers, with the DMA and the host added in turn
   task automatic kill_storm(gj_sys_env env, gj_lsu_probe lsu_probe, gj_credit_probe probe,
                             int unsigned seed);
     gj_credit_stats stats = new();
     int unsigned    rounds = 5;
+    gj_end_e        endings[5] = '{EndDataFault, EndIllegal, EndMisalign, EndDataFault, EndHalt};
     void'($urandom(seed));
     for (int unsigned r = 0; r < rounds; r++)
       run_round(env, lsu_probe, probe,
-                kill_round(env.cfg, KillWithdraw, seed, r, r != rounds - 1, r % 2 == 1, r >= 2,
+                kill_round(env.cfg, KillWithdraw, seed, r, endings[r], r % 2 == 1, r >= 2,
                            r == rounds - 1), stats);
     run_round(env, lsu_probe, probe, calibration_round(env.cfg), stats);
     report(env, stats, "kill storm", 8 * rounds);
@@ -570,12 +601,13 @@ package gj_credit_tests_pkg;
     int unsigned    rounds = 3;
     void'($urandom(seed));
     for (int unsigned r = 0; r < rounds; r++) begin
-      rc = kill_round(env.cfg, KillDebug, seed, r, r == 1, r >= 1, r != 1, 1'b0);
+      rc = kill_round(env.cfg, KillDebug, seed, r, r == 1 ? EndDataFault : EndHalt, r >= 1, r != 1,
+                      1'b0);
       rc.breaks = 6 + (seed + r) % 5;
       rc.sleep_halts = 3;
       run_round(env, lsu_probe, probe, rc, stats);
     end
-    rc = kill_round(env.cfg, KillSoftReset, seed, rounds, 1'b0, 1'b1, 1'b1, 1'b0);
+    rc = kill_round(env.cfg, KillSoftReset, seed, rounds, EndHalt, 1'b1, 1'b1, 1'b0);
     rc.reset_after = 150 + $urandom_range(500);
     run_round(env, lsu_probe, probe, rc, stats);
     run_round(env, lsu_probe, probe, calibration_round(env.cfg), stats);

@@ -601,6 +601,10 @@ module tb_top;
       return u_credit_mon.first_contended[thread];
     endfunction
 
+    virtual function int unsigned last_kill(int unsigned thread);
+      return u_credit_mon.last_class[thread];
+    endfunction
+
     virtual function int unsigned stalls_within(int unsigned thread, longint unsigned lo,
                                                 longint unsigned hi);
       int unsigned count = 0;
