@@ -997,6 +997,90 @@ These behaviours of the three chapters are still checked by no test:
 * a RUN_CTRL write with several command bits set, whose effect the control
   chapter does not give.
 
+Credits around commit kills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/tests/verif_credit.list`` (``dv/tb/gj_credit_tests_pkg.sv``)
+run in both builds and kill thread 0 in EX2, many times, in cycles in which
+both of its memory slots carry accesses to the hot bank (bank 3) that cannot
+be granted. The thread must then issue memory bundles at the rate its
+credits allow and end with every credit back. A monitor
+(``dv/tb/gj_credit_mon.sv``) records each kill of a thread with the two
+memory requests of that cycle, and the scheduler's credit stall reports.
+
+Every round runs thread 0 beside hammer threads that keep the hot bank
+busy with stores and loads of their own lines. Some rounds add an inbound
+and an outbound DMA stream of one line each on the hot bank, host line
+writes and read-backs on the hot bank, or both. Thread 0's program has four
+parts:
+
+#. A kill loop of 10 to 21 passes. Two to five bundles of two vector stores
+   on the hot bank leave replay entries, and a bundle with two hot-bank
+   accesses (loads, stores or both, by round) is then killed.
+#. A BARRIER alone, which waits until the replay buffer is empty.
+#. A stretch of 120 to 168 loop passes of four bundles, each with two vector
+   stores on banks 6 and 7, which no other requester uses.
+#. HALT, or a faulting bundle with two more hot-bank stores ahead of it.
+
+.. table:: Credit cases
+
+   ================= ================================================================ ================
+   Case              Kills                                                            Traffic
+   ================= ================================================================ ================
+   credit_kill_storm Each pass has two bundles with a BARRIER of thread 0 alone,      hammers, then
+                     withdrawn while the buffer holds entries. Four of the five       with DMA, host,
+                     rounds end with a fault: a word store into a read-only page,     both, and light
+                     a bundle that loads two vectors into one register (illegal),     hammers with
+                     a vector store at an odd address (misaligned) and the page       host
+                     store again
+   credit_kill_debug A breakpoint on the two-access bundle (6 to 10 hits, each        hammers with
+                     resumed by the host), a SEMTAKE of a semaphore that the host     host, DMA, and
+                     holds, withdrawn, and a SEMGIVE withdrawn while the buffer       both
+                     holds entries, each with two hot-bank accesses. The host halts
+                     the sleeping thread and resumes it, and frees the semaphore
+                     every other sleep. One of three rounds ends with the page
+                     store. A fourth round soft resets thread 0 within 12 cycles
+                     of its 2nd to 10th commit of the two-access bundle
+   ================= ================================================================ ================
+
+Each case checks these, and fails on any miss:
+
+* the commit trace, register writes, halt reason and fault PC of every
+  thread against the model, and every loaded or stored data byte, except
+  thread 0's own lines after the soft reset,
+* the host's line reads against its writes,
+* that the stretch commits all its bundles and that the scheduler reports no
+  credit stall of thread 0 from the issue of its first bundle to the commit
+  of its last. Its stores never lose a bank, so it holds at most 8 credits,
+  and a stall means that at least 9 are lost,
+* that in a final round of single stores, as in ``fwd_credit``, every thread
+  holds exactly 16 credits at its peak, counted from its commits and bank
+  writes,
+* that the kills with both requests of thread 0 on the hot bank while its
+  replay buffer holds entries number at least 8 a round in
+  ``credit_kill_storm`` and 4 a round in ``credit_kill_debug``. Its older
+  store entries on that bank are picked first, so under the arbitration
+  rules of the LSU chapter neither access can be granted. The monitor sees
+  the requests and the buffer state, not the grants.
+
+Note that a bundle made illegal by two loads into one register reaches the
+load-store unit with no request, so that fault kills no access.
+
+The simulator's testbench watchdog (2,000,000 cycles) stays armed, and
+every assertion of the design runs. A lost credit was planted in a copy of
+the testbench, which forced thread 0's credit return to zero in one cycle.
+Both small-build cases then failed in the final round (15 credits at the
+peak), but the top-level assertion that a thread with nothing in flight
+holds all 16 credits reported nothing, although thread 0 sat halted with an
+empty buffer for thousands of cycles. An extra credit planted the same way
+was caught at once by the scheduler's own assertion. In these cases a lost
+credit is therefore caught by the final round, not by that assertion.
+
+These are still checked by no credit case: kills of several threads in one
+cycle (only thread 0 is killed), a kill that meets the dropped pick of
+another thread's killed access, interrupts, WAIT, single steps and fetch
+faults.
+
 Kernels and targets
 -------------------
 

@@ -59,7 +59,7 @@ package gj_credit_tests_pkg;
     bit            host_traffic = 1'b0;
     int unsigned   breaks = 0;
     int unsigned   sleep_halts = 0;
-    int unsigned   reset_after = 0;
+    int unsigned   reset_after = 0;  // commits of the kill bundle before the soft reset
     bit            calibrate = 1'b0;
 
     function new(string name);
@@ -338,7 +338,13 @@ package gj_credit_tests_pkg;
     case (rc.kind)
       KillDebug: drive_debug(env, rc, stats);
       KillSoftReset: begin
-        env.clocks(rc.reset_after);
+        bit seen;
+        // Count commits of the kill bundle, so that the reset lands inside the kill loop
+        for (int unsigned k = 0; k < rc.reset_after; k++) begin
+          env.wait_commit(0, 16'(rc.victim.kill_pc), 20000, seen);
+          if (!seen) env.fail($sformatf("%s: thread 0 did not reach its kill bundle", rc.name));
+        end
+        env.clocks($urandom_range(12));
         run_cmd(env, 0, RunSoftReset);
         wait_state(env, 0, StateHalted, 20000, reached);
       end
@@ -608,7 +614,7 @@ package gj_credit_tests_pkg;
       run_round(env, lsu_probe, probe, rc, stats);
     end
     rc = kill_round(env.cfg, KillSoftReset, seed, rounds, EndHalt, 1'b1, 1'b1, 1'b0);
-    rc.reset_after = 150 + $urandom_range(500);
+    rc.reset_after = 2 + $urandom_range(8);
     run_round(env, lsu_probe, probe, rc, stats);
     run_round(env, lsu_probe, probe, calibration_round(env.cfg), stats);
     report(env, stats, "kill debug", 4 * rounds);
