@@ -60,6 +60,7 @@ package gj_credit_tests_pkg;
     int unsigned   breaks = 0;
     int unsigned   sleep_halts = 0;
     int unsigned   reset_after = 0;  // commits of the kill bundle before the soft reset
+    int unsigned   reset_delay = 0;
     bit            calibrate = 1'b0;
 
     function new(string name);
@@ -82,6 +83,7 @@ package gj_credit_tests_pkg;
     int unsigned host_bursts = 0;
     int unsigned stretches = 0;
     int unsigned fault_kills[4] = '{0, 0, 0, 0};
+    int unsigned late_resets = 0;
   endclass
 
   // Programs ------------------------------------------------------------------
@@ -234,8 +236,10 @@ package gj_credit_tests_pkg;
     rc.regions[0][2] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b1,
                          base: guard_lo + 32'h100, limit: 32'hffff_ffff};
 
-    // Hammers for the whole kill loop, the debug loop being paced by the host
-    add_hammers(cfg, rc, banks, kind == KillDebug ? 900 : 260, seed + round, light ? 1 : 0);
+    // Hammers for the whole kill loop, the debug loop being paced by the host and the soft
+    // reset cutting it short
+    add_hammers(cfg, rc, banks, kind == KillDebug ? 900 : kind == KillSoftReset ? 80 : 260,
+                seed + round, light ? 1 : 0);
     if (dma) add_dma(cfg, rc, HotBank, 1);
     rc.host_traffic = host;
     rc.max_bundles = 40000;
@@ -334,7 +338,12 @@ package gj_credit_tests_pkg;
   endtask
 
   task automatic drive_victim(gj_sys_env env, gj_credit_round rc, gj_credit_stats stats);
-    bit reached;
+    bit              reached;
+    int unsigned     state;
+    int unsigned     reason;
+    int unsigned     cause;
+    logic     [31:0] pc;
+    longint unsigned at;
     case (rc.kind)
       KillDebug: drive_debug(env, rc, stats);
       KillSoftReset: begin
@@ -344,8 +353,14 @@ package gj_credit_tests_pkg;
           env.wait_commit(0, 16'(rc.victim.kill_pc), 20000, seen);
           if (!seen) env.fail($sformatf("%s: thread 0 did not reach its kill bundle", rc.name));
         end
-        env.clocks($urandom_range(12));
+        env.clocks(rc.reset_delay);
         run_cmd(env, 0, RunSoftReset);
+        at = env.now();
+        thread_status(env, 0, state, reason, cause);
+        reg_rd(env, treg(0, RegPc), pc);
+        $display("credit: %s, soft reset written by cycle %0d, thread 0 then in state %0d, reason %0d, PC %h",
+                 rc.name, at, state, reason, pc);
+        if (state != StateHalted) stats.late_resets++;
         wait_state(env, 0, StateHalted, 20000, reached);
       end
       default: wait_state(env, 0, StateHalted, 400000, reached);
@@ -598,8 +613,7 @@ package gj_credit_tests_pkg;
     report(env, stats, "kill storm", 8 * rounds);
   endtask
 
-  // Breakpoints, host halts of a sleeping thread and withdrawn SEMTAKE and SEMGIVE bundles,
-  // then a soft reset in the middle of a kill loop
+  // Breakpoints, host halts of a sleeping thread and withdrawn SEMTAKE and SEMGIVE bundles
   task automatic kill_debug(gj_sys_env env, gj_lsu_probe lsu_probe, gj_credit_probe probe,
                             int unsigned seed);
     gj_credit_stats stats = new();
@@ -613,14 +627,34 @@ package gj_credit_tests_pkg;
       rc.sleep_halts = 3;
       run_round(env, lsu_probe, probe, rc, stats);
     end
-    rc = kill_round(env.cfg, KillSoftReset, seed, rounds, EndHalt, 1'b1, 1'b1, 1'b0);
-    rc.reset_after = 2 + $urandom_range(8);
-    run_round(env, lsu_probe, probe, rc, stats);
     run_round(env, lsu_probe, probe, calibration_round(env.cfg), stats);
     report(env, stats, "kill debug", 4 * rounds);
     if (stats.breaks == 0 || stats.halts == 0 || stats.releases == 0)
       env.fail($sformatf("kill debug: %0d breakpoint hits, %0d host halts, %0d semaphore releases",
                          stats.breaks, stats.halts, stats.releases));
+  endtask
+
+  // Soft resets in the middle of kill loops, the write swept over the cycles after a commit of
+  // the first BARRIER bundle, then a compared round and the full credit count
+  task automatic kill_reset(gj_sys_env env, gj_lsu_probe lsu_probe, gj_credit_probe probe,
+                            int unsigned seed);
+    gj_credit_stats stats = new();
+    gj_credit_round rc;
+    int unsigned    rounds = 13;
+    void'($urandom(seed));
+    for (int unsigned r = 0; r < rounds; r++) begin
+      rc = kill_round(env.cfg, KillSoftReset, seed, r, EndHalt, r % 3 != 0, r % 3 != 1, 1'b0);
+      rc.reset_after = 2 + (seed + r) % 6;
+      rc.reset_delay = r;
+      run_round(env, lsu_probe, probe, rc, stats);
+    end
+    run_round(env, lsu_probe, probe,
+              kill_round(env.cfg, KillWithdraw, seed, rounds, EndDataFault, 1'b1, 1'b1, 1'b0),
+              stats);
+    run_round(env, lsu_probe, probe, calibration_round(env.cfg), stats);
+    report(env, stats, "kill reset", 4 * (rounds + 1));
+    $display("credit: kill reset, thread 0 not yet halted just after %0d of %0d soft resets",
+             stats.late_resets, rounds);
   endtask
 
   // Reach each case through a static method, which Verilator compiles as a function of its own
@@ -634,6 +668,11 @@ package gj_credit_tests_pkg;
                            int unsigned seed);
       gj_credit_tests_pkg::kill_debug(env, lsu_probe, probe, seed);
     endtask
+
+    static task kill_reset(gj_sys_env env, gj_lsu_probe lsu_probe, gj_credit_probe probe,
+                           int unsigned seed);
+      gj_credit_tests_pkg::kill_reset(env, lsu_probe, probe, seed);
+    endtask
   endclass
 
   // Case by name
@@ -644,6 +683,7 @@ package gj_credit_tests_pkg;
     case (name)
       "credit_kill_storm": gj_credit_cases::kill_storm(env, lsu_probe, probe, seed);
       "credit_kill_debug": gj_credit_cases::kill_debug(env, lsu_probe, probe, seed);
+      "credit_kill_reset": gj_credit_cases::kill_reset(env, lsu_probe, probe, seed);
       default: known = 1'b0;
     endcase
   endtask
