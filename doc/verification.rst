@@ -1039,15 +1039,20 @@ parts:
                      holds entries, each with two hot-bank accesses. The host halts
                      the sleeping thread and resumes it, and frees the semaphore
                      every other sleep. One of three rounds ends with the page
-                     store. A fourth round soft resets thread 0 within 12 cycles
-                     of its 2nd to 10th commit of the two-access bundle
+                     store
+   credit_kill_reset Thirteen rounds of the storm's kill loop, each cut short by a    hammers with
+                     soft reset of thread 0 written d cycles after its 2nd to 7th     host, DMA, and
+                     commit of the first BARRIER bundle, with d swept from 0 to 12.   both
+                     A storm round ending in the page store follows, compared in
+                     full
    ================= ================================================================ ================
 
 Each case checks these, and fails on any miss:
 
 * the commit trace, register writes, halt reason and fault PC of every
   thread against the model, and every loaded or stored data byte, except
-  thread 0's own lines after the soft reset,
+  thread 0's trace and lines in a soft reset round,
+* that thread 0 is halted with reason soft reset after each soft reset,
 * the host's line reads against its writes,
 * that the stretch commits all its bundles and that the scheduler reports no
   credit stall of thread 0 from the issue of its first bundle to the commit
@@ -1057,8 +1062,8 @@ Each case checks these, and fails on any miss:
   holds exactly 16 credits at its peak, counted from its commits and bank
   writes,
 * that the kills with both requests of thread 0 on the hot bank while its
-  replay buffer holds entries number at least 8 a round in
-  ``credit_kill_storm`` and 4 a round in ``credit_kill_debug``. Its older
+  replay buffer number at least 8 a round in ``credit_kill_storm`` and 4 a
+  round in ``credit_kill_debug`` and ``credit_kill_reset``. Its older
   store entries on that bank are picked first, so under the arbitration
   rules of the LSU chapter neither access can be granted. The monitor sees
   the requests and the buffer state, not the grants.
@@ -1066,8 +1071,8 @@ Each case checks these, and fails on any miss:
 Note that a bundle made illegal by two loads into one register reaches the
 load-store unit with no request, so that fault kills no access.
 
-The simulator's testbench watchdog (2,000,000 cycles) stays armed, and
-every assertion of the design runs. A lost credit was planted in a copy of
+The testbench's cycle watchdog (2,000,000 cycles) stays armed, and the
+design's assertions are left on. A lost credit was planted in a copy of
 the testbench, which forced thread 0's credit return to zero in one cycle.
 Both small-build cases then failed in the final round (15 credits at the
 peak), but the top-level assertion that a thread with nothing in flight
