@@ -1081,6 +1081,41 @@ empty buffer for thousands of cycles. An extra credit planted the same way
 was caught at once by the scheduler's own assertion. In these cases a lost
 credit is therefore caught by the final round, not by that assertion.
 
+Results
+^^^^^^^
+
+Each case ran with ``tools/sim.sh`` over seeds 1 to 8 in both builds, and
+each list line through ``dv/run_tests.sh --one``.
+
+.. table:: Credit case results
+
+   ======================= ======================= ================================================
+   Case                    Result                  Kills of thread 0 (all, with both slots, both
+                                                   on the hot bank with entries held)
+   ======================= ======================= ================================================
+   credit_kill_storm       passes, seeds 1 to 8    174, 169, 169 (seed 111)
+                           and 111
+   credit_small_kill_storm passes, seeds 1 to 8    166 to 197, 163 to 193, 163 to 193 (seeds 1 to
+                           and 113                 8)
+   credit_kill_debug       passes, seeds 1 to 8    189, 186, 135 (seed 112)
+                           and 112
+   credit_small_kill_debug passes, seeds 1 to 8    195, 193, 126 (seed 114)
+                           and 114
+   credit_kill_reset       fails, seeds 1 to 8     167, 165, 165 (seed 115)
+                           and 115 (1 to 4 of 13
+                           soft resets lost)
+   credit_small_kill_reset fails, seeds 1 to 8,    255, 254, 254 (seed 116)
+                           113, 114 and 116 (3 to
+                           7 of 13 lost)
+   ======================= ======================= ================================================
+
+Every run that passed held 16 credits at the peak of its final round on
+every thread and had no credit stall in any stretch, and no run ended by
+the watchdog. The runs of the reset case fail only on the lost soft resets,
+which are listed in ``dv/known_issues.txt``. Their stretch and final round
+pass. In the storm case the data and misalignment faults met both slots on
+the hot bank with entries held in every run.
+
 These are still checked by no credit case: kills of several threads in one
 cycle (only thread 0 is killed), a kill that meets the dropped pick of
 another thread's killed access, interrupts, WAIT, single steps and fetch
