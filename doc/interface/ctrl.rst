@@ -434,6 +434,12 @@ withdrawn control operation or HALT takes effect even while the thread
 drains. When the thread halts by itself (fault, breakpoint, step end or
 HALT), SYS_CAUSE bit 0 is set.
 
+A sleep does not drop a soft reset. When a control operation of the thread
+is withdrawn in the cycle of the RUN_CTRL write or while the thread drains
+for a soft reset, STATUS reads Sleeping for one cycle, which withdraws a
+barrier arrival, and the thread then drains again, the replay buffer
+included, and completes the soft reset.
+
 Interrupts
 ----------
 

@@ -94,6 +94,7 @@ module gj_ctrl_thread
   logic         [           1:0] step_hold_q;
   logic                          step_long_q;
   logic                          skip_bp_q;
+  logic                          reset_held_q;
   gj_binfo_t                     ex1_q;
   // Operation counts are not needed at commit
   /* verilator lint_off UNUSEDSIGNAL */
@@ -307,6 +308,7 @@ module gj_ctrl_thread
       step_hold_q   <= '0;
       step_long_q   <= 1'b0;
       skip_bp_q     <= 1'b0;
+      reset_held_q  <= 1'b0;
       pc_q          <= '0;
       loops_q       <= '0;
       redirect_q    <= '0;
@@ -324,6 +326,7 @@ module gj_ctrl_thread
       redirect_q.valid <= 1'b0;
       halt_event_o     <= 1'b0;
       soft_reset_o     <= 1'b0;
+      reset_held_q     <= 1'b0;
 
       // Latch interrupt edges of enabled lines
       pending_q        <= (pending_q | (irq_edge_i & imask_q)) & ~pending_clear_i;
@@ -420,9 +423,13 @@ module gj_ctrl_thread
             pc_q          <= ex2_q.pc;
             halt_event_o  <= 1'b1;
           end else if (withdraw_early) begin
-            state_q <= StSleeping;
-            pc_q    <= ex2_q.pc;
-            loops_q <= loops_q;
+            // Carry a soft reset that is draining, or written in this cycle, into the sleep,
+            // which leaves at once to drain for it. The sleep is still entered, because only
+            // its exit withdraws the barrier arrival of the withdrawn bundle.
+            state_q      <= StSleeping;
+            pc_q         <= ex2_q.pc;
+            loops_q      <= loops_q;
+            reset_held_q <= (state_q == StStopping) ? stop_q == StopReset : cmd_reset_i;
           end else if (commit_early && ctl_done && ctl_i.kind == CtlHalt) begin
             state_q       <= StHalted;
             halt_reason_q <= HaltOp;
@@ -495,7 +502,11 @@ module gj_ctrl_thread
 
         default: begin
           // Sleeping: the withdrawn bundle runs again when woken
-          if (cmd_reset_i) begin
+          if (reset_held_q) begin
+            // Finish the held soft reset, which still waits for the replay buffer
+            state_q <= StStopping;
+            stop_q  <= StopReset;
+          end else if (cmd_reset_i) begin
             state_q       <= StHalted;
             halt_reason_q <= HaltSoftReset;
             soft_reset_o  <= 1'b1;
@@ -559,7 +570,8 @@ module gj_ctrl_thread
   assign ctl_commit_o = commit && ctl_done;
   assign ctl_withdraw_o = withdraw;
   assign sleep_exit_o = state_q == StSleeping
-                     && (cmd_reset_i || cmd_halt_i || irq_request || wake_i || |(pending_q & imask_q));
+                     && (reset_held_q || cmd_reset_i || cmd_halt_i || irq_request || wake_i
+                         || |(pending_q & imask_q));
   assign state_o = state_q;
   assign halt_reason_o = halt_reason_q;
   assign fault_cause_o = fault_cause_q;
