@@ -1101,19 +1101,21 @@ each list line through ``dv/run_tests.sh --one``.
                            and 112
    credit_small_kill_debug passes, seeds 1 to 8    195, 193, 126 (seed 114)
                            and 114
-   credit_kill_reset       fails, seeds 1 to 8     167, 165, 165 (seed 115)
-                           and 115 (1 to 4 of 13
-                           soft resets lost)
-   credit_small_kill_reset fails, seeds 1 to 8,    255, 254, 254 (seed 116)
-                           113, 114 and 116 (3 to
-                           7 of 13 lost)
+   credit_kill_reset       passes, seeds 115 and   139, 138, 138 (seed 115)
+                           131 to 134
+   credit_small_kill_reset passes, seeds 116 and   147, 146, 146 (seed 116)
+                           141 to 144
    ======================= ======================= ================================================
 
 Every run that passed held 16 credits at the peak of its final round on
 every thread and had no credit stall in any stretch, and no run ended by
-the watchdog. The runs of the reset case fail only on the lost soft resets,
-which are listed in ``dv/known_issues.txt``. Their stretch and final round
-pass. In the storm case the data and misalignment faults met both slots on
+the watchdog. The reset case first failed, with 1 to 4 of 13 soft resets
+lost in seeds 1 to 8 and 115, and 3 to 7 in the small build with seeds 1
+to 8, 113, 114 and 116. A BARRIER withdrawn while the thread drained for
+the reset put it to sleep, and the sleep dropped the reset. The control
+unit now carries the reset through the sleep, and the seeds in the table
+pass with it. Seeds 1 to 8, 113 and 114 of the reset case have not been run
+since. In the storm case the data and misalignment faults met both slots on
 the hot bank with entries held in every run.
 
 These are still checked by no credit case: kills of several threads in one
