@@ -160,7 +160,7 @@ the worst path of each run and the attempts made.
 
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
-| Control unit | +99.3 ps | 4,392 | `make -f syn/units/units.mk UNIT=ctrl` |
+| Control unit | +49.1 ps | 4,395 | `make -f syn/units/units.mk UNIT=ctrl` |
 | Scalar unit | +57.7 ps | 11,244 | `UNIT=scalar` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
 | Host port | +117.9 ps | 662 | `UNIT=host` |
