@@ -126,17 +126,17 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 241 of 244 pass; the known issues `kern_smt`, `kern_replay_full` and `kern_replay_full_small` fail | `make test` |
+| Tests | all pass | 249 of 252 pass; the known issues `kern_smt`, `kern_replay_full` and `kern_replay_full_small` fail, and the listed `kern_replay_small` passed with its seed | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | 30 tasks proved, in 1,826 s with two jobs beside `make test` and `make coverage` in `.ci/run`: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
+| Formal proofs | proved | 30 tasks proved, in 2,848 s with two jobs beside `make test` and `make coverage` in `.ci/run` on a machine loaded by layout runs: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
-| CI command in a clean clone | about 30 minutes on 8 cores, within 90 minutes on 2 | 2,001 s on 8 cores of a quiet machine (lint 57 s, test 794 s, elab 9 s, coverage 1,019 s, and beside them formal 1,826 s and mutants 111 s); 6,038 s confined to 2 cores (`taskset -c 0,1`) while other jobs kept the other six busy, on an earlier commit with 234 tests | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.1%, branch 99.1%, 308 of 308 cover points hit; every test passes in Verilator but the three known issues | `make coverage` |
+| CI command in a clean clone | about 30 minutes on 8 cores, within 90 minutes on 2 | 3,133 s on 8 cores while layout runs kept the machine's load at 14 to 29 (lint 69 s, test 1,355 s, elab 8 s, coverage 1,216 s, and beside them formal 2,848 s and mutants 206 s); 2,001 s on 8 cores of a quiet machine on an earlier commit with 244 tests; 6,038 s confined to 2 cores (`taskset -c 0,1`) while other jobs kept the other six busy, on an earlier commit with 234 tests | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.1%, branch 99.1%, 308 of 308 cover points hit; every test passes in Verilator but the four known issues | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 with random vector addresses on M0 and M1 from all threads and an inbound and an outbound DMA stream at once (22,126 cycles large, both builds); 0 with one inbound stream | `kern_replay_full`, `kern_replay_full_small`, `kern_replay` |
 | Longest replay | at most 12 cycles | 7 large and 7 small under the full conditions; 4 with one inbound stream; 5 to 9 (LSU unit traffic); 67 under overload against the derived bound of 154 | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: 97.1% of replays within 3 cycles (16,699 of 17,204) and a 99th percentile of 4 cycles for the replayed loads in the large build, 95.9% and 5 cycles in the small one; 99.7% with one inbound stream (1,068 of 1,071) with the list's seed, but 97.8% to 99.9% over 12 other seeds, 4 of which miss; 99th percentile 4 to 5 cycles under LSU unit traffic | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `lsu_*` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: 97.1% of replays within 3 cycles (16,699 of 17,204) and a 99th percentile of 4 cycles for the replayed loads in the large build, 95.9% and 5 cycles in the small one; 99.7% with one inbound stream (1,068 of 1,071) with the list's seed, but 97.7% to 99.9% over 18 other seeds, 7 of which miss; in the small build 99.15% (582 of 587) in the simulator and 98.61% in Verilator with the list's seed; 99th percentile 4 to 5 cycles under LSU unit traffic | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small`, `lsu_*` |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (longest bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | no error; 164 s for both models with the machine's load at 33 to 39 (message model 601,997 states, pipeline model 88,334) | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -279.4 ps, 403,992 µm² with the RAM macros; per unit below | `make synth` |
@@ -256,9 +256,13 @@ test runner reads.
   the Gold and butterfly kernels need V2, in nearly every bundle.
 - `kern_replay` (random vector traffic of every thread beside one inbound
   DMA stream) passes with the seed of its list line, but not with every
-  seed. Of 12 other seeds run one at a time through `dv/run_tests.sh --one`,
-  4 failed, with 97.8% to 98.7% of replays within 3 cycles where 99% are
-  needed, and the share over the 12 spread from 97.8% to 99.9%. It is the
+  seed. Of 18 other seeds run one at a time (`dv/run_tests.sh --one` and
+  `dv/run_seeds.sh`), 7 failed, with 97.7% to 98.7% of replays within 3
+  cycles where 99% are needed, and the share over the 18 spread from 97.7%
+  to 99.9%. Its small-build line `kern_replay_small` is listed as a known
+  issue: with its seed it gave 99.15% in the simulator and 98.61% in
+  Verilator, whose random streams differ, and 2 of 4 other small-build seeds
+  missed. It is the
   same limit as the full-condition cases below, met only narrowly with one
   stream. The case prints bins only, so for a failing seed the 99th
   percentile is known only to lie between 4 cycles and the longest wait.
@@ -274,6 +278,22 @@ test runner reads.
   bank from a waiting replay. The wait histogram has three bins (1 to 3,
   4 to 12, 13 and more), so the exact figure comes from the replayed loads'
   loss and landing reports.
+- A soft reset that meets a withdrawn control operation (a BARRIER, SEMTAKE,
+  SEMGIVE or WAIT withdrawn while the thread drains) is kept and finished
+  after the drain, which `credit_kill_reset` checks. By reading the control
+  unit, and without tests, these cases remain open, and the control chapter
+  does not settle them: a host halt written while the thread runs is lost in
+  the same way when a control operation is withdrawn during its drain, a
+  soft reset written while the thread stops for an interrupt, a step or a
+  host halt is ignored, a soft reset of a halted thread does nothing, and a
+  fault or HALT during the drain ends the thread with its own reason.
+- The top-level assertion that a thread with nothing in flight holds all 16
+  credits fired on planted credit faults in the load-store unit (copies, not
+  the product), but not when a testbench copy forced one credit return of
+  thread 0 to zero, so it does not catch every lost credit. The credit cases
+  (`credit_kill_*`) count the credits in a final round instead. Among the
+  top-level tests, only the forwarding credit cases and the credit cases
+  kill an access that would have waited in an entry.
 - `top_lsu_stream` never fills a thread's replay buffer (at most 2 loads
   wait), so it shows no credit stall while fewer than 8 accesses wait, but
   does not reach the full buffer.
@@ -288,7 +308,9 @@ test runner reads.
   a channel's reads return in order, and 8-beat inbound rows reach 68%
   against a bound of 100%.
 - Timing at 400 MHz is not met. Unit runs miss in the load-store unit
-  (-600.3 ps from the M1 request's thread into a new entry's age bits), the vector MAC
+  (-600.3 ps from the M1 request's thread into a new entry's age bits, a run
+  from before the host request budget and the later credit return of killed
+  accesses, not repeated since), the vector MAC
   (-157.7 ps on its scalar operand), the issue stage (-53.6 ps) and the DMA
   (-21.9 ps on `crw_i` into the descriptor registers). Two attempts at
   re-staging the load-store unit's pick (best -463.8 ps) and two at the
