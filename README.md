@@ -209,37 +209,45 @@ and `syn/units/README.rst` lists the attempts made at each group.
 | `u_vrf` | +282.1 ps | +882.9 ps | `u_ctrl` | +424.7 ps | +174.9 ps |
 | `u_rst_sync` | +2,307.7 ps | +2,107.7 ps | outputs | +498.3 ps | |
 
-Layout results at 400 MHz with the slow (WC) and fast (BC) corners. Each
-row was measured by the `make pnr-unit` call in its last column, and
-`make pnr` as one run of every unit was not run end to end. Cells are
-standard cells after layout without fill, and area is their area. The
-full-size vector MAC was laid out under the earlier port constraints (data
-ports referred to the ideal clock edge, not to the clock tree), and the
-load-store unit on the RTL before its lane ranks were widened by one bit,
-as `syn/pnr/README.rst` says.
+Layout results at 400 MHz with the slow (WC) and fast (BC) corners. Cells
+are standard cells after layout without fill, and area is their area. The
+rows come from two runs of `make pnr` on the shared machine, as the last
+column says, and `syn/pnr/README.rst` gives the details. The first run
+(`make pnr PNR_JOBS=3 PNR_CORES=2`, all twelve units) passed the front end,
+the vector MAC and the register file, and then the disk filled, which
+stopped the other units. The second (run A below) laid out those eight units
+again on the final RTL and passed every one. The first run's commit differs
+from the final one only in the control unit's RTL and in tests, so its
+three rows stand for the final RTL. The load-store unit's layout was resumed
+by hand from its placement after the disk filled (run B), and its check and
+proof were run by hand with the commands of `make pnr-unit`. `make pnr` as
+one uninterrupted run of every unit has not passed.
 
 | Unit | Size | Cells | Area (µm²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Routed netlist equal to RTL | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| `host` | full | 8,520 | 923.7 | 56.6% | +474.1 / +715.5 | +74.4 / +18.8 | 0 | proved | `make pnr-unit PNR_UNIT=host` |
-| `fetch` | full | 94,206 | 10,563.6 + 25,204 macros | 43.7% | +65.2 / +134.3 | +25.2 / +14.2 | 0 | proved | `make pnr-unit PNR_UNIT=fetch` |
-| `issue` | full | 115,557 | 13,083.3 | 46.5% | +239.7 / +611.4 | +89.5 / +15.2 | 0 | proved | `make pnr-unit PNR_UNIT=issue` |
-| `sched` | full | 14,616 | 1,542.1 | 31.0% | +290.6 / +628.5 | +55.2 / +15.6 | 0 | proved | `make pnr-unit PNR_UNIT=sched` |
-| `scalar` | full | 106,095 | 13,483.1 | 48.2% | +18.7 / +110.2 | +36.7 / +19.2 | 0 | proved | `make pnr-unit PNR_UNIT=scalar` |
-| `agu` | full | 42,160 | 4,841.1 | 36.7% | +337.1 / +649.2 | +54.6 / +14.8 | 0 | proved | `make pnr-unit PNR_UNIT=agu` |
-| `vrf_small` | small | 172,602 | 20,645.0 | 48.5% | +165.6 / +546.2 | +103.3 / +20.8 | 0 | proved | `make pnr-unit PNR_UNIT=vrf_small` |
-| `vmac` | full | 533,882 | 64,224.7 | 50.0% | +20.1 / +534.4 | +69.9 / +13.9 | 0 | proved | `make pnr-unit PNR_UNIT=vmac` |
-| `vmac_small` | small | 145,463 | 18,493.4 | 44.2% | +84.9 / +530.7 | +58.3 / +15.9 | 0 | proved | `make pnr-unit PNR_UNIT=vmac_small` |
-| `valu` | full | 47,538 | 5,584.4 | 28.1% | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | `make pnr-unit PNR_UNIT=valu` |
-| `lsu_small` | small | 408,178 | 46,814.0 + 44,943 macros | 44.6% | **-112.5** / +40.0 | +83.6 / +1.0 | 0 | proved | `make pnr-unit PNR_UNIT=lsu_small` |
-| `dma` | full | 136,436 | 16,673.7 | 51.2% | +87.4 / +144.0 | +85.8 / +14.7 | 0 | proved | `make pnr-unit PNR_UNIT=dma` |
-| `ctrl` | full | 43,171 | 5,475.6 | 50.0% | +302.4 / +723.5 | +58.1 / +16.2 | 0 | proved | `make pnr-unit PNR_UNIT=ctrl` |
+| `host` | full | 8,538 | 925.0 | 56.2% | +262.6 / +618.9 | +58.6 / +18.8 | 0 | proved | run A |
+| `fetch` | full | 94,327 | 10,578.8 + 25,204 macros | 43.7% | +332.2 / +391.4 | +31.7 / +16.1 | 0 | proved | `make pnr PNR_JOBS=3` |
+| `issue` | full | 115,557 | 13,083.3 | 46.5% | +239.7 / +611.4 | +89.5 / +15.2 | 0 | proved | run A |
+| `sched` | full | 14,616 | 1,542.1 | 31.0% | +290.6 / +628.5 | +55.2 / +15.6 | 0 | proved | run A |
+| `scalar` | full | 106,095 | 13,483.1 | 48.2% | +18.7 / +110.2 | +36.7 / +19.2 | 0 | proved | run A |
+| `agu` | full | 42,160 | 4,841.1 | 36.7% | +337.1 / +649.2 | +54.6 / +14.8 | 0 | proved | run A |
+| `vrf_small` | small | 172,602 | 20,645.0 | 48.5% | +165.6 / +546.2 | +103.3 / +20.8 | 0 | proved | `make pnr PNR_JOBS=3` |
+| `vmac` | full | 512,833 | 62,923.6 | 49.0% | +73.6 / +505.4 | +54.5 / +16.1 | 0 | proved | `make pnr PNR_JOBS=3` |
+| `valu` | full | 47,538 | 5,584.4 | 28.1% | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | run A |
+| `lsu_small` | small | 403,657 | 46,063.7 + 44,943 macros | 44.5% | **-164.7** / +183.0 | +58.4 / **-0.9** | 0 | proved | run B |
+| `dma` | full | 136,436 | 16,673.7 | 51.2% | +87.4 / +144.0 | +85.8 / +14.7 | 0 | proved | run A |
+| `ctrl` | full | 43,426 | 5,500.3 | 50.2% | +322.6 / +735.6 | +55.8 / +16.5 | 0 | proved | run A |
 
-`make pnr-gate` synthesizes the whole small build (764,950 cells,
-170,561.5 µm²), runs the scalar case on it against the reference model, and
-starts it from unknown state to check that every control output is known
-after reset. It passed on the RTL before the load-store unit's lane ranks
-were widened by one bit: thread 0 halted after 115 cycles and the register
-dump matched.
+Run A is `make pnr PNR_UNITS="scalar dma issue valu agu ctrl sched host"
+PNR_JOBS=2 PNR_CORES=2`, and run B the load-store unit of `make pnr
+PNR_JOBS=3`, resumed by hand. The load-store unit misses, as the known
+issues below say.
+
+`make pnr-gate`, run at the end of run A on the final RTL, synthesizes the
+whole small build (769,932 cells, 170,967.9 µm²), runs the scalar case on
+it against the reference model, and starts it from unknown state to check
+that every control output is known after reset. It passed: thread 0 halted
+after 115 cycles and the register dump matched.
 
 The issue-stall counter counts cycles in which a ready bundle was held back
 for lack of replay credits, the only way the memory system can stop issue.
@@ -360,19 +368,26 @@ test runner reads.
   single-beat bursts, with some of its address and data signals left free
   and every region open, so no DMA protection stop is proved. What each
   proof leaves out is in the verification chapter.
-- `make pnr` fails on the load-store unit, which misses setup at the slow
-  corner by 112.5 ps at the small build's sizes (`make pnr-unit
-  PNR_UNIT=lsu_small`, one attempt, 87 minutes). Its worst paths run from a
-  late input straight to an output in the same cycle (`kill_i` to
-  `credit_ret_o`, `host_req_i` to `host_gnt_o`), which only an RTL change or
-  other port budgets can mend, so the run was not repeated. Its fast-corner
-  hold slack is +1.0 ps. Every other unit passes. `make pnr` was not run end
-  to end. Each unit of its list was laid out alone by `make pnr-unit`. The
-  full-size vector MAC's row comes from the earlier port constraints, the
-  load-store unit's from the RTL before its lane ranks were widened, and the
-  gate-level test ran before that change too. The front end's hold miss was
-  mended in the constraints (ports referred to the unit's clock tree), not
-  in the hold repair or the RTL.
+- The load-store unit's layout misses at small sizes, after two attempts.
+  The best figure is the first attempt's (`make pnr-unit
+  PNR_UNIT=lsu_small`, on the RTL before the lane ranks were widened): setup
+  -112.5 ps at the slow corner, from `kill_i` to `credit_ret_o` and from
+  `host_req_i` to `host_gnt_o`, with hold +1.0 ps at the fast corner. For
+  the second, the kill was taken off the credit return (the credit of an
+  access killed on arrival now returns a cycle later from a register), the
+  host port's requests got a budget of 40% of the period at both ends and
+  the grants one of 60%. Those two paths are gone, but the count of new
+  accesses that complete in EX2 (`mreq_i` through bank arbitration and the
+  lane claims into `credit_ret_o`) now misses by 164.7 ps at the slow
+  corner, and one RAM macro's write data misses hold by 0.9 ps at the fast
+  corner (run B above). Registering the whole credit return, a cycle later
+  for every access, would remove the first path, and was not tried. Every
+  other unit passes. `make pnr` as one run has not passed, because the
+  disk filled during the first run, and the load-store unit's layout was
+  resumed by hand from its placement. A unit's flow under a heavy load can
+  also pass its time limit: the scalar unit's first try in that run was
+  stopped by its limit of 90 minutes in its last step, at a load of 15 to
+  20 on eight cores, and passed in run A.
 - `make model` can miss its five minutes on a loaded machine, because the
   compile of the generated C is part of the time (164 s at a load of 33 to
   39, over 300 s at 34 to 48). The models hold no protection, faults or
