@@ -353,12 +353,13 @@ test runner reads.
   `.ci/run` passed in 6,038 s (lint 36 s, test 1,817 s, elab 6 s, formal
   782 s, mutants 136 s, coverage 3,250 s), over the 90 minutes it aims at
   and under the 120-minute stop, while layout and simulation jobs kept the
-  machine's other six cores busy. A second two-core run, on the code with
-  the 244 tests of today, took 2,947 s for `make test` alone, where the 234
-  tests of both runs took 49% longer in sum, and it was stopped in coverage, so the two-core time
-  depends on the rest of the machine's load and was not measured on a quiet
-  machine. On 8 cores of a quiet machine the run took 2,001 s, of which the
-  proofs beside the tests took 1,826 s with two jobs.
+  machine's other six cores busy. A second two-core run, on a commit with
+  244 tests, took 2,947 s for `make test` alone, where the 234 tests of both
+  runs took 49% longer in sum, and it was stopped in coverage, so the
+  two-core time depends on the rest of the machine's load and was not
+  measured on a quiet machine. On 8 cores of a quiet machine the run took
+  2,001 s on a commit with 244 tests. The present code, with 252 tests, was
+  run only on a loaded machine (3,133 s on 8 cores), and not on two cores.
 - Two Verilator 5.052 code generation faults (an unmasked one-bit
   constructor argument and forked locals kept on a shared object) are worked
   around in the testbench, as `dv/coverage/README.rst` describes. Every
