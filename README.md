@@ -129,9 +129,9 @@ requirements' figures.
 | Tests | all pass | 249 of 252 pass; the known issues `kern_smt`, `kern_replay_full` and `kern_replay_full_small` fail, and the listed `kern_replay_small` passed with its seed | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved | 30 tasks proved, in 2,848 s with two jobs beside `make test` and `make coverage` in `.ci/run` on a machine loaded by layout runs: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
+| Formal proofs | proved | 30 tasks proved, in 1,907 s with two jobs beside `make test` and `make coverage` in `.ci/run`: FIFO, arbiter, scheduler at 4 and 2 threads, semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's credits and entries, waits, order and progress, with their cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived | `make mutants` |
-| CI command in a clean clone | about 30 minutes on 8 cores, within 90 minutes on 2 | 3,133 s on 8 cores while layout runs kept the machine's load at 14 to 29 (lint 69 s, test 1,355 s, elab 8 s, coverage 1,216 s, and beside them formal 2,848 s and mutants 206 s); 2,001 s on 8 cores of a quiet machine on an earlier commit with 244 tests; 6,038 s confined to 2 cores (`taskset -c 0,1`) while other jobs kept the other six busy, on an earlier commit with 234 tests | `.ci/run` |
+| CI command in a clean clone | about 30 minutes on 8 cores, within 90 minutes on 2 | 2,093 s on 8 cores of an otherwise idle machine (lint 57 s, test 942 s, elab 7 s, coverage 897 s, and beside them formal 1,907 s and mutants 122 s); 3,133 s while layout runs kept the load at 14 to 29; 6,038 s confined to 2 cores (`taskset -c 0,1`) while other jobs kept the other six busy, on an earlier commit with 234 tests | `.ci/run` |
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.1%, branch 99.1%, 308 of 308 cover points hit; every test passes in Verilator but the four known issues | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 with random vector addresses on M0 and M1 from all threads and an inbound and an outbound DMA stream at once (22,126 cycles large, both builds); 0 with one inbound stream | `kern_replay_full`, `kern_replay_full_small`, `kern_replay` |
@@ -357,9 +357,9 @@ test runner reads.
   244 tests, took 2,947 s for `make test` alone, where the 234 tests of both
   runs took 49% longer in sum, and it was stopped in coverage, so the
   two-core time depends on the rest of the machine's load and was not
-  measured on a quiet machine. On 8 cores of a quiet machine the run took
-  2,001 s on a commit with 244 tests. The present code, with 252 tests, was
-  run only on a loaded machine (3,133 s on 8 cores), and not on two cores.
+  measured on a quiet machine. The present code, with 252 tests, took
+  2,093 s on 8 cores of an otherwise idle machine, and was not run on two
+  cores.
 - Two Verilator 5.052 code generation faults (an unmasked one-bit
   constructor argument and forked locals kept on a shared object) are worked
   around in the testbench, as `dv/coverage/README.rst` describes. Every
