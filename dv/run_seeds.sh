@@ -17,12 +17,8 @@ if [ -z "$line" ]; then
   exit 2
 fi
 read -r -a words <<<"$line"
-if [ ${#words[@]} -lt 4 ]; then
-  echo "run_seeds: line $name has fewer than four words" >&2
-  exit 2
-fi
 
-# Run the seeds one after another, each with its own log
+# Run the seeds one after another through the test runner, each under a name of its own
 mkdir -p "$build_dir/$name"
 failed=0
 for seed in "$@"; do
@@ -34,15 +30,12 @@ for seed in "$@"; do
       *) args+=("$word") ;;
     esac
   done
+  run="${name}_s$seed"
   echo "start $name seed $seed"
-  start=$(date +%s)
-  if tools/sim.sh "${name}_s$seed" "${words[1]}" "${words[2]}" "$seed" "$build_dir/$name" "${args[@]}"; then
-    result=pass
-  else
-    result=fail
-    failed=$((failed + 1))
-  fi
-  echo "$result $name seed $seed $(($(date +%s) - start)) s, log $build_dir/$name/${name}_s$seed.log"
+  dv/run_tests.sh --one "$build_dir/$name" "$run ${words[1]} ${words[2]} $seed ${args[*]}" >/dev/null
+  read -r result seconds <"$build_dir/$name/$run.verdict"
+  [ "$result" = pass ] || failed=$((failed + 1))
+  echo "$result $name seed $seed $seconds s, log $build_dir/$name/$run/$run.log"
 done
 
 echo "$name: $failed of $# seed(s) failed"
