@@ -136,7 +136,13 @@ to 7 is ignored and returns an error. A write to CTRL only acts on ABORT, and
 its other bits are ignored without an error. A write to STATUS always returns
 an error. An MTCR has no error path, so it is ignored in the same cases.
 
-If an APB write and an MTCR reach one channel in the same cycle, both are
+The DMA registers every MTCR at its boundary, so an MTCR acts on its
+channel one cycle after the control unit presents it on ``crw_i``. The busy
+check and the rules below apply in that later cycle. An MTCR presented in
+the same cycle as an APB write that starts its channel therefore finds the
+channel busy and is ignored like any other write to a busy channel.
+
+If an APB write and an MTCR act on one channel in the same cycle, both are
 applied, the APB write first. When they write the same register, the MTCR
 value remains. When either write sets START, the transfer uses the
 descriptor with both writes applied.

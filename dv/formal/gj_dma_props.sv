@@ -249,6 +249,15 @@ module gj_dma_props
   assume property (@(posedge clk_i) !rst_ni || !move_ctrl_write || crw_i.data[15:8] == '0);
   assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.r_valid || axi_rsp_i.r.last);
 
+  // The DMA registers the control register write, which keeps the same rules
+  logic crw_kept;
+
+  assign crw_kept = !u_dut.crw_q.valid || u_dut.crw_q.crn[7:6] != CrDmaBase[7:6] ||
+      (32'(u_dut.crw_q.crn[5:3]) < ActiveChannels &&
+       (u_dut.crw_q.crn[2:0] != 3'd0 || u_dut.crw_q.data[15:8] == '0));
+
+  `GJ_DMA_FACT(LayerWalker, crw_kept)
+
   // The subordinate answers only bursts it holds
   assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.r_valid || reads_q[axi_rsp_i.r.id] != '0);
   assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.b_valid ||

@@ -47,6 +47,7 @@ module gj_dma
   logic       [          ChanBits-1:0]                               err_chan;
   logic       [                   1:0]                               err_idx;
   logic       [                   3:0][31:0]                         err_row;
+  gj_crw_t                                                           crw_q;
   logic                                                              crw_hit;
   logic       [          ChanBits-1:0]                               crw_chan;
   logic       [                   2:0]                               crw_idx;
@@ -143,13 +144,20 @@ module gj_dma
     else enable_q <= 1'b1;
   end
 
+  // Register a control register write at the boundary, because the control unit's register
+  // drives every unit that takes these writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) crw_q <= '0;
+    else crw_q <= crw_i;
+  end
+
   // Decode register accesses
   assign reg_hit = reg_req_i.valid && reg_req_i.addr[11:8] == 4'h0;
   assign reg_chan = reg_req_i.addr[7:5];
   assign reg_idx = reg_req_i.addr[4:2];
-  assign crw_hit = crw_i.valid && crw_i.crn[7:6] == CrDmaBase[7:6];
-  assign crw_chan = crw_i.crn[5:3];
-  assign crw_idx = crw_i.crn[2:0];
+  assign crw_hit = crw_q.valid && crw_q.crn[7:6] == CrDmaBase[7:6];
+  assign crw_chan = crw_q.crn[5:3];
+  assign crw_idx = crw_q.crn[2:0];
   assign err_hit  = reg_req_i.valid && reg_req_i.addr[11:7] == 5'b00010 &&
       reg_req_i.addr[3:2] != 2'd3;
   assign err_chan = reg_req_i.addr[6:4];
@@ -187,8 +195,8 @@ module gj_dma
         .wr_data_i    (reg_req_i.wdata),
         .move_en_i    (crw_hit && crw_chan == ChanBits'(c)),
         .move_idx_i   (crw_idx),
-        .move_data_i  (crw_i.data),
-        .move_thread_i(crw_i.thread),
+        .move_data_i  (crw_q.data),
+        .move_thread_i(crw_q.thread),
         .regs_o       (chan_regs[c]),
         .busy_o       (chan_busy[c]),
         .outbound_o   (chan_out[c]),

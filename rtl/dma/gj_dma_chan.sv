@@ -94,8 +94,12 @@ module gj_dma_chan
   // Walker
   logic   [ DmaAddrBits-1:0] cur_sys_q;
   logic   [   LocalBits-1:0] cur_local_q;
-  logic   [ DmaAddrBits-1:0] row_sys_q;
-  logic   [   LocalBits-1:0] row_local_q;
+  logic   [ DmaAddrBits-1:0] next_sys_q;
+  logic   [   LocalBits-1:0] next_local_q;
+  logic   [ DmaAddrBits-1:0] next_sys_base;
+  logic   [ DmaAddrBits-1:0] next_sys_sum;
+  logic   [   LocalBits-1:0] next_local_base;
+  logic                      row_step;
   logic   [            15:0] row_left_q;
   logic   [            15:0] rows_left_q;
   logic   [ LocalBits+8-1:0] extent_low_q;
@@ -104,6 +108,7 @@ module gj_dma_chan
   logic   [LocalBits+17-1:0] local_end_q;
 
   logic                      stop;
+  logic                      drained;
   logic                      start;
   logic                      move_start;
   logic                      abort;
@@ -112,6 +117,8 @@ module gj_dma_chan
   logic                      bad_desc;
   logic                      limit_error;
   logic   [LocalBits+17-1:0] local_end;
+  logic   [ LocalBits+8-1:0] extent_low;
+  logic   [ LocalBits+8-1:0] extent_high;
 
   // Burst sizing
   logic   [     OffBits-1:0] sys_off;
@@ -122,7 +129,7 @@ module gj_dma_chan
   logic   [            15:0] burst_bytes;
   // Byte offsets below a word and counts above a beat are dropped on purpose
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [            16:0] sys_span;
+  logic   [            16:0] sys_last;
   logic   [            16:0] local_span;
   logic   [   LocalBits-1:0] local_base;
   logic   [     OffBits-1:0] tail_off;
@@ -132,12 +139,15 @@ module gj_dma_chan
   logic   [            15:0] run_bytes;
   logic   [ DmaAddrBits-1:0] next_page_sys;
   logic   [ DmaAddrBits-1:0] next_max_sys;
+  logic   [ DmaAddrBits-1:0] page_sys_q;
+  logic   [ DmaAddrBits-1:0] max_sys_q;
   logic                      load_offer;
 
   assign busy_o = state_q != StIdle;
   assign outbound_o = outbound_q;
   assign evt_thread_o = evt_thread_q;
   assign stop = error_q || aborted_q;
+  assign drained = idle_i && !offer_valid_o;
 
   // Decode register writes, the APB write first and the thread's move second
   assign desc_write = wr_en_i && !busy_o;
@@ -226,6 +236,22 @@ module gj_dma_chan
   // decrement out of the multiply. A row count of 0 is caught by bad_desc either way. The
   // extent is kept as two byte products of the row count. StSum adds them and StLimit compares,
   // so no product or sum feeds the compare in its own cycle.
+  gj_dma_extent #(
+      .StrideBits(LocalBits)
+  ) u_extent_low (
+      .count_i  (row_count_q[7:0]),
+      .stride_i (local_stride_q),
+      .product_o(extent_low)
+  );
+
+  gj_dma_extent #(
+      .StrideBits(LocalBits)
+  ) u_extent_high (
+      .count_i  (row_count_q[15:8]),
+      .stride_i (local_stride_q),
+      .product_o(extent_high)
+  );
+
   assign local_end = end_base_q + (LocalBits + 17)'(extent_low_q) +
       ((LocalBits + 17)'(extent_high_q) << 8);
 
@@ -242,7 +268,8 @@ module gj_dma_chan
     if (to_max < burst_bytes) burst_bytes = to_max;
   end
 
-  assign sys_span = 17'(sys_off) + 17'(burst_bytes) + 17'(BeatBytes - 1);
+  // Take AxLEN from the burst's last byte, which saves the decrement after the beat count
+  assign sys_last = 17'(sys_off) + 17'(burst_bytes) - 17'd1;
   assign local_span = 17'(local_off) + 17'(burst_bytes) + 17'(BeatBytes - 1);
   assign local_base = cur_local_q - LocalBits'(sys_off);
   assign tail_off = sys_off + OffBits'(burst_bytes);
@@ -259,6 +286,7 @@ module gj_dma_chan
   // channel and would otherwise enable the whole walker. The cycle this costs falls in the
   // idle cycle between two requests of a direction.
   assign load_offer = state_q == StRun && !stop && rows_left_q != '0 && !offer_valid_o;
+  assign row_step = load_offer && row_end;
   assign limit_error = bad_desc || local_end_q > (LocalBits + 17)'(Cfg.dmem_bytes);
 
   // Channel state
@@ -296,7 +324,7 @@ module gj_dma_chan
         cfg_error_q <= 1'b0;
       end
       if (state_q == StLimit && limit_error) cfg_error_q <= 1'b1;
-      if (state_q == StDrain && idle_i && !offer_valid_o) done_q <= !error_q && !aborted_q;
+      if (state_q == StDrain && drained) done_q <= !error_q && !aborted_q;
 
       case (state_q)
         StIdle: begin
@@ -324,7 +352,7 @@ module gj_dma_chan
           if (stop || (rows_left_q == '0 && (!offer_valid_o || offer_take_i))) state_q <= StDrain;
         end
         StDrain: begin
-          if (idle_i && !offer_valid_o) begin
+          if (drained) begin
             evt_o   <= evt_en_q;
             state_q <= StIdle;
           end
@@ -341,21 +369,50 @@ module gj_dma_chan
     if (!rst_ni) begin
       rows_left_q <= '0;
     end else begin
-      if (load_offer && row_end) rows_left_q <= rows_left_q - 16'd1;
+      if (row_step) rows_left_q <= rows_left_q - 16'd1;
       if (state_q == StCheck) rows_left_q <= row_count_q;
+    end
+  end
+
+  // Form both steps within the row a cycle ahead, so that the compare only selects a register.
+  // An offer never loads in two successive cycles, so they always follow cur_sys_q.
+  always_ff @(posedge clk_i) begin
+    page_sys_q <= next_page_sys;
+    max_sys_q  <= next_max_sys;
+  end
+
+  // Form the next row's start one row ahead, so that the row step loads a register
+  assign next_sys_base = state_q == StCheck ? sys_addr_q : next_sys_q;
+  assign next_local_base = state_q == StCheck ? local_addr_q : next_local_q;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Addresses wrap, so the sum has no carry out
+  gj_prefix_add #(
+      .Width(DmaAddrBits)
+  ) u_next_sys (
+      .a_i    (next_sys_base),
+      .b_i    (DmaAddrBits'(sys_stride_q)),
+      .carry_i(1'b0),
+      .sum_o  (next_sys_sum),
+      .carry_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk_i) begin
+    if (row_step || state_q == StCheck) begin
+      next_sys_q   <= next_sys_sum;
+      next_local_q <= next_local_base + local_stride_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (load_offer) begin
       if (row_end) begin
-        cur_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
-        row_sys_q   <= row_sys_q + DmaAddrBits'(sys_stride_q);
-        cur_local_q <= row_local_q + local_stride_q;
-        row_local_q <= row_local_q + local_stride_q;
+        cur_sys_q   <= next_sys_q;
+        cur_local_q <= next_local_q;
         row_left_q  <= row_len_q;
       end else begin
-        cur_sys_q   <= page_first ? next_page_sys : next_max_sys;
+        cur_sys_q   <= page_first ? page_sys_q : max_sys_q;
         cur_local_q <= cur_local_q + LocalBits'(run_bytes);
         row_left_q  <= row_left_q - run_bytes;
       end
@@ -363,12 +420,10 @@ module gj_dma_chan
     if (state_q == StSum) local_end_q <= local_end;
     if (state_q == StCheck) begin
       cur_sys_q <= sys_addr_q;
-      row_sys_q <= sys_addr_q;
       cur_local_q <= local_addr_q;
-      row_local_q <= local_addr_q;
       row_left_q <= row_len_q;
-      extent_low_q <= (LocalBits + 8)'(row_count_q[7:0]) * (LocalBits + 8)'(local_stride_q);
-      extent_high_q <= (LocalBits + 8)'(row_count_q[15:8]) * (LocalBits + 8)'(local_stride_q);
+      extent_low_q <= extent_low;
+      extent_high_q <= extent_high;
       end_base_q    <= (LocalBits + 17)'(local_addr_q) + (LocalBits + 17)'(row_len_q) -
           (LocalBits + 17)'(local_stride_q);
     end
@@ -378,7 +433,7 @@ module gj_dma_chan
   always_ff @(posedge clk_i) begin
     if (load_offer) begin
       offer_addr_o  <= cur_sys_q;
-      offer_len_o   <= 8'(sys_span[16:OffBits] - 1'b1);
+      offer_len_o   <= 8'(sys_last[16:OffBits]);
       offer_line_o  <= local_base[OffBits+:LineBits];
       offer_first_o <= cur_local_q[OffBits+:LineBits];
       offer_lines_o <= 9'(local_span[16:OffBits]);
@@ -394,6 +449,16 @@ module gj_dma_chan
     assert (Cfg.axi_data_bits == Cfg.vec_bits)
     else $fatal(1, "gj_dma_chan: AXI width must equal the line width");
 
+  a_offer_spaced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_offer |=> !load_offer);
+  a_steps_formed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_offer |-> page_sys_q == next_page_sys && max_sys_q == next_max_sys);
+  a_extent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StSum |-> extent_low_q == (LocalBits + 8)'(row_count_q[7:0]) *
+      (LocalBits + 8)'(local_stride_q) && extent_high_q == (LocalBits + 8)'(row_count_q[15:8]) *
+      (LocalBits + 8)'(local_stride_q));
   a_offer_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) offer_valid_o |-> busy_o);
   a_take_valid :

@@ -1,4 +1,5 @@
 rtl/gj_pkg.sv
+-f rtl/common/common.f
 -f rtl/dma/dma.f
 dv/unit/dma/tb_gj_dma.sv
 dv/unit/dma/tb_gj_dma_large.sv

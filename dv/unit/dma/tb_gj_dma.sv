@@ -1075,12 +1075,15 @@ module tb_gj_dma
     if (!error) fail("descriptor write to a busy channel accepted");
     reg_read(1, 4, data);
     if (data != d.local_addr) fail("descriptor of a busy channel changed");
-    // A thread's move and an APB write to one channel in the same cycle are both applied
+    // A thread's move reaches the channel a cycle after it is presented. An APB write in that
+    // cycle meets it there, and both are applied, the move last.
     for (int same = 0; same < 2; same++) begin
       @(negedge clk);
       crw.valid = 1'b1;
       crw.crn = CrDmaBase + 8'(7 * 8 + 6);
       crw.data = 32'h1234;
+      @(negedge clk);
+      crw = '0;
       reg_req.valid = 1'b1;
       reg_req.write = 1'b1;
       reg_req.addr = 12'(7 * 32 + (same ? 6 : 7) * 4);
@@ -1088,7 +1091,6 @@ module tb_gj_dma
       #1;
       if (reg_rsp.error) fail("APB write beside a thread move on one channel refused");
       @(negedge clk);
-      crw = '0;
       reg_req = '0;
       reg_read(7, 6, data);
       if (data != 32'h1234)
@@ -1097,6 +1099,21 @@ module tb_gj_dma
       if (data != (same ? 32'h000f_ffff : 32'h5678)) fail("APB write beside a thread move lost");
       reg_write(7, 7, 32'h000f_ffff);
     end
+    // A move presented in the cycle of an APB write to the same register lands after it
+    @(negedge clk);
+    crw.valid = 1'b1;
+    crw.crn = CrDmaBase + 8'(7 * 8 + 7);
+    crw.data = 32'h0000_0abc;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr = 12'(7 * 32 + 7 * 4);
+    reg_req.wdata = 32'h0000_0def;
+    @(negedge clk);
+    crw = '0;
+    reg_req = '0;
+    reg_read(7, 7, data);
+    if (data != 32'h0000_0abc) fail("thread move did not land a cycle after the APB write");
+    reg_write(7, 7, 32'h000f_ffff);
     wait_idle(1, data);
     apply_expected(d);
     check_memories("registers");
