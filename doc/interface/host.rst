@@ -35,6 +35,14 @@ Ports
 
 Both memory requests stay unchanged until they are granted.
 
+The AXI inputs arrive late in the cycle, so the AW, W and AR channels each
+enter a two-entry register slice at the port, and the port decodes only what
+the slices hold. A slice keeps one transfer per cycle, and its ready leaves a
+register. The W channel passes two slices in a row, so up to four write
+beats wait ahead of their burst. The slices add one cycle of latency: the
+first beat of a burst reaches its memory two cycles after its address
+handshake, one cycle later than a port without them would.
+
 Address map
 -----------
 
@@ -70,10 +78,11 @@ Because both windows start and end on 4 KiB boundaries, a legal burst is never
 split between a window and unmapped space.
 
 The write response is sent after the last beat has been performed in its
-memory. One write burst and one read burst are active at a time. The next
-address is taken in the cycle after the last beat of the previous burst has
-been issued, and the write side holds its last beat until the previous write
-response has been taken.
+memory. One write burst and one read burst are active at a time, and up to
+two further addresses of each direction wait in their slices. A waiting
+burst starts in the cycle after the last beat of the previous one has been
+issued. The write side holds its last beat until the previous write response
+has been taken.
 
 When both sides want the same memory in one cycle, they take turns. A data
 memory beat takes one bank cycle. A read of the program memory takes one
@@ -103,10 +112,10 @@ Reset
 
 While the port is in reset, and in the first cycle after its reset ends,
 AWREADY, WREADY and ARREADY are low, and BVALID, RVALID and both memory
-requests are low. A burst cut by reset gets no response, and the beats
-already written remain. An address presented in the first cycle after reset
-is taken in the next cycle. The copy of the last written program memory
-packet is dropped by reset.
+requests are low. Reset empties the slices. A burst cut by reset gets no
+response, and the beats already written remain. An address presented in the
+first cycle after reset is taken in the next cycle. The copy of the last
+written program memory packet is dropped by reset.
 
 Throughput
 ----------
@@ -119,8 +128,9 @@ Throughput
    data memory write                        16
    data memory read                         16
    program memory read                      16
-   program memory write                     24
+   program memory write                     22
    ======================================== ===============
 
-A program memory write burst loses two cycles at each new packet for the
-read of that packet.
+A program memory write burst loses up to two cycles at each new packet for
+the read of that packet. The cycles count W beats, from the first beat taken
+to the last.

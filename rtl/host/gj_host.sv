@@ -30,7 +30,6 @@ module gj_host
   localparam int unsigned PacketOff = $clog2(PacketBits / 8);
   localparam int unsigned PacketIdxBits = $clog2(PmemPackets);
   localparam logic [HostAddrBits-1:0] DmemBase = 32'h0010_0000;
-  localparam int unsigned WriteDepth = 2;
   localparam int unsigned ReadDepth = 4;
 
   typedef enum logic [1:0] {
@@ -64,15 +63,25 @@ module gj_host
 
   logic                              enable_q;
 
+  // Port slices
+  logic                              aw_ready;
+  logic                              w_ready;
+  logic                              ar_ready;
+  logic                              aw_head_valid;
+  gj_host_ax_t                       aw_head;
+  logic                              aw_take;
+  logic                              w_port_valid;
+  logic                              w_port_ready;
+  gj_host_w_t                        w_port;
+  logic                              w_head_valid;
+  gj_host_w_t                        w_head;
+  logic                              ar_head_valid;
+  gj_host_ax_t                       ar_head;
+  logic                              ar_take;
+
   // Write side
   logic                              aw_active_q;
   burst_t                            aw_q;
-  logic    [   WriteDepth-1:0][63:0] wq_data_q;
-  logic    [   WriteDepth-1:0][ 7:0] wq_strb_q;
-  logic                              wq_wr_q;
-  logic                              wq_rd_q;
-  logic    [              1:0]       wq_count_q;
-  logic                              w_fire;
   region_e                           w_region;
   logic    [              7:0]       w_lanes;
   logic    [             63:0]       w_data;
@@ -168,34 +177,75 @@ module gj_host
     else enable_q <= 1'b1;
   end
 
-  // Take write addresses and data
-  assign w_fire = axi_req_i.w_valid && axi_rsp_o.w_ready;
+  // Take every request channel into a slice at the port, because the bus inputs arrive late
+  gj_host_skid #(
+      .data_t(gj_host_ax_t)
+  ) u_aw_skid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(enable_q),
+      .valid_i (axi_req_i.aw_valid),
+      .ready_o (aw_ready),
+      .data_i  (axi_req_i.aw),
+      .valid_o (aw_head_valid),
+      .ready_i (aw_take),
+      .data_o  (aw_head)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wq_wr_q    <= 1'b0;
-      wq_rd_q    <= 1'b0;
-      wq_count_q <= '0;
-    end else begin
-      wq_wr_q    <= wq_wr_q ^ w_fire;
-      wq_rd_q    <= wq_rd_q ^ w_done;
-      wq_count_q <= wq_count_q + 2'(w_fire) - 2'(w_done);
-    end
-  end
+  gj_host_skid #(
+      .data_t(gj_host_w_t)
+  ) u_w_skid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(enable_q),
+      .valid_i (axi_req_i.w_valid),
+      .ready_o (w_ready),
+      .data_i  (axi_req_i.w),
+      .valid_o (w_port_valid),
+      .ready_i (w_port_ready),
+      .data_o  (w_port)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (w_fire) begin
-      wq_data_q[wq_wr_q] <= axi_req_i.w.data;
-      wq_strb_q[wq_wr_q] <= axi_req_i.w.strb;
-    end
-  end
+  // Queue the data behind a second slice. A burst starts two cycles after its address arrives,
+  // and one slice alone would fill with the first two beats and refuse the third.
+  gj_host_skid #(
+      .data_t(gj_host_w_t)
+  ) u_w_queue (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(enable_q),
+      .valid_i (w_port_valid),
+      .ready_o (w_port_ready),
+      .data_i  (w_port),
+      .valid_o (w_head_valid),
+      .ready_i (w_done),
+      .data_o  (w_head)
+  );
+
+  gj_host_skid #(
+      .data_t(gj_host_ax_t)
+  ) u_ar_skid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(enable_q),
+      .valid_i (axi_req_i.ar_valid),
+      .ready_o (ar_ready),
+      .data_i  (axi_req_i.ar),
+      .valid_o (ar_head_valid),
+      .ready_i (ar_take),
+      .data_o  (ar_head)
+  );
+
+  // Start a burst from the slice once the previous one has ended
+  assign aw_take = aw_head_valid && !aw_active_q;
+  assign ar_take = ar_head_valid && !ar_active_q;
 
   // Current write beat
   assign w_region = decode(aw_q.addr[HostAddrBits-1:16]);
-  assign w_data = wq_data_q[wq_rd_q];
-  assign w_lanes = wq_strb_q[wq_rd_q] & lanes(aw_q.addr[2:0], aw_q.size);
+  assign w_data = w_head.data;
+  assign w_lanes = w_head.strb & lanes(aw_q.addr[2:0], aw_q.size);
   assign w_last = aw_q.left == '0;
-  assign w_beat = aw_active_q && wq_count_q != '0 && (!w_last || !b_valid_q);
+  assign w_beat = aw_active_q && w_head_valid && (!w_last || !b_valid_q);
   assign buf_hit = buf_valid_q && buf_packet_q == aw_q.addr[PacketOff+:PacketIdxBits];
   assign w_bank_want = w_beat && w_region == RegionDmem;
   assign w_pm_want = w_beat && w_region == RegionPmem && !buf_fill_q;
@@ -217,7 +267,7 @@ module gj_host
       buf_fill_q  <= 1'b0;
     end else begin
       if (axi_req_i.b_ready) b_valid_q <= 1'b0;
-      if (axi_req_i.aw_valid && axi_rsp_o.aw_ready) begin
+      if (aw_take) begin
         aw_active_q <= 1'b1;
         decerr_q    <= 1'b0;
       end
@@ -240,13 +290,13 @@ module gj_host
   end
 
   always_ff @(posedge clk_i) begin
-    if (axi_req_i.aw_valid && axi_rsp_o.aw_ready) begin
-      aw_q.id    <= axi_req_i.aw.id;
-      aw_q.addr  <= axi_req_i.aw.addr;
-      aw_q.left  <= axi_req_i.aw.len;
-      aw_q.len   <= axi_req_i.aw.len;
-      aw_q.size  <= axi_req_i.aw.size;
-      aw_q.burst <= axi_req_i.aw.burst;
+    if (aw_take) begin
+      aw_q.id    <= aw_head.id;
+      aw_q.addr  <= aw_head.addr;
+      aw_q.left  <= aw_head.len;
+      aw_q.len   <= aw_head.len;
+      aw_q.size  <= aw_head.size;
+      aw_q.burst <= aw_head.burst;
     end else if (w_done) begin
       aw_q.addr <= next_addr(aw_q.addr, aw_q.len, aw_q.size, aw_q.burst);
       aw_q.left <= aw_q.left - 8'd1;
@@ -273,14 +323,14 @@ module gj_host
       tag1_valid_q <= 1'b0;
       tag2_valid_q <= 1'b0;
     end else begin
-      if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) ar_active_q <= 1'b1;
+      if (ar_take) ar_active_q <= 1'b1;
       if (r_issue && ar_q.left == '0) ar_active_q <= 1'b0;
       tag1_valid_q <= r_issue;
       tag2_valid_q <= tag1_valid_q;
     end
   end
 
-  // Step the burst or load a new one. A load never meets a step, because ar_ready needs an idle
+  // Step the burst or load a new one. A load never meets a step, because a load needs an idle
   // port, and two plain ifs keep x out of the equivalence check's reference where an else-if
   // would not.
   always_ff @(posedge clk_i) begin
@@ -288,13 +338,13 @@ module gj_host
       ar_q.addr <= next_addr(ar_q.addr, ar_q.len, ar_q.size, ar_q.burst);
       ar_q.left <= ar_q.left - 8'd1;
     end
-    if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) begin
-      ar_q.id    <= axi_req_i.ar.id;
-      ar_q.addr  <= axi_req_i.ar.addr;
-      ar_q.left  <= axi_req_i.ar.len;
-      ar_q.len   <= axi_req_i.ar.len;
-      ar_q.size  <= axi_req_i.ar.size;
-      ar_q.burst <= axi_req_i.ar.burst;
+    if (ar_take) begin
+      ar_q.id    <= ar_head.id;
+      ar_q.addr  <= ar_head.addr;
+      ar_q.left  <= ar_head.len;
+      ar_q.len   <= ar_head.len;
+      ar_q.size  <= ar_head.size;
+      ar_q.burst <= ar_head.burst;
     end
     tag1_q.region <= r_region;
     tag1_q.word   <= ar_q.addr[LineOff-1:3];
@@ -387,15 +437,15 @@ module gj_host
     pm_wdata_o = buf_merged;
   end
 
-  // Subordinate outputs
+  // Subordinate responses
   always_comb begin
     axi_rsp_o          = '0;
-    axi_rsp_o.aw_ready = enable_q && !aw_active_q;
-    axi_rsp_o.w_ready  = enable_q && wq_count_q < 2'(WriteDepth);
+    axi_rsp_o.aw_ready = aw_ready;
+    axi_rsp_o.w_ready  = w_ready;
     axi_rsp_o.b_valid  = b_valid_q;
     axi_rsp_o.b.id     = b_id_q;
     axi_rsp_o.b.resp   = b_resp_q;
-    axi_rsp_o.ar_ready = enable_q && !ar_active_q;
+    axi_rsp_o.ar_ready = ar_ready;
     axi_rsp_o.r_valid  = rq_valid_q[rq_rd_q];
     axi_rsp_o.r.id     = rq_q[rq_rd_q].id;
     axi_rsp_o.r.data   = rq_q[rq_rd_q].data;
@@ -449,7 +499,7 @@ module gj_host
   assert property (@(posedge clk_i) disable iff (!rst_ni) rq_count_q <= 3'(ReadDepth));
   a_wlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_fire && aw_active_q && wq_count_q == '0 |-> axi_req_i.w.last == (aw_q.left == '0));
+      aw_active_q && w_head_valid |-> w_head.last == w_last);
 
   // Check from the edge after one that saw reset low. Reset can be low from time 0
   // with no falling edge, and the flops then take their reset values at the first
