@@ -14,7 +14,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 16
+cover: depth 18
 
 [engines]
 prove: smtbmc bitwuzla
