@@ -121,7 +121,8 @@
 #define GJ_DMA_ERR_PROT_WRITE   6u
 #define GJ_DMA_ERR_CAUSE_MASK   0x00000007u
 
-/* RUN_CTRL bits, write one at a time */
+/* RUN_CTRL bits. Only the highest-priority bit of a write acts, in the
+   order soft reset, halt, step, resume, start, and the others are ignored. */
 #define GJ_RUN_START         0x00000001u
 #define GJ_RUN_HALT          0x00000002u
 #define GJ_RUN_RESUME        0x00000004u

@@ -413,32 +413,108 @@ the cycle before the MFCR reads.
 Run control
 -----------
 
-============ ===================================================================================
-Command      Effect
-============ ===================================================================================
-start        from Halted: PC = START_PC, loops cleared, redirect, Running
-halt         from Running: stop issue, drain RD to EX2, Halted (reason host); from Sleeping: Halted
-resume       from Halted: redirect to PC, Running; a breakpoint at that PC is passed once
-step         as resume, then exactly one bundle is issued and the thread halts (reason step)
-soft reset   stop issue, drain RD to EX2 and the replay buffer, then PC = START_PC, loops,
-             pending interrupts and interrupt enable cleared, Halted (reason soft reset)
-============ ===================================================================================
+You run a thread by writing RUN_CTRL in its thread block. STATUS.state tells
+you where the thread is: Running while it issues, Stopping while it drains
+its bundles in RD, EX1 and EX2 (and, for a soft reset, its replay buffer),
+Sleeping while a withdrawn SEMTAKE, SEMGIVE, BARRIER or WAIT waits, and
+Halted when it issues nothing and waits for a command.
+
+One write acts on one command. When a write sets several of bits 4:0, only
+the highest-priority bit acts, in this order: soft reset (bit 4), halt
+(bit 1), step (bit 3), resume (bit 2), start (bit 0). The other bits of the
+write are ignored, so resume and step together act as a step. A write of
+zero does nothing, and no RUN_CTRL write asserts ``PSLVERR``.
+
+=========== ================== =====================================================================
+Command     State at the write Effect
+=========== ================== =====================================================================
+start       Halted             PC = START_PC, loops cleared, redirect, Running
+resume      Halted             redirect to PC, Running, and a breakpoint at that PC is passed once
+step        Halted             as resume, then exactly one bundle is issued and the thread halts
+                               (reason step)
+start,      Running, Stopping, ignored, and not kept
+resume,     Sleeping
+step
+halt        Running            stop issue, drain RD to EX2, Halted (reason host)
+halt        Stopping           kept, and decided when the drain ends (below)
+halt        Sleeping           the sleeping operation is withdrawn, Halted (reason host), and the
+                               PC stays at the withdrawn bundle
+halt        Halted             ignored, and not kept
+soft reset  Running, Stopping  stop issue, drain RD to EX2, then reset the thread (below)
+soft reset  Sleeping           the sleeping operation is withdrawn, then reset the thread
+soft reset  Halted             reset the thread, which stays Halted
+=========== ================== =====================================================================
+
+Each thread keeps a pending halt and a pending soft reset. A RUN_CTRL write
+sets the one it names, and only taking the command clears it. No drain,
+sleep or withdrawn control operation clears either of them. A pending halt
+is also cleared whenever the thread reaches Halted for any other reason,
+and a soft reset clears it as well. Start, resume and step are never kept.
+
+The reset of a thread waits until RD to EX2 have drained and the thread's
+replay buffer is empty, and STATUS reads Stopping until then, for at least
+one cycle even when the thread was Halted. It then sets the PC to START_PC,
+clears the loops, IRQ_PENDING, the interrupt enable (STATUS bit 3) and the
+fault cause, drops a barrier release that the thread has not used, and
+leaves the thread Halted with reason soft reset. FAULT_PC, EPC, CAUSE,
+IRQ_ENABLE, the breakpoints, EVENT_CAUSE, SYS_CAUSE, the registers and the
+counters keep their values.
 
 During a step, issue is opened for one cycle and then held closed for one
 or two cycles in turn, until the bundle reaches RD. The changing gap keeps
 the open cycles from lining up with the scheduler's priority rotation, which
-would otherwise keep a low-ranked thread from issuing.
+would otherwise keep a low-ranked thread from issuing. A stepping thread
+does not enter an interrupt, which stays pending.
 
-A command is acted on only in the states named. A fault, a breakpoint, a
-withdrawn control operation or HALT takes effect even while the thread
-drains. When the thread halts by itself (fault, breakpoint, step end or
-HALT), SYS_CAUSE bit 0 is set.
+End of a drain
+~~~~~~~~~~~~~~
 
-A sleep does not drop a soft reset. When a control operation of the thread
-is withdrawn in the cycle of the RUN_CTRL write or while the thread drains
-for a soft reset, STATUS reads Sleeping for one cycle, which withdraws a
-barrier arrival, and the thread then drains again, the replay buffer
-included, and completes the soft reset.
+A thread drains for a host halt, a soft reset, an interrupt entry or the
+bundle of a step. Its own bundles go on committing while it drains, and they
+can end the drain early. When several outcomes meet in one drain, the first
+in this table decides the state and the halt reason.
+
+===== ============================================ ============================================
+Order Event                                        Outcome
+===== ============================================ ============================================
+1     a fault of a bundle in EX2                   Halted, reason fault, cause in STATUS
+2     a breakpoint at the bundle in EX2            Halted, reason breakpoint
+3     a HALT that commits                          Halted, reason halt operation
+4     the stepped bundle has drained               Halted, reason step
+5     a pending host halt                          Halted, reason host
+6     the interrupt of an interrupt drain          Running from the vector
+===== ============================================ ============================================
+
+Events 1 to 3 happen at the bundle in EX2 and end the drain at once. A
+fault or a breakpoint drops the younger bundles in RD and EX1, and a HALT
+has none behind it. A fault and a breakpoint at the same bundle give a
+fault. A breakpoint at the bundle of a HALT stops the thread before that
+bundle commits, so the HALT does not act. Events 1 to 4 raise the thread's
+halt event (SYS_CAUSE bit 0), and a fault sets FAULT_PC and the fault cause.
+An interrupt that is not entered stays pending. A control operation that is
+withdrawn during a drain puts the thread to sleep for at least one cycle,
+which withdraws its barrier arrival, and the sleep then acts on what is
+pending: a pending soft reset or halt leaves the sleep as in the table of
+commands, an interrupt of an interrupt drain is entered at once, and the
+bundle of a step runs again, as the step, when the sleep ends.
+
+A pending soft reset is taken last. When an event of rows 1 to 4 ends the
+drain, its halt event, halt reason, fault cause and FAULT_PC are recorded as
+above, but STATUS reads Stopping, and the thread goes on to the reset. A
+pending host halt and an interrupt do not act, because the reset clears
+IRQ_PENDING. The reset then sets the halt reason to soft reset and clears
+the fault cause, while SYS_CAUSE bit 0 and FAULT_PC keep what the event
+wrote.
+
+No command is lost, and none waits long. Call W the cycle in which
+``PREADY`` is asserted for the RUN_CTRL write, and E the first cycle from
+W + 4 on in which the thread's replay buffer is empty. A halt that is not
+ignored leaves STATUS at Halted from cycle W + 5 at the latest, unless a
+soft reset is pending, which then decides. A soft reset leaves STATUS at
+Halted from the later of cycles W + 6 and E + 2 at the latest. Neither
+bound depends on what the thread's control operations, interrupts and
+faults do meanwhile. A start, resume or step that acts gives Running in
+cycle W + 1.
 
 Interrupts
 ----------
