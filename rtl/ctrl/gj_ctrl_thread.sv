@@ -71,11 +71,15 @@ module gj_ctrl_thread
   } state_e;
 
   typedef enum logic [1:0] {
-    StopHost  = 2'd0,
-    StopIrq   = 2'd1,
-    StopReset = 2'd2,
-    StopStep  = 2'd3
+    StopCommand = 2'd0,
+    StopIrq     = 2'd1,
+    StopStep    = 2'd2
   } stop_e;
+
+  // Commands held until taken
+  localparam int unsigned HeldHalt = 0;
+  localparam int unsigned HeldReset = 1;
+  localparam int unsigned HeldBits = 2;
 
   localparam logic [2:0] HaltReset = 3'd0;
   localparam logic [2:0] HaltHost = 3'd1;
@@ -94,7 +98,7 @@ module gj_ctrl_thread
   logic         [           1:0] step_hold_q;
   logic                          step_long_q;
   logic                          skip_bp_q;
-  logic                          reset_held_q;
+  logic         [  HeldBits-1:0] held_q;
   gj_binfo_t                     ex1_q;
   // Operation counts are not needed at commit
   /* verilator lint_off UNUSEDSIGNAL */
@@ -166,6 +170,32 @@ module gj_ctrl_thread
   assign withdraw = withdraw_early && !mfault_i;
 
   assign drained = !rd_info_i.valid && !ex1_q.valid && !ex2_q.valid;
+
+  // Take one command a write, by priority
+  logic                cmd_reset;
+  logic                cmd_halt;
+  logic                cmd_step;
+  logic                cmd_resume;
+  logic                cmd_start;
+  logic [HeldBits-1:0] held;
+
+  assign cmd_reset  = cmd_reset_i;
+  assign cmd_halt   = cmd_halt_i && !cmd_reset_i;
+  assign cmd_step   = cmd_step_i && !cmd_halt_i && !cmd_reset_i;
+  assign cmd_resume = cmd_resume_i && !cmd_step_i && !cmd_halt_i && !cmd_reset_i;
+  assign cmd_start  = cmd_start_i && !cmd_resume_i && !cmd_step_i && !cmd_halt_i && !cmd_reset_i;
+
+  // A thread that halts by itself with a soft reset held goes on to the reset
+  state_e halt_state;
+
+  assign halt_state = held[HeldReset] ? StStopping : StHalted;
+
+  // Hold a halt and a soft reset until they are taken. A halt of a halted thread is dropped.
+  always_comb begin
+    held            = held_q;
+    held[HeldReset] = held_q[HeldReset] || cmd_reset;
+    held[HeldHalt]  = held_q[HeldHalt] || (cmd_halt && state_q != StHalted);
+  end
 
   // Lowest pending enabled line wins
   always_comb begin
@@ -303,12 +333,12 @@ module gj_ctrl_thread
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= StHalted;
-      stop_q        <= StopHost;
+      stop_q        <= StopCommand;
       stepping_q    <= 1'b0;
       step_hold_q   <= '0;
       step_long_q   <= 1'b0;
       skip_bp_q     <= 1'b0;
-      reset_held_q  <= 1'b0;
+      held_q        <= '0;
       pc_q          <= '0;
       loops_q       <= '0;
       redirect_q    <= '0;
@@ -326,7 +356,7 @@ module gj_ctrl_thread
       redirect_q.valid <= 1'b0;
       halt_event_o     <= 1'b0;
       soft_reset_o     <= 1'b0;
-      reset_held_q     <= 1'b0;
+      held_q           <= held;
 
       // Latch interrupt edges of enabled lines
       pending_q        <= (pending_q | (irq_edge_i & imask_q)) & ~pending_clear_i;
@@ -391,7 +421,7 @@ module gj_ctrl_thread
 
       // Restart the step pacing at a resume or step command. The write stays outside the state
       // case, because writes in two exclusive arms leave x in the equivalence check's reference.
-      if (state_q == StHalted && !cmd_start_i && (cmd_resume_i || cmd_step_i)) begin
+      if (state_q == StHalted && (cmd_resume || cmd_step)) begin
         step_hold_q <= '0;
         step_long_q <= 1'b0;
       end
@@ -399,16 +429,20 @@ module gj_ctrl_thread
       unique case (state_q)
         StHalted: begin
           stepping_q <= 1'b0;
-          if (cmd_start_i) begin
+          if (cmd_reset) begin
+            // Reset through Stopping, which waits for the replay buffer
+            state_q <= StStopping;
+            stop_q  <= StopCommand;
+          end else if (cmd_start) begin
             pc_q       <= start_pc_i;
             loops_q    <= '0;
             redirect_q <= '{valid: 1'b1, pc: start_pc_i, loops: '0};
             skip_bp_q  <= 1'b0;
             state_q    <= StRunning;
-          end else if (cmd_resume_i || cmd_step_i) begin
+          end else if (cmd_resume || cmd_step) begin
             redirect_q <= '{valid: 1'b1, pc: pc_q, loops: loops_q};
             skip_bp_q  <= 1'b1;
-            stepping_q <= cmd_step_i;
+            stepping_q <= cmd_step;
             state_q    <= StRunning;
           end
         end
@@ -416,32 +450,29 @@ module gj_ctrl_thread
         StRunning, StStopping: begin
           if (ex2_q.valid && (fault != FaultNone || bp_hit)) begin
             // Halt at the faulting bundle, which wrote nothing
-            state_q       <= StHalted;
             halt_reason_q <= (fault != FaultNone) ? HaltFault : HaltBreak;
             fault_cause_q <= fault;
             fault_pc_q    <= ex2_q.pc;
             pc_q          <= ex2_q.pc;
             halt_event_o  <= 1'b1;
+
+            state_q          <= halt_state;
+            stop_q           <= StopCommand;
+            held_q[HeldHalt] <= 1'b0;
           end else if (withdraw_early) begin
-            // Carry a soft reset that is draining, or written in this cycle, into the sleep,
-            // which leaves at once to drain for it. The sleep is still entered, because only
-            // its exit withdraws the barrier arrival of the withdrawn bundle.
-            state_q      <= StSleeping;
-            pc_q         <= ex2_q.pc;
-            loops_q      <= loops_q;
-            reset_held_q <= (state_q == StStopping) ? stop_q == StopReset : cmd_reset_i;
+            // Sleep even when a command is held, because only the exit of the sleep withdraws
+            // the barrier arrival of the withdrawn bundle. The sleep then takes the command.
+            state_q <= StSleeping;
+            pc_q    <= ex2_q.pc;
+            loops_q <= loops_q;
           end else if (commit_early && ctl_done && ctl_i.kind == CtlHalt) begin
-            state_q       <= StHalted;
-            halt_reason_q <= HaltOp;
-            halt_event_o  <= 1'b1;
+            state_q          <= halt_state;
+            stop_q           <= StopCommand;
+            held_q[HeldHalt] <= 1'b0;
+            halt_reason_q    <= HaltOp;
+            halt_event_o     <= 1'b1;
           end else if (state_q == StRunning) begin
-            if (cmd_reset_i) begin
-              state_q <= StStopping;
-              stop_q  <= StopReset;
-            end else if (cmd_halt_i) begin
-              state_q <= StStopping;
-              stop_q  <= StopHost;
-            end else if (stepping_q) begin
+            if (stepping_q) begin
               // Open issue for one cycle, then hold it closed for one or two
               // cycles in turn until the bundle reaches RD. A fixed two-cycle
               // period lines up with the scheduler's priority rotation, and a
@@ -452,72 +483,70 @@ module gj_ctrl_thread
                 step_hold_q <= step_long_q ? 2'd2 : 2'd1;
                 step_long_q <= !step_long_q;
               end
-              if (rd_info_i.valid) begin
-                state_q <= StStopping;
-                stop_q  <= StopStep;
-              end
-            end else if (irq_request) begin
+            end
+            if (stepping_q && rd_info_i.valid) begin
+              state_q <= StStopping;
+              stop_q  <= StopStep;
+            end else if (|held) begin
+              state_q <= StStopping;
+              stop_q  <= StopCommand;
+            end else if (irq_request && !stepping_q) begin
               state_q <= StStopping;
               stop_q  <= StopIrq;
             end
-          end else if (drained && (stop_q != StopReset || replay_empty_i)) begin
-            unique case (stop_q)
-              StopIrq: begin
-                state_q <= StRunning;
-                if (irq_request) begin
-                  epc_q <= commit_early ? pc_next : pc_q;
-                  cause_q <= irq_number;
-                  ie_q <= 1'b0;
-                  pending_q[irq_number] <= 1'b0;
-                  pc_q <= vector_base_i + PcBits'({irq_number, VectorShift'(0)});
-                  redirect_q <= '{
-                      valid: 1'b1,
-                      pc: vector_base_i + PcBits'({irq_number, VectorShift'(0)}),
-                      loops: loops_q
-                  };
-                end
+          end else if (stepping_q && rd_info_i.valid) begin
+            // The stepped bundle left issue in the cycle of a halt or soft reset write, so the
+            // drain ends the step
+            stop_q <= StopStep;
+          end else if (drained && stop_q == StopStep) begin
+            state_q          <= halt_state;
+            stop_q           <= StopCommand;
+            held_q[HeldHalt] <= 1'b0;
+            halt_reason_q    <= HaltStep;
+            halt_event_o     <= 1'b1;
+          end else if (drained && (!held[HeldReset] || replay_empty_i)) begin
+            if (held[HeldReset]) begin
+              state_q       <= StHalted;
+              held_q        <= '0;
+              halt_reason_q <= HaltSoftReset;
+              soft_reset_o  <= 1'b1;
+              pc_q          <= start_pc_i;
+              loops_q       <= '0;
+              ie_q          <= 1'b0;
+              pending_q     <= '0;
+              fault_cause_q <= FaultNone;
+            end else if (held[HeldHalt]) begin
+              state_q          <= StHalted;
+              held_q[HeldHalt] <= 1'b0;
+              halt_reason_q    <= HaltHost;
+            end else begin
+              // Enter the interrupt if it is still wanted
+              state_q <= StRunning;
+              if (irq_request) begin
+                epc_q <= commit_early ? pc_next : pc_q;
+                cause_q <= irq_number;
+                ie_q <= 1'b0;
+                pending_q[irq_number] <= 1'b0;
+                pc_q <= vector_base_i + PcBits'({irq_number, VectorShift'(0)});
+                redirect_q <= '{
+                    valid: 1'b1,
+                    pc: vector_base_i + PcBits'({irq_number, VectorShift'(0)}),
+                    loops: loops_q
+                };
               end
-              StopReset: begin
-                state_q       <= StHalted;
-                halt_reason_q <= HaltSoftReset;
-                soft_reset_o  <= 1'b1;
-                pc_q          <= start_pc_i;
-                loops_q       <= '0;
-                ie_q          <= 1'b0;
-                pending_q     <= '0;
-                fault_cause_q <= FaultNone;
-              end
-              StopStep: begin
-                state_q       <= StHalted;
-                halt_reason_q <= HaltStep;
-                halt_event_o  <= 1'b1;
-              end
-              default: begin
-                state_q       <= StHalted;
-                halt_reason_q <= HaltHost;
-              end
-            endcase
+            end
           end
         end
 
         default: begin
           // Sleeping: the withdrawn bundle runs again when woken
-          if (reset_held_q) begin
-            // Finish the held soft reset, which still waits for the replay buffer
+          if (held[HeldReset]) begin
             state_q <= StStopping;
-            stop_q  <= StopReset;
-          end else if (cmd_reset_i) begin
-            state_q       <= StHalted;
-            halt_reason_q <= HaltSoftReset;
-            soft_reset_o  <= 1'b1;
-            pc_q          <= start_pc_i;
-            loops_q       <= '0;
-            ie_q          <= 1'b0;
-            pending_q     <= '0;
-            fault_cause_q <= FaultNone;
-          end else if (cmd_halt_i) begin
-            state_q       <= StHalted;
-            halt_reason_q <= HaltHost;
+            stop_q  <= StopCommand;
+          end else if (held[HeldHalt]) begin
+            state_q          <= StHalted;
+            held_q[HeldHalt] <= 1'b0;
+            halt_reason_q    <= HaltHost;
           end else if (irq_request) begin
             epc_q <= pc_q;
             cause_q <= irq_number;
@@ -540,13 +569,14 @@ module gj_ctrl_thread
       // Halt at a bundle with a late memory fault. The bundle commits nothing,
       // so the writes of its commit and of a run command are taken back.
       if (late_fault) begin
-        state_q          <= StHalted;
+        state_q          <= halt_state;
+        stop_q           <= StopCommand;
+        held_q           <= held & ~(HeldBits'(1) << HeldHalt);
         halt_reason_q    <= HaltFault;
         fault_cause_q    <= mfault_cause_i;
         fault_pc_q       <= ex2_q.pc;
         pc_q             <= ex2_q.pc;
         halt_event_o     <= 1'b1;
-        stop_q           <= stop_q;
         step_hold_q      <= step_hold_q;
         step_long_q      <= step_long_q;
         skip_bp_q        <= skip_bp_q;
@@ -570,8 +600,7 @@ module gj_ctrl_thread
   assign ctl_commit_o = commit && ctl_done;
   assign ctl_withdraw_o = withdraw;
   assign sleep_exit_o = state_q == StSleeping
-                     && (reset_held_q || cmd_reset_i || cmd_halt_i || irq_request || wake_i
-                         || |(pending_q & imask_q));
+                     && (|held || irq_request || wake_i || |(pending_q & imask_q));
   assign state_o = state_q;
   assign halt_reason_o = halt_reason_q;
   assign fault_cause_o = fault_cause_q;
@@ -607,6 +636,27 @@ module gj_ctrl_thread
   // A control bundle either releases, redirects, halts or sleeps
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit && ex2_q.ctl |-> ctl_release_o || redirect_next || (ctl_done && ctl_i.kind == CtlHalt));
+
+  // Commands are held only while the thread drains or sleeps, and a drain for a command holds one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StHalted || state_q == StRunning |-> held_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StStopping && stop_q == StopCommand |-> held_q != '0);
+
+  // A halt or soft reset written to the thread is held or taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_reset |=> held_q[HeldReset] || (state_q == StHalted && halt_reason_q == HaltSoftReset));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_halt && state_q != StHalted |=> held_q[HeldHalt] || held_q[HeldReset] || state_q == StHalted);
+
+  // A held halt is taken once RD to EX2 drain, and a held soft reset once the replay buffer empties
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q[HeldHalt] && !held_q[HeldReset] |-> ##[0:4] state_q == StHalted || held_q[HeldReset]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StStopping && stop_q == StopCommand && held_q[HeldReset] && drained && replay_empty_i
+    |=> state_q == StHalted && halt_reason_q == HaltSoftReset);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StSleeping && held_q[HeldReset] |=> state_q == StStopping);
 `endif
 
 endmodule
