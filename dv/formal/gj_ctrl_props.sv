@@ -1,8 +1,9 @@
-// Semaphore and barrier properties
+// Semaphore, barrier and held-command properties
 
 // The prover takes one expression per property, so reset is sampled as data here.
 /* verilator lint_off SYNCASYNCNET */
-// Only the synchronization outputs are checked, and the model views serve the testbench.
+// Only the synchronization outputs and the held commands are checked, and the model views
+// serve the testbench.
 /* verilator lint_off UNUSEDSIGNAL */
 
 module gj_ctrl_props
@@ -298,6 +299,24 @@ module gj_ctrl_props
 `ifdef GJ_SVA
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         arrived[t] && pass_q[t] |=> !arrived[t]);
+`endif
+  end
+
+  // Run commands are held only while a thread drains or sleeps, and a drain for a command
+  // holds one
+  for (genvar t = 0; t < Threads; t++) begin : g_held
+    logic [1:0] held;
+    logic       command_drain;
+
+    assign held          = u_dut.g_thread[t].u_thread.held_q;
+    assign command_drain = state[t] == 2'd2 && u_dut.g_thread[t].u_thread.stop_q == 2'd0;
+
+    assert property (@(posedge clk_i) !rst_ni || state[t][1] || held == '0);
+    assert property (@(posedge clk_i) !rst_ni || !command_drain || held != '0);
+
+`ifdef GJ_SVA
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !state[t][1] |-> held == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) command_drain |-> held != '0);
 `endif
   end
 

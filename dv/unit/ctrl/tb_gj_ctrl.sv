@@ -435,6 +435,54 @@ module tb_gj_ctrl;
     killed = kill[thread];
   endtask
 
+  // Present a SEMTAKE of the thread in RD, then its outcome in EX2, with the host holding the
+  // semaphore so that it is withdrawn
+  task automatic withdrawn_semtake(input int unsigned thread, input logic [15:0] pc,
+                                   input int unsigned delay);
+    repeat (delay) @(posedge clk_i);
+    issue_bundle(thread, pc, pc + 16'h4, FaultNone, 1'b1);
+    @(posedge clk_i);
+    #1;
+    ctl = '{
+        valid: 1'b1,
+        thread: ThreadBits'(thread),
+        kind: CtlSemTake,
+        taken: 1'b1,
+        target: '0,
+        loop_level: '0,
+        loop_end: '0,
+        loop_count: '0,
+        num: 8'd9,
+        data: '0
+    };
+    @(posedge clk_i);
+    #1;
+    ctl = '0;
+  endtask
+
+  // Write a command after one cycle, so that the SEMTAKE issued with delay k reaches EX2 in
+  // cycle W + k, W being the write's access cycle. Return the state from W on, one a cycle.
+  task automatic command_against_semtake(input int unsigned thread, input logic [31:0] command,
+                                         input int unsigned k, output logic [1:0] states[$]);
+    fork
+      begin
+        @(posedge clk_i);
+        apb_write(thread_reg(thread, "GJ_RUN_CTRL"), command);
+      end
+      withdrawn_semtake(thread, 16'h0300, k);
+      begin
+        // The access cycle is the third from here
+        repeat (2) @(posedge clk_i);
+        states.delete();
+        repeat (12) begin
+          @(posedge clk_i);
+          #1;
+          states.push_back(u_dut.state[thread]);
+        end
+      end
+    join
+  endtask
+
   // Record every redirect, because one can come while an APB write finishes
   logic     [Threads-1:0]                 redirect_seen;
   logic     [Threads-1:0][          15:0] redirect_pc;
@@ -930,6 +978,76 @@ module tb_gj_ctrl;
     #1;
     rst_ni = 1'b1;
     apb_expect(thread_reg(0, "GJ_STATUS"), status_word(0, 0, 0), StatusFields);
+
+    // A halt or soft reset that meets a withdrawn SEMTAKE in any cycle of its drain is kept
+    $display("run control: halt and soft reset against a withdrawn SEMTAKE");
+    apb_expect(reg_of("GJ_SEM_BASE") + 4 * 9, 32'h0);
+    for (int unsigned r = 0; r < 2; r++) begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        logic [1:0] states[$];
+        bit         slept;
+        apb_write(thread_reg(1, "GJ_START_PC"), 32'h0100);
+        apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START"));
+        wait_redirect(1, 16'h0100);
+        command_against_semtake(1, reg_of(r == 0 ? "GJ_RUN_HALT" : "GJ_RUN_SOFT_RESET"), k,
+                                states);
+        slept = 1'b0;
+        foreach (states[i]) if (states[i] == 2'd3) slept = 1'b1;
+        check(slept, $sformatf("%s, SEMTAKE in EX2 at W + %0d: no sleep", r == 0 ? "halt" :
+                               "soft reset", k));
+        check(states[(r == 0) ? 5 : 6] == 2'd0 && states[11] == 2'd0, $sformatf(
+              "%s, SEMTAKE in EX2 at W + %0d: state %0d at the bound", r == 0 ? "halt" :
+              "soft reset", k, states[(r == 0) ? 5 : 6]));
+        apb_expect(thread_reg(1, "GJ_STATUS"), status_word(0, (r == 0) ? 1 : 6, 0),
+                   32'h0000_0703);
+        apb_expect(thread_reg(1, "GJ_PC"), (r == 0) ? 32'h0300 : 32'h0100);
+      end
+    end
+    apb_write(reg_of("GJ_SEM_BASE") + 4 * 9, 32'h0);
+
+    // A soft reset of a halted thread waits for its replay buffer
+    $display("run control: soft reset of a halted thread behind the replay buffer");
+    @(posedge clk_i);
+    #1;
+    replay_empty[1] = 1'b0;
+    fork
+      apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_SOFT_RESET"));
+      begin
+        repeat (3) @(posedge clk_i);
+        for (int unsigned c = 0; c < 8; c++) begin
+          #1;
+          check(u_dut.state[1] == 2'd2, $sformatf("state %0d while the replay buffer drains",
+                                                  u_dut.state[1]));
+          @(posedge clk_i);
+        end
+        #1;
+        replay_empty[1] = 1'b1;
+        repeat (2) @(posedge clk_i);
+        #1;
+        check(u_dut.state[1] == 2'd0, "no halt two cycles after the replay buffer emptied");
+      end
+    join
+    apb_expect(thread_reg(1, "GJ_STATUS"), status_word(0, 6, 0), 32'h0000_0773);
+
+    // One command a write, the highest bit first
+    $display("run control: several bits in one write");
+    apb_write(thread_reg(1, "GJ_START_PC"), 32'h0140);
+    apb_write(thread_reg(1, "GJ_PC"), 32'h0180);
+    apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START") | reg_of("GJ_RUN_RESUME"));
+    wait_redirect(1, 16'h0180);
+    apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT") | reg_of("GJ_RUN_SOFT_RESET"));
+    repeat (4) @(posedge clk_i);
+    apb_expect(thread_reg(1, "GJ_STATUS"), status_word(0, 6, 0), 32'h0000_0773);
+    apb_expect(thread_reg(1, "GJ_PC"), 32'h0140);
+    apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_STEP") | reg_of("GJ_RUN_RESUME") |
+              reg_of("GJ_RUN_START"));
+    wait_redirect(1, 16'h0140);
+    check(u_dut.g_thread[1].u_thread.stepping_q, "resume and step together did not step");
+    apb_write(thread_reg(1, "GJ_RUN_CTRL"), 32'h0);
+    check(u_dut.state[1] == 2'd1, "a write of zero changed the state");
+    apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT") | reg_of("GJ_RUN_STEP"));
+    repeat (4) @(posedge clk_i);
+    apb_expect(thread_reg(1, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
 
     $display("shortest wait from halt to a debug write: %0d cycles", min_halted_for);
     check(min_halted_for == header["GJ_DBG_HALT_CYCLES"] + 1,
