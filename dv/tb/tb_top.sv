@@ -719,6 +719,30 @@ module tb_top;
 
 `include "dv/tb/gj_prot_stream_hooks.svh"
 
+  // Run-control views of the control unit
+  class tb_runctl_probe extends gj_runctl_tests_pkg::gj_runctl_probe;
+    virtual function logic [1:0] state(int unsigned thread);
+      return u_dut.u_ctrl.state[thread];
+    endfunction
+
+    virtual function bit command(int unsigned thread);
+      return u_dut.u_ctrl.write && u_dut.u_ctrl.thread_hit
+          && u_dut.u_ctrl.thread_sel == ThreadBits'(thread) && u_dut.u_ctrl.offset == 10'h004;
+    endfunction
+
+    virtual function bit withdraw(int unsigned thread);
+      return u_dut.u_ctrl.ctl_withdraw[thread];
+    endfunction
+
+    virtual function bit halt_event(int unsigned thread);
+      return u_dut.u_ctrl.halt_event[thread];
+    endfunction
+
+    virtual function bit replay_empty(int unsigned thread);
+      return u_dut.u_ctrl.replay_empty_i[thread];
+    endfunction
+  endclass
+
   // Name up to and including its first underscore
   function automatic string name_prefix(string name);
     for (int i = 0; i < name.len(); i++) if (name[i] == "_") return name.substr(0, i);
@@ -736,6 +760,7 @@ module tb_top;
     tb_prot_probe  prot_probe = new();
     tb_stream_probe stream_probe = new();
     tb_credit_probe credit_probe = new();
+    tb_runctl_probe runctl_probe = new();
     bit            known;
     taken = 1'b1;
     case (name_prefix(name))
@@ -752,6 +777,7 @@ module tb_top;
       "corner_": gj_corner_tests_pkg::run_corner_case(name, env, seed, known);
       "credit_":
       gj_credit_tests_pkg::run_credit_case(name, env, lsu_probe, credit_probe, seed, known);
+      "runctl_": gj_runctl_tests_pkg::run_runctl_case(name, env, runctl_probe, seed, known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;
