@@ -224,7 +224,8 @@ Soft reset       6     RUN_CTRL soft reset
 ================ ===== ============================================
 
 The fault cause in STATUS bits 6:4 keeps the cause of the last fault until
-the thread faults again or is soft reset. A start, resume or step does not
+the thread faults again, stops at a breakpoint (which clears it) or is soft
+reset. A start, resume or step does not
 clear it, so read it together with the halt reason.
 
 Register access while halted
@@ -490,7 +491,10 @@ fault or a breakpoint drops the younger bundles in RD and EX1, and a HALT
 has none behind it. A fault and a breakpoint at the same bundle give a
 fault. A breakpoint at the bundle of a HALT stops the thread before that
 bundle commits, so the HALT does not act. Events 1 to 4 raise the thread's
-halt event (SYS_CAUSE bit 0), and a fault sets FAULT_PC and the fault cause.
+halt event (SYS_CAUSE bit 0). A fault and a breakpoint set FAULT_PC to the
+PC of their bundle.
+The drain of a step starts when its bundle is issued, even in the cycle of
+a halt or soft reset write, so that bundle always ends the step (row 4).
 An interrupt that is not entered stays pending. A control operation that is
 withdrawn during a drain puts the thread to sleep for at least one cycle,
 which withdraws its barrier arrival, and the sleep then acts on what is
@@ -588,12 +592,46 @@ CYCLE_LO, DMA_BEATS and ISSUE_STALL with sums of the events that the
 testbench records cycle by cycle. It also sets a DMA event in the cycle of a
 SYS_CAUSE write that clears it. The system cases in ``dv/tests/system.list`` cover
 single-step (``sys_run_control``), interrupts in several threads
-(``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``). These items are not yet checked by any
-test: single-step, breakpoints, soft reset, sleeping on SEMTAKE, SEMGIVE,
-BARRIER and WAIT, RTI, loop stepping at commit, the per-thread counters
-other than the reset values of PERF_BUNDLES and PERF_CREDIT, and the LSU
-counters, which the unit only
-maps.
+(``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``).
+The unit test also checks three run-control rules: a halt and a soft reset
+against a withdrawn SEMTAKE that reaches EX2 in each of the cycles W to
+W + 3, with the sleep seen and the bound of each command, a soft reset of a
+halted thread that reads Stopping while its replay buffer is not empty and
+Halted two cycles after it empties, and writes with several command bits.
+The unit test does not check breakpoints, sleeping on SEMGIVE, BARRIER and
+WAIT, RTI, loop stepping at commit, the per-thread counters other than the
+reset values of PERF_BUNDLES and PERF_CREDIT, or the LSU counters, which the
+unit only maps. The top-level cases cover them.
+
+The run-control cases in ``dv/tests/verif_runctl.list``
+(``dv/tb/gj_runctl_tests_pkg.sv``) run in both builds. Each one sweeps the
+cycle of its RUN_CTRL write, one cycle at a time, across the drain it
+targets, checks STATUS, the PC, SYS_CAUSE, FAULT_PC, IRQ_PENDING and the
+bounds of the section "End of a drain" against a cycle-by-cycle record of
+the thread's state, and fails when a drain position it names was not hit.
+
+.. table:: Run-control cases
+
+   ======================= ==========================================================================
+   Case                    What it checks
+   ======================= ==========================================================================
+   ``runctl_withdraw``     halt and soft reset against a withdrawn SEMTAKE, SEMGIVE, BARRIER and WAIT,
+                           the withdraw at W to W + 3 and the thread asleep at W, then the rest of the
+                           run against the reference model
+   ``runctl_stop_reset``   soft reset in each cycle of an interrupt drain, a step and a host halt
+                           (from the third cycle of the halt's drain, because two APB writes are at
+                           least three cycles apart), and SYS_CAUSE bit 0 when the step's bundle
+                           committed
+   ``runctl_reset_halted`` soft reset of a thread halted by HALT, a host halt, a fault, a breakpoint
+                           and a step, with an interrupt pending and interrupts enabled, then a new run
+                           against the model
+   ``runctl_drain_events`` a fault, a HALT and a breakpoint reaching EX2 one to four cycles after a
+                           halt or soft reset write, and writes that end the drain before the event
+   ``runctl_halt_irq``     a host halt in each cycle of an interrupt drain, which leaves the line
+                           pending and the interrupt not entered
+   ``runctl_command_bits`` all 32 values of RUN_CTRL bits 4:0 in a halted, a running and a sleeping
+                           thread, no PSLVERR, and no ignored command acting later
+   ======================= ==========================================================================
 
 The top-level case ``dbg_regs`` (two seeds in ``dv/tests/debug.list``)
 halts a thread inside its loop, reads every register that the program has
@@ -617,3 +655,9 @@ registers reach the unit only through the APB window, and no test covers
 that gap. The case where a debug access waits for the replay buffer, and its
 drop on resume, are checked only in the unit test, because no top-level case
 halts a thread with loads still waiting.
+
+The run-control cases do not step onto a bundle that faults or holds HALT.
+No case lands a soft reset in the first two cycles of a host halt's drain,
+because two APB writes from the testbenches are at least three cycles
+apart. A soft reset that waits for replay entries of a halted thread is
+checked only in the unit test.
