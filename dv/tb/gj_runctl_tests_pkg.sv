@@ -237,6 +237,7 @@ package gj_runctl_tests_pkg;
         bit          hit[] = new[4];
         int unsigned asleep = 0;
         int unsigned to_withdraw = 0;
+        int unsigned first_delay;
         int unsigned op_pc;
         gj_program   prog = sync_program(env.cfg, op, op_pc);
         gj_image     image = zero_image(env.cfg);
@@ -257,7 +258,8 @@ package gj_runctl_tests_pkg;
         run_cmd(env, 0, RunSoftReset);
         settle(env, probe, 0, what);
         $display("runctl: %s: withdraw %0d cycles after the start", what, to_withdraw);
-        for (int unsigned d = (to_withdraw > 10) ? to_withdraw - 10 : 0; d < to_withdraw + 6; d++) begin
+        first_delay = (to_withdraw > 10) ? to_withdraw - 10 : 0;
+        for (int unsigned d = first_delay; d < to_withdraw + 6; d++) begin
           gj_runctl_log log = new();
           int           w;
           int           j;
@@ -528,7 +530,8 @@ package gj_runctl_tests_pkg;
           env.trace_pcs(0, pcs);
 
           // The event acted when its bundle was issued before the drain ended, which SYS_CAUSE
-          // bit 0 tells. It then decides over the halt, and its bundles are exactly those before it.
+          // bit 0 tells. It then decides over the halt, and exactly the bundles before it
+          // committed.
           reg_rd(env, treg(0, RegSysCause), sys_cause);
           reached = sys_cause[0];
           if (reached && pcs.size() != before_event + ((ev == EventHalt) ? 1 : 0))
@@ -556,7 +559,8 @@ package gj_runctl_tests_pkg;
           end else begin
             int unsigned want = ReasonHost;
             if (reached)
-              want = (ev == EventFault) ? ReasonFault : (ev == EventHalt) ? ReasonHaltOp : ReasonBreak;
+              want = (ev == EventFault) ? ReasonFault :
+                     (ev == EventHalt) ? ReasonHaltOp : ReasonBreak;
             check_bound(env, log, w, 1'b0, what);
             expect_halt(env, 0, want, (reached && ev == EventFault) ? FaultMisalign : 0, what);
             if (!reached && pc[15:0] != model.pc_trace[pcs.size()])
@@ -655,7 +659,8 @@ package gj_runctl_tests_pkg;
     for (int unsigned from = 0; from < 3; from++) begin
       for (int unsigned bits = 0; bits < 32; bits++) begin
         string        what = $sformatf("RUN_CTRL %b from %s", 5'(bits),
-                                       (from == 0) ? "Halted" : (from == 1) ? "Running" : "Sleeping");
+                                       (from == 0) ? "Halted" :
+                                       (from == 1) ? "Running" : "Sleeping");
         int unsigned  state;
         int unsigned  reason;
         int unsigned  cause;
@@ -727,7 +732,8 @@ package gj_runctl_tests_pkg;
         end else if (bits[0]) begin
           if (new_pcs.size() <= old_pcs.size() || new_pcs[old_pcs.size()] != start_pc[15:0])
             env.fail($sformatf("%s: did not start at %h", what, start_pc));
-        end else if (state != before_state || pc != before_pc || new_pcs.size() != old_pcs.size()) begin
+        end else if (state != before_state || pc != before_pc ||
+                     new_pcs.size() != old_pcs.size()) begin
           env.fail($sformatf("%s: a write of zero changed the thread", what));
         end
 
