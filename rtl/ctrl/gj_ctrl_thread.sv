@@ -429,11 +429,7 @@ module gj_ctrl_thread
       unique case (state_q)
         StHalted: begin
           stepping_q <= 1'b0;
-          if (cmd_reset) begin
-            // Reset through Stopping, which waits for the replay buffer
-            state_q <= StStopping;
-            stop_q  <= StopCommand;
-          end else if (cmd_start) begin
+          if (cmd_start) begin
             pc_q       <= start_pc_i;
             loops_q    <= '0;
             redirect_q <= '{valid: 1'b1, pc: start_pc_i, loops: '0};
@@ -494,10 +490,6 @@ module gj_ctrl_thread
               state_q <= StStopping;
               stop_q  <= StopIrq;
             end
-          end else if (stepping_q && rd_info_i.valid) begin
-            // The stepped bundle left issue in the cycle of a halt or soft reset write, so the
-            // drain ends the step
-            stop_q <= StopStep;
           end else if (drained && stop_q == StopStep) begin
             state_q          <= halt_state;
             stop_q           <= StopCommand;
@@ -565,6 +557,20 @@ module gj_ctrl_thread
           end
         end
       endcase
+
+      // Reset a halted thread through Stopping, which waits for the replay buffer. This write and
+      // the next stay outside the state case, because writes of different values in exclusive
+      // arms leave x in the equivalence check's reference.
+      if (state_q == StHalted && cmd_reset) begin
+        state_q <= StStopping;
+        stop_q  <= StopCommand;
+      end
+
+      // The stepped bundle left issue in the cycle of a halt or soft reset write, so the drain
+      // ends the step
+      if (state_q == StStopping && stepping_q && rd_info_i.valid && !ex2_q.valid) begin
+        stop_q <= StopStep;
+      end
 
       // Halt at a bundle with a late memory fault. The bundle commits nothing,
       // so the writes of its commit and of a run command are taken back.
