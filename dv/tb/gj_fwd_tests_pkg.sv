@@ -8,6 +8,8 @@ package gj_fwd_tests_pkg;
   import gj_sys_tests_pkg::*;
   import gj_lsu_tests_pkg::*;
   import gj_verif_tests_pkg::gj_dma_job;
+  import gj_verif_tests_pkg::dma_job_prepare;
+  import gj_verif_tests_pkg::dma_job_start;
 
   localparam logic [15:0] RegPerfCredit = 16'h04c;
   localparam int unsigned ScratchLine = HotLine + 64;
@@ -1062,31 +1064,6 @@ package gj_fwd_tests_pkg;
     return job;
   endfunction
 
-  task automatic dma_prepare(gj_sys_env env, gj_dma_job job, int unsigned seed);
-    gj_image fill = new();
-    fill.add_random(job.local_base, job.local_span(), seed);
-    load_image(env, fill);
-    job.local_before = fill.bytes[0];
-    job.sys_before.delete();
-    for (int unsigned r = 0; r < job.rows; r++)
-      for (int unsigned k = 0; k < job.row_bytes; k++) begin
-        logic [39:0] at = job.sys_addr(r, k);
-        env.sys_poke(at, 8'(at[7:0] * 8'd29 + at[15:8] + 8'(seed)));
-        job.sys_before.push_back(env.sys_peek(at));
-      end
-  endtask
-
-  task automatic dma_start(gj_sys_env env, gj_dma_job job);
-    int unsigned c = job.channel;
-    reg_wr(env, dreg(c, DmaSysLo), job.sys_base[31:0]);
-    reg_wr(env, dreg(c, DmaSysHi), 32'(job.sys_base[39:32]));
-    reg_wr(env, dreg(c, DmaLocal), job.local_base);
-    reg_wr(env, dreg(c, DmaSize), {16'(job.rows), 16'(job.row_bytes)});
-    reg_wr(env, dreg(c, DmaSysStride), 32'd4096);
-    reg_wr(env, dreg(c, DmaLocalStride), job.local_stride);
-    reg_wr(env, dreg(c, DmaCtrl), job.ctrl | DmaStart);
-  endtask
-
   // Moved bytes equal their source, bytes between rows stay. With an error, each byte is either
   // its old or its new value, and the bytes of the error beat stay as they were.
   task automatic dma_check(gj_sys_env env, gj_dma_job job, string what);
@@ -1189,7 +1166,7 @@ package gj_fwd_tests_pkg;
     probe.lanes_clear();
     for (int unsigned k = 0; k < 4; k++) begin
       gj_dma_job job = dma_area_job(env.cfg, k, (seed + 3 * k) % DmaChannels, k % 2, seed);
-      dma_prepare(env, job, seed + k);
+      dma_job_prepare(env, job, seed + k);
       jobs.push_back(job);
     end
     failing = jobs[error_k];
@@ -1213,7 +1190,7 @@ package gj_fwd_tests_pkg;
         wait_state(env, 0, StateRunning, 20000, reached);
         reg_rd(env, RegDmaBeats, counter_before);
         bus_before = probe.bus_beats();
-        foreach (jobs[i]) dma_start(env, jobs[i]);
+        foreach (jobs[i]) dma_job_start(env, jobs[i]);
         dma_wait_idle(env, jobs, 400000);
         thread_status(env, 0, state, reason, cause);
         $display("fwd: every channel idle, thread 0 in state %0d", state);
@@ -1240,7 +1217,7 @@ package gj_fwd_tests_pkg;
         env.read_data(failing.local_base, failing.local_span(), back);
         failing.local_before = back;
       end
-      dma_start(env, failing);
+      dma_job_start(env, failing);
       dma_wait_idle(env, again, 200000);
       beats_match(env, probe, counter_before, bus_before, "restart");
       dma_outcome(env, probe, again, "restart");
