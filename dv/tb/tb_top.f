@@ -15,6 +15,7 @@ dv/tb/gj_prot_tests_pkg.sv
 dv/tb/gj_stream_tests_pkg.sv
 dv/tb/gj_corner_tests_pkg.sv
 dv/tb/gj_credit_tests_pkg.sv
+dv/tb/gj_queue_tests_pkg.sv
 dv/bfm/gj_axi_mem_bfm.sv
 dv/bfm/gj_axi_host_bfm.sv
 dv/bfm/gj_apb_bfm.sv
@@ -23,4 +24,5 @@ dv/tb/gj_trace_mon.sv
 dv/tb/gj_lsu_mon.sv
 dv/tb/gj_fwd_mon.sv
 dv/tb/gj_credit_mon.sv
+dv/tb/gj_queue_mon.sv
 dv/tb/tb_top.sv

@@ -117,6 +117,15 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  gj_queue_mon #(
+      .Threads  (Threads),
+      .VecBytes (VecBytes),
+      .DmemBytes(Cfg.dmem_bytes)
+  ) u_queue_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   function automatic void fail(string what);
     errors++;
     $error("%s", what);
@@ -615,6 +624,22 @@ module tb_top;
     endfunction
   endclass
 
+  // Accesses of the queue monitor
+  class tb_queue_probe extends gj_queue_tests_pkg::gj_queue_probe;
+    virtual function void clear();
+      u_queue_mon.clear();
+    endfunction
+
+    virtual function void accesses(output gj_queue_tests_pkg::gj_access_t list[$]);
+      list = u_queue_mon.accesses;
+    endfunction
+
+    virtual function int unsigned stray_reports();
+      return u_queue_mon.loss_mismatches + u_queue_mon.unmatched_lands +
+          u_queue_mon.unmatched_writes;
+    endfunction
+  endclass
+
   class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
     virtual function void error_response(logic [1:0] resp);
       u_mem.error_resp = resp;
@@ -736,6 +761,7 @@ module tb_top;
     tb_prot_probe  prot_probe = new();
     tb_stream_probe stream_probe = new();
     tb_credit_probe credit_probe = new();
+    tb_queue_probe queue_probe = new();
     bit            known;
     taken = 1'b1;
     case (name_prefix(name))
@@ -752,6 +778,9 @@ module tb_top;
       "corner_": gj_corner_tests_pkg::run_corner_case(name, env, seed, known);
       "credit_":
       gj_credit_tests_pkg::run_credit_case(name, env, lsu_probe, credit_probe, seed, known);
+      "queue_":
+      gj_queue_tests_pkg::run_queue_case(name, env, lsu_probe, stream_probe, queue_probe, seed,
+                                         known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;
