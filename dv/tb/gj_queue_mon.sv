@@ -20,11 +20,13 @@ module gj_queue_mon
   int unsigned     loss_mismatches = 0;
   int unsigned     unmatched_lands = 0;
   int unsigned     unmatched_writes = 0;
+  longint unsigned stalls          [MaxThreads] [$];
 
   function automatic void clear();
     accesses.delete();
     foreach (pending_loads[k]) pending_loads[k].delete();
     foreach (pending_stores[t]) pending_stores[t].delete();
+    foreach (stalls[t]) stalls[t].delete();
     slot_access[0]   = -1;
     slot_access[1]   = -1;
     loss_mismatches  = 0;
@@ -100,8 +102,8 @@ module gj_queue_mon
     unmatched_writes++;
   endfunction
 
-  // Losses and landings first, because they describe earlier cycles, then bank writes, then the
-  // new accesses of this cycle's EX2
+  // Losses and landings first, because they describe earlier cycles, then bank writes and credit
+  // stalls (a cycle late, as the scheduler reports them), then the new accesses of this cycle's EX2
   always @(posedge clk_i) begin
     cycle++;
     if (rst_ni) begin
@@ -129,6 +131,8 @@ module gj_queue_mon
       if (u_dut.u_lsu.trace_memw[b].valid && u_dut.u_lsu.trace_memw[b].source == SrcThread)
         store_written(u_dut.u_lsu.trace_memw[b].thread, u_dut.u_lsu.trace_memw[b].line,
                       64'(u_dut.u_lsu.trace_mask[b]));
+      for (int t = 0; t < Threads; t++)
+      if (u_dut.u_sched.perf_o.credit_stall[t]) stalls[t].push_back(cycle);
       for (int s = 0; s < 2; s++) begin
         slot_access[s] = -1;
         if (u_dut.u_lsu.mreq_i[s].valid && u_dut.u_lsu.mreq_i[s].exec) begin

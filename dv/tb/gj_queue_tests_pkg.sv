@@ -52,7 +52,16 @@ package gj_queue_tests_pkg;
     pure virtual function void clear();
     pure virtual function void accesses(output gj_access_t list[$]);
     pure virtual function int unsigned stray_reports();
+    pure virtual function void stalls(input int unsigned thread, output longint unsigned cycles[$]);
   endclass
+
+  // Credit stalls of one thread against its accesses in replay entries
+  typedef struct {
+    int unsigned     most;
+    int unsigned     stalls;
+    int unsigned     early;
+    longint unsigned first_early;
+  } gj_credit_rule_t;
 
   // Cycle of the grant that completed the access, zero when it completed in EX2, and -1 while
   // it has not completed
@@ -121,6 +130,73 @@ package gj_queue_tests_pkg;
     if (replays == 0) env.fail($sformatf("%s: no access replayed", what));
     return longest;
   endfunction
+
+  // Count a replayed access as waiting from its EX2 to the grant of its last line, and as holding
+  // its credit until that credit can reach issue again: two cycles after a store's last grant and
+  // three after a load's, because a load entry is freed a cycle after its grant. A stall report
+  // comes a cycle after the issue cycle it describes, which these windows take in.
+  function automatic gj_credit_rule_t credit_rule(gj_queue_probe probe, gj_access_t list[$],
+                                                  int unsigned thread);
+    gj_credit_rule_t result = '{0, 0, 0, 0};
+    longint unsigned stall_cycles[$];
+    longint unsigned last = 0;
+    int              waiting[];
+    int              held[];
+    int              now_waiting = 0;
+    int              now_held = 0;
+    probe.stalls(thread, stall_cycles);
+    foreach (stall_cycles[i]) if (stall_cycles[i] > last) last = stall_cycles[i];
+    foreach (list[i])
+      if (list[i].thread == thread && !list[i].killed && access_wait(list[i]) > 0 &&
+          last_grant(list[i]) + 4 > longint'(last))
+        last = last_grant(list[i]) + 4;
+    waiting = new[last + 2];
+    held = new[last + 2];
+    foreach (list[i]) begin
+      longint grant;
+      if (list[i].thread != thread || list[i].killed || access_wait(list[i]) <= 0) continue;
+      grant = last_grant(list[i]);
+      waiting[list[i].ex2+1]++;
+      waiting[grant+1]--;
+      held[list[i].ex2+1]++;
+      held[grant+(list[i].store ? 3 : 4)]--;
+    end
+    for (longint unsigned c = 0; c <= last; c++) begin
+      now_waiting += waiting[c];
+      now_held += held[c];
+      waiting[c] = now_waiting;
+      held[c] = now_held;
+      if (now_waiting > int'(result.most)) result.most = now_waiting;
+    end
+    foreach (stall_cycles[i]) begin
+      result.stalls++;
+      if (held[stall_cycles[i]] < int'(ReplayEntries)) begin
+        if (result.early == 0) result.first_early = stall_cycles[i];
+        result.early++;
+      end
+    end
+    return result;
+  endfunction
+
+  // No credit stall of any thread while fewer than ReplayEntries of its accesses wait
+  task automatic check_credit_rule(gj_sys_env env, gj_queue_probe probe, gj_access_t list[$],
+                                   string what, output gj_credit_rule_t rules[MaxThreads]);
+    for (int unsigned t = 0; t < env.cfg.threads; t++) begin
+      logic [31:0] credit;
+      rules[t] = credit_rule(probe, list, t);
+      reg_rd(env, treg(t, RegPerfCredit), credit);
+      $display(
+          "queue: %s thread %0d, at most %0d accesses waiting, %0d credit stall cycles (PERF_CREDIT %0d), %0d with fewer than %0d waiting",
+          what, t, rules[t].most, rules[t].stalls, credit, rules[t].early, ReplayEntries);
+      if (rules[t].early != 0)
+        env.fail($sformatf(
+                 "%s: thread %0d had %0d credit stall cycles with fewer than %0d accesses waiting, the first in cycle %0d",
+                 what, t, rules[t].early, ReplayEntries, rules[t].first_early));
+      if (credit != rules[t].stalls)
+        env.fail($sformatf("%s: thread %0d PERF_CREDIT %0d, the scheduler reported %0d", what, t,
+                           credit, rules[t].stalls));
+    end
+  endtask
 
   // Replay counters, and with bound set the specification's limit on every replay
   task automatic replay_counters(gj_sys_env env, string what, bit bound, int longest_seen);
@@ -302,18 +378,18 @@ package gj_queue_tests_pkg;
   // Replay buffer fill ---------------------------------------------------------
 
   // Thread 0 issues two loads in every bundle while the other threads' loads and both DMA
-  // streams hold its banks. Loads alone, so the loss and landing reports count every waiting
-  // access of a thread.
+  // streams hold its banks. Loads alone, so that the stream monitor's loss and landing reports
+  // count every waiting access and can be compared with this package's count.
   task automatic fill(gj_sys_env env, gj_lsu_probe lsu_probe, gj_stream_probe stream,
                       gj_queue_probe probe, int unsigned seed);
-    gj_cfg_t        cfg = env.cfg;
-    gj_lsu_case     lc = new("queue_fill");
-    gj_window_stats stats = new();
-    gj_access_t     list[$];
-    string          what = "queue_fill";
-    logic    [31:0] credit;
-    int             longest;
-    int unsigned    full_stalls;
+    gj_cfg_t         cfg = env.cfg;
+    gj_lsu_case      lc = new("queue_fill");
+    gj_window_stats  stats = new();
+    gj_access_t      list[$];
+    gj_credit_rule_t rules[MaxThreads];
+    string           what = "queue_fill";
+    int              longest;
+    int unsigned     full_stalls;
 
     for (int unsigned t = 0; t < cfg.threads; t++) begin
       lc.run.add(t, load_pairs(cfg, t, t == 0 ? 10 : 12, t == 0 ? 0 : 1 + (seed + t) % 2));
@@ -329,13 +405,13 @@ package gj_queue_tests_pkg;
     longest = access_summary(env, probe, list, what, 1'b0);
     replay_counters(env, what, 1'b0, longest);
 
-    // No credit stall with fewer than ReplayEntries loads waiting, on any thread
+    // No credit stall with fewer than ReplayEntries loads waiting, on any thread, counted by this
+    // package from the queue monitor and by the stream monitor, which must agree
+    check_credit_rule(env, probe, list, what, rules);
     for (int unsigned t = 0; t < cfg.threads; t++) begin
-      reg_rd(env, treg(t, RegPerfCredit), credit);
-      $display(
-          "queue: %s thread %0d, %0d losses, %0d landings, most waiting %0d, credit stalls %0d (PERF_CREDIT %0d), %0d with fewer than %0d waiting",
-          what, t, stream.losses(t), stream.lands(t), stream.most_waiting(t),
-          stream.stall_cycles(t), credit, stream.early_stalls(t), ReplayEntries);
+      $display("queue: %s thread %0d, stream monitor: %0d losses, %0d landings, most waiting %0d, %0d credit stall cycles, %0d with fewer than %0d waiting",
+               what, t, stream.losses(t), stream.lands(t), stream.most_waiting(t),
+               stream.stall_cycles(t), stream.early_stalls(t), ReplayEntries);
       if (stream.early_stalls(t) != 0)
         env.fail($sformatf(
                  "%s: thread %0d had %0d credit stall cycles with fewer than %0d loads waiting, the first in cycle %0d",
@@ -343,9 +419,10 @@ package gj_queue_tests_pkg;
       if (stream.losses(t) != stream.lands(t))
         env.fail($sformatf("%s: thread %0d, %0d losses against %0d landings", what, t,
                            stream.losses(t), stream.lands(t)));
-      if (credit != stream.stall_cycles(t))
-        env.fail($sformatf("%s: thread %0d PERF_CREDIT %0d, the scheduler reported %0d", what, t,
-                           credit, stream.stall_cycles(t)));
+      if (stream.most_waiting(t) != rules[t].most || stream.stall_cycles(t) != rules[t].stalls ||
+          stream.early_stalls(t) != rules[t].early)
+        env.fail($sformatf("%s: thread %0d, the stream monitor and the queue monitor disagree",
+                           what, t));
     end
     if (stream.unmatched() != 0)
       env.fail($sformatf("%s: %0d landing reports matched no loss", what, stream.unmatched()));
@@ -468,10 +545,9 @@ package gj_queue_tests_pkg;
     longint unsigned last = 0;
     int              delta[MaxThreads][];
     int unsigned     waiting[MaxThreads];
-    int unsigned     most[MaxThreads];
     int unsigned     all_full = 0;
     int unsigned     most_total = 0;
-    logic     [31:0] credit;
+    gj_credit_rule_t rules[MaxThreads];
 
     for (int unsigned t = 0; t < cfg.threads; t++) begin
       lc.run.add(t, one_bank_program(cfg, t, 8));
@@ -486,7 +562,8 @@ package gj_queue_tests_pkg;
     longest = access_summary(env, probe, list, what, 1'b0);
     replay_counters(env, what, 1'b0, longest);
 
-    // Waiting accesses of every thread, cycle by cycle, from EX2 to the last grant
+    // Every thread's buffer full, each on its own and all at once
+    check_credit_rule(env, probe, list, what, rules);
     foreach (list[i]) begin
       if (list[i].killed || access_wait(list[i]) <= 0) continue;
       if (first == 0 || list[i].ex2 < first) first = list[i].ex2;
@@ -495,7 +572,6 @@ package gj_queue_tests_pkg;
     for (int unsigned t = 0; t < cfg.threads; t++) begin
       delta[t] = new[last - first + 2];
       waiting[t] = 0;
-      most[t] = 0;
     end
     foreach (list[i]) begin
       if (list[i].killed || access_wait(list[i]) <= 0) continue;
@@ -507,21 +583,16 @@ package gj_queue_tests_pkg;
       int unsigned total = 0;
       for (int unsigned t = 0; t < cfg.threads; t++) begin
         waiting[t] = int'(waiting[t]) + delta[t][c];
-        if (waiting[t] > most[t]) most[t] = waiting[t];
         if (waiting[t] < fewest) fewest = waiting[t];
         total += waiting[t];
       end
       if (fewest >= ReplayEntries) all_full++;
       if (total > most_total) most_total = total;
     end
-    for (int unsigned t = 0; t < cfg.threads; t++) begin
-      reg_rd(env, treg(t, RegPerfCredit), credit);
-      $display("queue: %s thread %0d, at most %0d accesses waiting, %0d credit stall cycles", what,
-               t, most[t], credit);
-      if (most[t] < ReplayEntries)
+    for (int unsigned t = 0; t < cfg.threads; t++)
+      if (rules[t].most < ReplayEntries)
         env.fail($sformatf("%s: thread %0d had at most %0d accesses waiting, its replay entries never filled",
-                           what, t, most[t]));
-    end
+                           what, t, rules[t].most));
     $display("queue: %s, %0d cycles with every thread holding %0d or more waiting accesses, at most %0d waiting in all",
              what, all_full, ReplayEntries, most_total);
     if (all_full == 0)

@@ -638,6 +638,10 @@ module tb_top;
       return u_queue_mon.loss_mismatches + u_queue_mon.unmatched_lands +
           u_queue_mon.unmatched_writes;
     endfunction
+
+    virtual function void stalls(input int unsigned thread, output longint unsigned cycles[$]);
+      cycles = u_queue_mon.stalls[thread];
+    endfunction
   endclass
 
   class tb_cover_hooks extends gj_cover_tests_pkg::gj_cover_hooks;
