@@ -15,6 +15,7 @@ dv/tb/gj_prot_tests_pkg.sv
 dv/tb/gj_stream_tests_pkg.sv
 dv/tb/gj_corner_tests_pkg.sv
 dv/tb/gj_credit_tests_pkg.sv
+dv/tb/gj_runctl_random_pkg.sv
 dv/bfm/gj_axi_mem_bfm.sv
 dv/bfm/gj_axi_host_bfm.sv
 dv/bfm/gj_apb_bfm.sv
