@@ -341,6 +341,7 @@ package gj_runctl_random_pkg;
     longint unsigned halt_at = 0;
     longint unsigned reset_at = 0;
     bit          acted = 1'b0;
+    bit          sleeps = 1'b0;
     logic  [7:0] reasons = '0;
     int unsigned same_reason;
     int unsigned commits_at;
@@ -540,6 +541,9 @@ package gj_runctl_random_pkg;
             (8'(1) << ReasonBreak);
       end
       if (exp.kind inside {ExpHalt, ExpStep} && exp.halt_at == 0) exp.halt_at = at;
+
+      // A halt meets the step asleep on its control operation, or after it
+      if (exp.kind == ExpStep && exp.sleeps) exp.reasons |= 8'(1) << ReasonHost;
     end
   endfunction
 
@@ -581,6 +585,19 @@ package gj_runctl_random_pkg;
           automatic int unsigned high = width;
           env.clocks(wait_cycles);
           env.irq_pulse(target.line, high);
+        end
+      join_none
+    endtask
+
+    // Give back a semaphore that the host holds, in the background
+    task release_later(gj_runctl_thread th, int unsigned delay);
+      th.host_holds = 1'b0;
+      fork
+        begin
+          automatic gj_runctl_thread target = th;
+          automatic int unsigned wait_cycles = delay;
+          env.clocks(wait_cycles);
+          reg_wr(env, RegSemBase + 16'(4 * target.id), 32'h0);
         end
       join_none
     endtask
@@ -673,14 +690,17 @@ package gj_runctl_random_pkg;
             end
             3, 4, 5: begin
               command = rng.chance(60) ? CmdStep : CmdStep | CmdResume | CmdStart;
+              exp.kind = ExpStep;
+              exp.step_pc = pc[15:0];
+              exp.reasons = (8'(1) << ReasonStep) | (8'(1) << ReasonFault) |
+                  (8'(1) << ReasonHaltOp);
+
+              // A step onto a control operation sleeps until the operation can complete, so
+              // free its semaphore or raise its line a little later
               if (th.is_control(pc[15:0])) begin
-                command  = CmdResume;
-                exp.kind = ExpRun;
-              end else begin
-                exp.kind = ExpStep;
-                exp.step_pc = pc[15:0];
-                exp.reasons = (8'(1) << ReasonStep) | (8'(1) << ReasonFault) |
-                    (8'(1) << ReasonHaltOp);
+                exp.sleeps = 1'b1;
+                if (th.is_semtake(pc[15:0]) && th.host_holds) release_later(th, rng.below(40));
+                if (!th.with_ie) pulse(th, rng.below(40));
               end
             end
             6, 7: begin
@@ -813,7 +833,8 @@ package gj_runctl_random_pkg;
         3, 4: pulse(th, rng.below(20));
         5: if (th.subject) begin
           th.break_on = !th.break_on;
-          th.break_pc = th.body_pcs[rng.below(th.body_pcs.size())];
+          th.break_pc = rng.chance(20) ? th.halt_pcs[rng.below(th.halt_pcs.size())] :
+              th.body_pcs[rng.below(th.body_pcs.size())];
           if (th.break_on) th.break_pcs.push_back(th.break_pc);
           reg_wr(env, treg(th.id, RegBreakBase), 32'(th.break_pc));
           reg_wr(env, treg(th.id, RegBreakBase + 16'h4), 32'(th.break_on));
