@@ -441,7 +441,7 @@ package gj_runctl_random_pkg;
                                exp.what, th.id, reason_name(reason)));
           first = 1'b0;
         end
-        if (!done)
+        if (!done) begin
           env.fail($sformatf(
                    "%s: thread %0d still halted (%s) with no new bundle %0d cycles after the write",
                    exp.what,
@@ -449,6 +449,15 @@ package gj_runctl_random_pkg;
                    reason_name(reason),
                    env.now() - exp.written_at
                    ));
+          return;
+        end
+
+        // A halt written to a halted thread is not kept for the next run
+        env.clocks(SettleCycles);
+        status_of(env, th.id, state, reason, cause, value);
+        if (state == StateHalted && reason == ReasonHost)
+          env.fail($sformatf("%s: thread %0d halted by the host with no halt written since it ran",
+                             exp.what, th.id));
         return;
       end
       default: begin
@@ -481,6 +490,8 @@ package gj_runctl_random_pkg;
         if (th.last_pulse < exp.written_at)
           reg_expect(env, treg(th.id, RegIrqPending), 0,
                      $sformatf("%s: thread %0d IRQ_PENDING after soft reset", exp.what, th.id));
+        reg_expect(env, treg(th.id, RegIrqEnable), 32'(1) << th.line,
+                   $sformatf("%s: thread %0d IRQ_ENABLE after soft reset", exp.what, th.id));
         if (seed % 2 == 0 || th.resets % 3 == 0)
           for (int unsigned level = 0; level < LoopLevels; level++) begin
             dbg_read(env, th.id, ClassCtrl, 'h0a + 3 * level, 0, value);
