@@ -476,6 +476,10 @@ package gj_runctl_random_pkg;
 
     // Details of the halt reason
     reg_rd(env, treg(th.id, RegPc), pc);
+    if (reason inside {ReasonFault, ReasonBreak, ReasonStep, ReasonHaltOp})
+      reg_expect(env, treg(th.id, RegSysCause), 32'h1,
+                 $sformatf("%s: thread %0d SYS_CAUSE bit 0 after a halt with reason %s", exp.what,
+                           th.id, reason_name(reason)), 32'h1);
     case (reason)
       ReasonSoftReset: begin
         th.resets++;
@@ -656,6 +660,10 @@ package gj_runctl_random_pkg;
       int unsigned     errors_before = env.errors;
 
       bursts++;
+
+      // Clear the thread's halt event first, so that every halt of its own after the status
+      // read raises it again
+      reg_wr(env, treg(th.id, RegSysCause), 32'h1);
       status_of(env, th.id, state, reason, cause, value);
       $display("runctl: cycle %0d burst %0d, thread %0d %s", env.now(), bursts, th.id,
                state_name(state, reason));
