@@ -682,17 +682,17 @@ package gj_runctl_random_pkg;
         if (finished) begin
           // Restart, reset again, or commands that change nothing
           case (pick)
-            0, 1, 2: begin
+            0, 1, 2, 3, 4, 5: begin
               command  = CmdStart;
               exp.kind = ExpRun;
               mark     = 1'b1;
             end
-            3, 4, 5: begin
+            6, 7: begin
               command     = rng.chance(70) ? CmdReset : CmdReset | CmdStart | CmdResume;
               exp.kind    = ExpReset;
               exp.reasons = 8'(1) << ReasonSoftReset;
             end
-            6, 7: begin
+            8: begin
               command  = rng.chance(50) ? CmdHalt : CmdHalt | CmdStart;
               exp.kind = ExpSame;
             end
@@ -1045,7 +1045,7 @@ package gj_runctl_random_pkg;
       th.with_ie       = driver.rng.chance(50);
       th.ends_in_fault = driver.rng.chance(35);
       th.line          = 2 + 3 * t + driver.rng.below(3);
-      foreach (th.counts[r]) th.counts[r] = 6 + driver.rng.below(18);
+      foreach (th.counts[r]) th.counts[r] = 6 + driver.rng.below(30);
       build_program(env.cfg, th);
       thread_image(env.cfg, th, driver.image, seed);
       driver.threads.push_back(th);
@@ -1075,7 +1075,7 @@ package gj_runctl_random_pkg;
 
     // Random bursts with host actions between them
     for (int unsigned b = 0; b < count; b++) begin
-      env.clocks(driver.rng.below(160));
+      env.clocks(driver.rng.below(100));
       repeat (driver.rng.below(3)) driver.host_actions();
       driver.burst();
       if (env.errors > 30) break;
