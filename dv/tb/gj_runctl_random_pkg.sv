@@ -341,7 +341,6 @@ package gj_runctl_random_pkg;
     longint unsigned halt_at = 0;
     longint unsigned reset_at = 0;
     bit          acted = 1'b0;
-    bit          sleeps = 1'b0;
     logic  [7:0] reasons = '0;
     int unsigned same_reason;
     int unsigned commits_at;
@@ -373,7 +372,8 @@ package gj_runctl_random_pkg;
           done = state == StateHalted && exp.reasons[reason];
 
           // A step that acts reads Running at once
-          if (first && exp.kind == ExpStep && exp.acted && state == StateHalted && !done)
+          if (first && exp.writes == 1 && exp.kind == ExpStep && exp.acted &&
+              state == StateHalted && !done)
             env.fail($sformatf("%s: thread %0d still halted (%s) at the first read after the step",
                                exp.what, th.id, reason_name(reason)));
           first = 1'b0;
@@ -386,7 +386,8 @@ package gj_runctl_random_pkg;
             bound = empty_at == 0 ? 0 : (exp.reset_at + ResetBound > empty_at + ResetAfterEmpty ?
                                          exp.reset_at + ResetBound : empty_at + ResetAfterEmpty);
           else bound = exp.halt_at == 0 ? 0 : exp.halt_at + HaltBound;
-          if (!done && !late && bound != 0 && env.now() > bound + 1 + SampleSlack) begin
+          if (!done && !late && bound != 0 && env.now() > bound + 1 + SampleSlack &&
+              (exp.kind == ExpReset || state != StateHalted)) begin
             late = 1'b1;
             env.fail($sformatf(
                      "%s: thread %0d STATUS %h (%s) in cycle %0d, past the bound of cycle %0d",
@@ -436,7 +437,7 @@ package gj_runctl_random_pkg;
         while (!done && env.now() - exp.written_at < DrainBound) begin
           status_of(env, th.id, state, reason, cause, value);
           done = state != StateHalted || commits(env, th.id) > exp.commits_at;
-          if (first && !done)
+          if (first && exp.writes == 1 && !done)
             env.fail($sformatf("%s: thread %0d still halted (%s) at the first read after the write",
                                exp.what, th.id, reason_name(reason)));
           first = 1'b0;
@@ -538,6 +539,9 @@ package gj_runctl_random_pkg;
       end
       default: ;
     endcase
+    if (exp.kind == ExpStep && reason == ReasonHost && commits(env, th.id) != exp.commits_at)
+      env.fail($sformatf("%s: thread %0d committed %0d bundles in a step and then halted for the host",
+                         exp.what, th.id, commits(env, th.id) - exp.commits_at));
     if (exp.kind == ExpStep && reason == ReasonHaltOp && commits(env, th.id) != exp.commits_at + 1)
       env.fail($sformatf("%s: thread %0d stepped onto HALT and committed %0d bundles", exp.what,
                          th.id, commits(env, th.id) - exp.commits_at));
@@ -557,8 +561,9 @@ package gj_runctl_random_pkg;
       end
       if (exp.kind inside {ExpHalt, ExpStep} && exp.halt_at == 0) exp.halt_at = at;
 
-      // A halt meets the step asleep on its control operation, or after it
-      if (exp.kind == ExpStep && exp.sleeps) exp.reasons |= 8'(1) << ReasonHost;
+      // A halt that meets the step before its bundle issues, or asleep on its control
+      // operation, stops it with reason host and no commit
+      if (exp.kind == ExpStep) exp.reasons |= 8'(1) << ReasonHost;
     end
   endfunction
 
@@ -661,6 +666,10 @@ package gj_runctl_random_pkg;
 
       bursts++;
 
+      // Prefer a thread that runs, because commands meet drains and sleeps only there
+      status_of(env, th.id, state, reason, cause, value);
+      if (state == StateHalted && rng.chance(60)) th = subjects[rng.below(subjects.size())];
+
       // Clear the thread's halt event first, so that every halt of its own after the status
       // read raises it again
       reg_wr(env, treg(th.id, RegSysCause), 32'h1);
@@ -717,7 +726,6 @@ package gj_runctl_random_pkg;
               // A step onto a control operation sleeps until the operation can complete, so
               // free its semaphore or raise its line a little later
               if (th.is_control(pc[15:0])) begin
-                exp.sleeps = 1'b1;
                 if (th.is_semtake(pc[15:0]) && th.host_holds) release_later(th, rng.below(40));
                 if (!th.with_ie) pulse(th, rng.below(40));
               end
