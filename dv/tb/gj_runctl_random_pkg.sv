@@ -1131,7 +1131,7 @@ package gj_runctl_random_pkg;
                                  output bit known);
     known = 1'b1;
     case (name)
-      "runctl_random": gj_runctl_cases::case_random(env, probe, seed);
+      "randctl_commands": gj_runctl_cases::case_random(env, probe, seed);
       default: known = 1'b0;
     endcase
   endtask

@@ -719,8 +719,8 @@ module tb_top;
 
 `include "dv/tb/gj_prot_stream_hooks.svh"
 
-  // Replay buffer state for the run-control bounds
-  class tb_runctl_probe extends gj_runctl_random_pkg::gj_runctl_probe;
+  // Replay buffer state for the random run-control bounds
+  class tb_randctl_probe extends gj_runctl_random_pkg::gj_runctl_probe;
     virtual function bit replay_empty(int unsigned thread);
       return u_dut.u_lsu.replay_empty_o[thread];
     endfunction
@@ -743,7 +743,7 @@ module tb_top;
     tb_prot_probe  prot_probe = new();
     tb_stream_probe stream_probe = new();
     tb_credit_probe credit_probe = new();
-    tb_runctl_probe runctl_probe = new();
+    tb_randctl_probe randctl_probe = new();
     bit            known;
     taken = 1'b1;
     case (name_prefix(name))
@@ -760,7 +760,7 @@ module tb_top;
       "corner_": gj_corner_tests_pkg::run_corner_case(name, env, seed, known);
       "credit_":
       gj_credit_tests_pkg::run_credit_case(name, env, lsu_probe, credit_probe, seed, known);
-      "runctl_": gj_runctl_random_pkg::run_runctl_case(name, env, runctl_probe, seed, known);
+      "randctl_": gj_runctl_random_pkg::run_runctl_case(name, env, randctl_probe, seed, known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;
