@@ -726,6 +726,30 @@ module tb_top;
     endfunction
   endclass
 
+  // Run-control views of the control unit
+  class tb_runctl_probe extends gj_runctl_tests_pkg::gj_runctl_probe;
+    virtual function logic [1:0] state(int unsigned thread);
+      return u_dut.u_ctrl.state[thread];
+    endfunction
+
+    virtual function bit command(int unsigned thread);
+      return u_dut.u_ctrl.write && u_dut.u_ctrl.thread_hit
+          && u_dut.u_ctrl.thread_sel == ThreadBits'(thread) && u_dut.u_ctrl.offset == 10'h004;
+    endfunction
+
+    virtual function bit withdraw(int unsigned thread);
+      return u_dut.u_ctrl.ctl_withdraw[thread];
+    endfunction
+
+    virtual function bit halt_event(int unsigned thread);
+      return u_dut.u_ctrl.halt_event[thread];
+    endfunction
+
+    virtual function bit replay_empty(int unsigned thread);
+      return u_dut.u_ctrl.replay_empty_i[thread];
+    endfunction
+  endclass
+
   // Name up to and including its first underscore
   function automatic string name_prefix(string name);
     for (int i = 0; i < name.len(); i++) if (name[i] == "_") return name.substr(0, i);
@@ -744,6 +768,7 @@ module tb_top;
     tb_stream_probe stream_probe = new();
     tb_credit_probe credit_probe = new();
     tb_randctl_probe randctl_probe = new();
+    tb_runctl_probe runctl_probe = new();
     bit            known;
     taken = 1'b1;
     case (name_prefix(name))
@@ -761,6 +786,7 @@ module tb_top;
       "credit_":
       gj_credit_tests_pkg::run_credit_case(name, env, lsu_probe, credit_probe, seed, known);
       "randctl_": gj_runctl_random_pkg::run_runctl_case(name, env, randctl_probe, seed, known);
+      "runctl_": gj_runctl_tests_pkg::run_runctl_case(name, env, runctl_probe, seed, known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;
