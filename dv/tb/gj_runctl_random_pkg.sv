@@ -402,7 +402,8 @@ package gj_runctl_random_pkg;
         end
         if (!done) begin
           env.fail($sformatf(
-                   "%s: thread %0d STATUS %h (state %0d, %s) %0d cycles after the write, expected halted with reasons %b",
+                   {"%s: thread %0d STATUS %h (state %0d, %s) %0d cycles after the write, ",
+                    "expected halted with reasons %b"},
                    exp.what,
                    th.id,
                    value,
@@ -421,7 +422,8 @@ package gj_runctl_random_pkg;
         if (state != StateHalted || reason != exp.same_reason ||
             commits(env, th.id) != exp.commits_at)
           env.fail($sformatf(
-                   "%s: thread %0d STATUS %h (state %0d, %s) and %0d new bundles, expected to stay halted with reason %s",
+                   {"%s: thread %0d STATUS %h (state %0d, %s) and %0d new bundles, ",
+                    "expected to stay halted with reason %s"},
                    exp.what,
                    th.id,
                    value,
@@ -540,7 +542,7 @@ package gj_runctl_random_pkg;
       default: ;
     endcase
     if (exp.kind == ExpStep && reason == ReasonHost && commits(env, th.id) != exp.commits_at)
-      env.fail($sformatf("%s: thread %0d committed %0d bundles in a step and then halted for the host",
+      env.fail($sformatf("%s: thread %0d committed %0d bundles in a step, then halted for the host",
                          exp.what, th.id, commits(env, th.id) - exp.commits_at));
     if (exp.kind == ExpStep && reason == ReasonHaltOp && commits(env, th.id) != exp.commits_at + 1)
       env.fail($sformatf("%s: thread %0d stepped onto HALT and committed %0d bundles", exp.what,
@@ -1088,8 +1090,9 @@ package gj_runctl_random_pkg;
       driver.burst();
       if (env.errors > 30) break;
     end
-    $display("runctl: %0d bursts, %0d RUN_CTRL writes, %0d interrupt pulses, %0d semaphore holds, %0d recoveries",
-             driver.bursts, driver.writes, driver.pulses, driver.holds, driver.recoveries);
+    $display("runctl: %0d bursts, %0d RUN_CTRL writes, %0d interrupt pulses, %0d semaphore holds",
+             driver.bursts, driver.writes, driver.pulses, driver.holds);
+    $display("runctl: %0d recoveries after a missed state", driver.recoveries);
     driver.finish();
     env.clocks(LandCycles);
 
@@ -1097,8 +1100,10 @@ package gj_runctl_random_pkg;
     foreach (driver.threads[i]) begin
       gj_runctl_thread th = driver.threads[i];
       string counts = "";
-      foreach (th.outcomes[k])
-        counts = {counts, $sformatf(" %s %0d", gj_expect_e'(k).name(), th.outcomes[k])};
+      foreach (th.outcomes[k]) begin
+        gj_expect_e kind = gj_expect_e'(k);
+        counts = {counts, $sformatf(" %s %0d", kind.name(), th.outcomes[k])};
+      end
       $display("runctl: thread %0d took %0d commands, %0d soft resets, %0d restarts;%s", th.id,
                th.commands, th.resets, th.restarts, counts);
       if (th.ends_in_fault) begin
