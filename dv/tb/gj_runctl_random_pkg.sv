@@ -61,7 +61,7 @@ package gj_runctl_random_pkg;
     pure virtual function bit replay_empty(int unsigned thread);
   endclass
 
-  // Seeded generator, so that a seed gives the same commands in both simulators
+  // Generator of the case's own, apart from the simulator's random streams
   class gj_runctl_rng;
     logic [31:0] x;
 
