@@ -748,6 +748,13 @@ module tb_top;
 
 `include "dv/tb/gj_prot_stream_hooks.svh"
 
+  // Replay buffer state for the random run-control bounds
+  class tb_randctl_probe extends gj_runctl_random_pkg::gj_runctl_probe;
+    virtual function bit replay_empty(int unsigned thread);
+      return u_dut.u_lsu.replay_empty_o[thread];
+    endfunction
+  endclass
+
   // Run-control views of the control unit
   class tb_runctl_probe extends gj_runctl_tests_pkg::gj_runctl_probe;
     virtual function logic [1:0] state(int unsigned thread);
@@ -789,6 +796,7 @@ module tb_top;
     tb_prot_probe  prot_probe = new();
     tb_stream_probe stream_probe = new();
     tb_credit_probe credit_probe = new();
+    tb_randctl_probe randctl_probe = new();
     tb_runctl_probe runctl_probe = new();
     tb_queue_probe queue_probe = new();
     bit            known;
@@ -807,6 +815,7 @@ module tb_top;
       "corner_": gj_corner_tests_pkg::run_corner_case(name, env, seed, known);
       "credit_":
       gj_credit_tests_pkg::run_credit_case(name, env, lsu_probe, credit_probe, seed, known);
+      "randctl_": gj_runctl_random_pkg::run_runctl_case(name, env, randctl_probe, seed, known);
       "runctl_": gj_runctl_tests_pkg::run_runctl_case(name, env, runctl_probe, seed, known);
       "queue_":
       gj_queue_tests_pkg::run_queue_case(name, env, lsu_probe, stream_probe, queue_probe, seed,
