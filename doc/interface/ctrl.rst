@@ -529,7 +529,8 @@ IRQ_ENABLE bit n is set. A running thread with interrupts enabled (STATUS bit
 interrupts enabled and a line pending, the lowest such line n is taken:
 EPC = PC, CAUSE = n, interrupts are disabled, the pending bit is cleared and
 the thread is redirected to ``VECTOR_BASE + 32 * n``. A sleeping thread takes
-an interrupt at once with the withdrawn bundle's PC as EPC. RTI returns to
+an interrupt at once with the withdrawn bundle's PC as EPC, unless it sleeps
+on the bundle of a step, which leaves the interrupt pending. RTI returns to
 EPC and enables interrupts.
 
 Semaphores and barrier

@@ -539,7 +539,7 @@ module gj_ctrl_thread
             state_q          <= StHalted;
             held_q[HeldHalt] <= 1'b0;
             halt_reason_q    <= HaltHost;
-          end else if (irq_request) begin
+          end else if (irq_request && !stepping_q) begin
             epc_q <= pc_q;
             cause_q <= irq_number;
             ie_q <= 1'b0;
