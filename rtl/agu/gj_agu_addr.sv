@@ -158,17 +158,12 @@ module gj_agu_addr
     last_offset_q <= rd_offset[AddrBits-1:0] + rd_span;
   end
 
-  // Effective address and linear step
-  // Both sums are formed from every source of the address register, the register read and each
+  // Effective address
+  // The sum is formed from every source of the address register, the register read and each
   // bypassed write, and the registered pick chooses among the sums. The bypass select then runs
   // beside the carry trees instead of ahead of them.
-  logic [       31:0]       step;
   logic [Sources-1:0][31:0] address_sum;
-  logic [Sources-1:0][31:0] linear_sum;
   logic [       31:0]       address;
-  logic [       31:0]       linear_next;
-
-  assign step = {{16{mreg_i[15]}}, mreg_i[15:0]};
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The sums have no carry out
@@ -182,68 +177,44 @@ module gj_agu_addr
         .sum_o  (address_sum[c]),
         .carry_o()
     );
-
-    gj_prefix_add #(
-        .Width(32)
-    ) u_linear_add (
-        .a_i    (a_source_i[c]),
-        .b_i    (step),
-        .carry_i(1'b0),
-        .sum_o  (linear_sum[c]),
-        .carry_o()
-    );
   end
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Pick the sums of the source in use
   always_comb begin
-    address     = '0;
-    linear_next = '0;
+    address = '0;
     for (int c = 0; c < Sources; c++) begin
-      if (a_pick_i[c]) begin
-        address     = address | address_sum[c];
-        linear_next = linear_next | linear_sum[c];
-      end
+      if (a_pick_i[c]) address = address | address_sum[c];
     end
   end
 
-  // Circular step
+  // Circular and bit-reversed steps
   // The window mask is the length minus one with every lower bit set, which is P - 1 for the
   // smallest power of two P not below the length.
-  logic [   RevBits-1:0]              length;
-  logic [   RevBits-1:0]              window;
-  logic [OffsetBits-1:0]              offset;
-  logic [   RevBits-1:0]              wrapped;
-  logic [OffsetBits-1:0]              above;
-  logic [   RevBits-1:0]              below;
-  logic [          31:0]              circular_next;
-
-  // Form the window of every source of the modifier and pick it like the register
-  logic [   Sources-1:0][RevBits-1:0] source_window;
-
-  always_comb begin
-    for (int c = 0; c < Sources; c++) begin
-      source_window[c] = {m_source_i[c][31:16], 2'b00} - RevBits'(1);
-      for (int shift = 1; shift < RevBits; shift = shift * 2) begin
-        source_window[c] = source_window[c] | (source_window[c] >> shift);
-      end
+  function automatic logic [RevBits-1:0] window_of(logic [15:0] length_field);
+    logic [RevBits-1:0] window;
+    window = {length_field, 2'b00} - RevBits'(1);
+    for (int shift = 1; shift < RevBits; shift = shift * 2) begin
+      window = window | (window >> shift);
     end
-  end
-
-  always_comb begin
-    length = {mreg_i[31:16], 2'b00};
-    window = '0;
-    for (int c = 0; c < Sources; c++) begin
-      if (m_pick_i[c]) window = window | source_window[c];
-    end
-  end
+    return window;
+  endfunction
 
   // Above and below add all three terms at once instead of waiting for the offset sum
-  assign offset = OffsetBits'(areg_i[RevBits-1:0] & window) + OffsetBits'(step);
-  assign above  = OffsetBits'(areg_i[RevBits-1:0] & window) + OffsetBits'(step) - OffsetBits'(length);
-  assign below = RevBits'(areg_i[RevBits-1:0] & window) + RevBits'(step) + length;
-
-  always_comb begin
+  function automatic logic [31:0] circular_step(logic [31:0] base, logic [31:0] modifier,
+                                                logic [RevBits-1:0] window);
+    logic [RevBits-1:0]    length;
+    logic [RevBits-1:0]    masked;
+    logic [OffsetBits-1:0] step;
+    logic [OffsetBits-1:0] offset;
+    logic [OffsetBits-1:0] above;
+    logic [RevBits-1:0]    below;
+    logic [RevBits-1:0]    wrapped;
+    length = {modifier[31:16], 2'b00};
+    masked = base[RevBits-1:0] & window;
+    step   = OffsetBits'({{16{modifier[15]}}, modifier[15:0]});
+    offset = OffsetBits'(masked) + step;
+    above  = OffsetBits'(masked) + step - OffsetBits'(length);
+    below  = masked + step[RevBits-1:0] + length;
     if (offset[OffsetBits-1]) begin
       wrapped = below;
     end else if (!above[OffsetBits-1]) begin
@@ -251,24 +222,89 @@ module gj_agu_addr
     end else begin
       wrapped = offset[RevBits-1:0];
     end
-  end
+    return {base[31:RevBits], (base[RevBits-1:0] & ~window) | (wrapped & window)};
+  endfunction
 
-  assign circular_next = {areg_i[31:RevBits], (areg_i[RevBits-1:0] & ~window) | (wrapped & window)};
-
-  // Bit-reversed step
-  logic [RevBits-1:0] reversed_addr;
-  logic [RevBits-1:0] reversed_step;
-  logic [RevBits-1:0] reversed_sum;
-  logic [RevBits-1:0] bitrev_low;
-
-  always_comb begin
+  // Add with the carry running from the top bit down
+  function automatic logic [31:0] bitrev_step(logic [31:0] base, logic [15:0] step_field);
+    logic [RevBits-1:0] reversed_base;
+    logic [RevBits-1:0] reversed_step;
+    logic [RevBits-1:0] reversed_sum;
+    logic [RevBits-1:0] low;
+    logic [RevBits-1:0] step;
+    step = RevBits'({{16{step_field[15]}}, step_field});
     for (int i = 0; i < RevBits; i++) begin
-      reversed_addr[i] = areg_i[RevBits-1-i];
+      reversed_base[i] = base[RevBits-1-i];
       reversed_step[i] = step[RevBits-1-i];
     end
-    reversed_sum = reversed_addr + reversed_step;
+    reversed_sum = reversed_base + reversed_step;
     for (int i = 0; i < RevBits; i++) begin
-      bitrev_low[i] = reversed_sum[RevBits-1-i];
+      low[i] = reversed_sum[RevBits-1-i];
+    end
+    return {base[31:RevBits], low};
+  endfunction
+
+  // Post-update candidates
+  // Every pair of an address source and a modifier source gets its own linear, circular and
+  // bit-reversed result, and the registered picks choose one pair at the end, so a bypassed
+  // write-back enters the adders straight from its register. A write port carries one register,
+  // so it never supplies both the address and the modifier.
+  logic [Sources-1:0][RevBits-1:0]       source_window;
+  logic [Sources-1:0][Sources-1:0][31:0] post_sum;
+  logic [Sources-1:0][Sources-1:0]       pair_pick;
+  logic [       31:0]                    post_next;
+
+  always_comb begin
+    for (int c = 0; c < Sources; c++) begin
+      source_window[c] = window_of(m_source_i[c][31:16]);
+    end
+  end
+
+  for (genvar c = 0; c < Sources; c++) begin : g_base
+    for (genvar k = 0; k < Sources; k++) begin : g_modifier
+      if (c == k && c > 0) begin : g_none
+        assign post_sum[c][k]  = '0;
+        assign pair_pick[c][k] = 1'b0;
+      end else begin : g_pair
+        logic [31:0] linear;
+        logic [31:0] circular;
+        logic [31:0] bitrev;
+
+        /* verilator lint_off PINCONNECTEMPTY */
+        // The step has no carry out
+        gj_prefix_add #(
+            .Width(32)
+        ) u_linear_add (
+            .a_i    (a_source_i[c]),
+            .b_i    ({{16{m_source_i[k][15]}}, m_source_i[k][15:0]}),
+            .carry_i(1'b0),
+            .sum_o  (linear),
+            .carry_o()
+        );
+        /* verilator lint_on PINCONNECTEMPTY */
+
+        assign circular = circular_step(a_source_i[c], m_source_i[k], source_window[k]);
+        assign bitrev   = bitrev_step(a_source_i[c], m_source_i[k][15:0]);
+
+        always_comb begin
+          unique case (mode)
+            AmodCircular: post_sum[c][k] = circular;
+            AmodBitrev: post_sum[c][k] = bitrev;
+            default: post_sum[c][k] = linear;
+          endcase
+        end
+
+        assign pair_pick[c][k] = a_pick_i[c] && m_pick_i[k];
+      end
+    end
+  end
+
+  always_comb begin
+    post_next = '0;
+    for (int c = 0; c < Sources; c++) begin
+      for (int k = 0; k < Sources; k++) begin
+        if (pair_pick[c][k]) post_next = post_next | post_sum[c][k];
+      end
     end
   end
 
@@ -300,12 +336,8 @@ module gj_agu_addr
     write_idx  = {2'b00, d_i[2:0]};
     write_data = address;
     if (is_post) begin
-      write_idx = {2'b00, a_i};
-      unique case (mode)
-        AmodCircular: write_data = circular_next;
-        AmodBitrev: write_data = {areg_i[31:RevBits], bitrev_low};
-        default: write_data = linear_next;
-      endcase
+      write_idx  = {2'b00, a_i};
+      write_data = post_next;
     end else begin
       unique case (opcode)
         MemAmov:  write_data = sa_i;
@@ -464,18 +496,50 @@ module gj_agu_addr
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> a_source_i[$clog2(
       a_pick_i
   )] == areg_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> address == areg_i + offset_q
-                   && linear_next == areg_i + step);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> address == areg_i + offset_q);
+
+  // The picked post-update equals the step formed from the selected registers
+  logic [31:0] plain_step;
+  logic [RevBits-1:0] plain_length;
   logic [RevBits-1:0] plain_window;
+  logic [OffsetBits-1:0] plain_offset;
+  logic [OffsetBits-1:0] plain_above;
+  logic [RevBits-1:0] plain_below;
+  logic [RevBits-1:0] plain_wrapped;
+  logic [RevBits-1:0] plain_reversed;
+  logic [31:0] plain_post;
 
   always_comb begin
-    plain_window = length - RevBits'(1);
+    plain_step   = {{16{mreg_i[15]}}, mreg_i[15:0]};
+    plain_length = {mreg_i[31:16], 2'b00};
+    plain_window = plain_length - RevBits'(1);
     for (int shift = 1; shift < RevBits; shift = shift * 2) begin
       plain_window = plain_window | (plain_window >> shift);
     end
+    plain_offset = OffsetBits'(areg_i[RevBits-1:0] & plain_window) + OffsetBits'(plain_step);
+    plain_above = plain_offset - OffsetBits'(plain_length);
+    plain_below = plain_offset[RevBits-1:0] + plain_length;
+    plain_wrapped = plain_offset[OffsetBits-1] ? plain_below
+                  : !plain_above[OffsetBits-1] ? plain_above[RevBits-1:0]
+                  : plain_offset[RevBits-1:0];
+    plain_reversed = '0;
+    for (int i = 0; i < RevBits; i++) begin
+      plain_reversed = plain_reversed + (RevBits'(areg_i[i] + plain_step[i]) << (RevBits - 1 - i));
+    end
+    plain_reversed = {<<{plain_reversed}};
+    unique case (mode)
+      AmodCircular:
+      plain_post = {areg_i[31:RevBits], (areg_i[RevBits-1:0] & ~plain_window) |
+                    (plain_wrapped & plain_window)};
+      AmodBitrev: plain_post = {areg_i[31:RevBits], plain_reversed};
+      default: plain_post = areg_i + plain_step;
+    endcase
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> window == plain_window);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && is_post |->
+                   post_next == plain_post);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(pair_pick));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && opcode == MemAaddi |->
                    address == areg_i + imm8);
 
