@@ -66,6 +66,13 @@ equal the next cycle's ``lane_i``. ``v2_next_i`` is taken before the commit
 decision, so it may name a write that the kill of its thread then drops, and
 assertions check both and the matches of the unit's own ports.
 
+The V2 port and the lanes come from other units, and their data drive only
+the register file and the EX1 bypass of a reader at the producer's
+latency. They are not written through in RD. A reader in RD in their write
+cycle registers its match instead, and in EX1 it takes the data from a
+register of the port's data, unless the EX1 bypass selects a port of that
+cycle, which always belongs to a younger write.
+
 The EX1 outputs are not gated by ``kill_i`` of the EX1 cycle. The operands of
 an operation that is killed in its EX1 cycle can carry the value of a killed
 producer of the same thread. You must not use them, and no unit does, because
@@ -231,7 +238,12 @@ and M1 slots, which are ``rd_op_i[3]`` and ``rd_op_i[4]``.
 
 The unit reads Aa and Ma (index ``a[2:0]``) in RD with write-through from its
 own write ports and completes them in EX1 with the EX1 bypass from the same
-ports. It computes the address and the new register value in EX1. The write
+ports. It computes the address and the new register value in EX1. Each
+source of Aa (the registered read and the two write ports) has its own
+address sum, and each pair of a source of Aa and a source of Ma has its own
+linear, circular and bit-reversed result. The registered bypass picks then
+choose among these at the end of EX1, so a write-back of one slot enters the
+other slot's adders straight from its register. The write
 port of each slot is valid in EX2 and is written at the end of EX2 unless
 ``kill_i`` of that thread is high. The commit-trace point ``trace_awb`` has
 three elements (M0 port, M1 port, debug port) with index 0 to 7 for address
@@ -331,7 +343,7 @@ the lines of ``dv/tests/scalar.list``.
    ================= ========================================================================================
    ``scalar_ops``    every S operation on S0 and S1 with edge and random values, 32-bit constants
    ``scalar_bypass`` consumers one and two bundles after a latency-1 producer, exactly two after MUL and
-                     MULH, exactly two after a V2 scalar result, four and five after a lane load, operands
+                     MULH, two and three after a V2 scalar result, four and five after a lane load, operands
                      for V, M and C slots, vector lanes leaving scalar registers alone
    ``scalar_guard``  a compare and a predicate logic operation guarding the next bundle on four slots,
                      both polarities (design review DR-3, bypass part)

@@ -142,6 +142,19 @@ module gj_scalar
   assign trace_swb = swb_write;
   assign trace_pwb = pwb_write;
 
+  // Register the data of the V2 port and the lanes for readers a cycle behind
+  // These ports come from other units, and their data then drive only the register file and
+  // the EX1 bypass of a reader at the producer's latency. A reader in RD in the write cycle
+  // takes the registered copy in EX1 instead of the RD write-through.
+  localparam int unsigned SwbInput = SwbV2;
+  localparam int unsigned NumInput = SwbDebug - SwbV2;
+
+  logic [NumInput-1:0][31:0] input_data_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NumInput; k++) input_data_q[k] <= swb_port[SwbInput+k].data;
+  end
+
   // Register files
   logic [ NumSwb-1:0]                       swb_we;
   logic [ NumSwb-1:0][ThreadBits-1:0]       swb_thread;
@@ -163,6 +176,7 @@ module gj_scalar
       swb_index[p]  = swb_write[p].idx;
       swb_data[p]   = swb_write[p].data;
     end
+
     for (int p = 0; p < NumPwb; p++) begin
       pwb_we[p]     = pwb_write[p].valid;
       pwb_thread[p] = pwb_write[p].thread;
@@ -287,22 +301,33 @@ module gj_scalar
     logic   [ NumBypass-1:0] ex1_match_sb_q;
     logic   [ NumBypass-1:0] select_sa;
     logic   [ NumBypass-1:0] select_sb;
+    logic   [  NumInput-1:0] rd_input_sa;
+    logic   [  NumInput-1:0] rd_input_sb;
+    logic   [  NumInput-1:0] ex1_input_sa_q;
+    logic   [  NumInput-1:0] ex1_input_sb_q;
     logic   [          31:0] bypass_sa;
     logic   [          31:0] bypass_sb;
 
     assign op     = rd_op_i[s];
     assign thread = op.thread[ThreadSel-1:0];
 
-    // Read in RD with write-through
+    // Read in RD with write-through from the unit's own ports, and register the match of the
+    // others
     always_comb begin
       rd_sa   = sreg_q[thread][op.sa];
       rd_sb   = sreg_q[thread][op.sb];
       rd_pred = (op.gpred == '0) ? 1'b1 : preg_q[thread][op.gpred];
-      for (int p = 0; p < SwbDebug; p++) begin
+      for (int p = 0; p < SwbInput; p++) begin
         if (swb_port[p].valid && swb_port[p].thread == op.thread) begin
           if (swb_port[p].idx == op.sa) rd_sa = swb_port[p].data;
           if (swb_port[p].idx == op.sb) rd_sb = swb_port[p].data;
         end
+      end
+      for (int k = 0; k < NumInput; k++) begin
+        rd_input_sa[k] = swb_port[SwbInput+k].valid && swb_port[SwbInput+k].thread == op.thread &&
+                         swb_port[SwbInput+k].idx == op.sa;
+        rd_input_sb[k] = swb_port[SwbInput+k].valid && swb_port[SwbInput+k].thread == op.thread &&
+                         swb_port[SwbInput+k].idx == op.sb;
       end
       for (int p = 0; p < PwbDebug; p++) begin
         if (pwb_port[p].valid && pwb_port[p].thread == op.thread && pwb_port[p].idx == op.gpred &&
@@ -339,6 +364,8 @@ module gj_scalar
       ex1_pred_q[s]  <= rd_pred;
       ex1_match_sa_q <= rd_match_sa;
       ex1_match_sb_q <= rd_match_sb;
+      ex1_input_sa_q <= rd_input_sa;
+      ex1_input_sb_q <= rd_input_sb;
     end
 
     // Select the bypass as an AND-OR of the ports. Two ports meet on one register only when
@@ -356,11 +383,15 @@ module gj_scalar
       end
     end
 
-    // Complete in EX1 from the write ports
+    // Complete in EX1 from the registered inputs and then the write ports
     always_comb begin
       ex1_sa_o[s] = ex1_sa_q[s];
       ex1_sb_o[s] = ex1_sb_q[s];
       ex1_pred    = ex1_pred_q[s];
+      for (int k = 0; k < NumInput; k++) begin
+        if (ex1_input_sa_q[k]) ex1_sa_o[s] = input_data_q[k];
+        if (ex1_input_sb_q[k]) ex1_sb_o[s] = input_data_q[k];
+      end
       if (|select_sa) ex1_sa_o[s] = bypass_sa;
       if (|select_sb) ex1_sb_o[s] = bypass_sb;
       for (int p = 0; p < PwbDebug; p++) begin
@@ -487,6 +518,12 @@ module gj_scalar
                        pwb_write[q].valid && pwb_write[p].thread == pwb_write[q].thread &&
                        pwb_write[p].idx == pwb_write[q].idx));
     end
+  end
+
+  // A reader takes at most one registered input in EX1
+  for (genvar s = 0; s < NumSlots; s++) begin : g_input_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(g_slot[s].ex1_input_sa_q) &&
+                     $onehot0(g_slot[s].ex1_input_sb_q));
   end
 
   // Writes only name threads of the build

@@ -749,7 +749,7 @@ module tb_scalar;
   endtask
 
   // Consumers at one and two bundles after latency-1 producers, two after a multiply,
-  // four after a lane load and two after a V2 scalar result
+  // four and five after a lane load and two and three after a V2 scalar result
   task automatic test_bypass();
     $display("test bypass: distances 1 and 2 after ALU, 2 after MUL, lanes and V2");
     for (int t = 0; t < Threads; t++) begin
@@ -771,10 +771,11 @@ module tb_scalar;
         idle(3);
         issue1(t, op_r(SlotS0, SopAdd, r + 1, r, r));
         issue1(t, op_r(SlotS1, SopSub, r + 2, r, r + 1));
-        // V2 scalar result at exactly latency 2
+        // V2 scalar result at exactly latency 2 and 3
         issue1(t, op_r(SlotV2, ValRmax, r + 3, 0, 0));
         idle(1);
         issue1(t, op_r(SlotS0, SopOr, r + 2, r + 3, r + 3));
+        issue1(t, op_r(SlotS1, SopAnd, r + 1, r + 3, r));
         idle(2);
       end
     end
