@@ -1,15 +1,18 @@
 [tasks]
-large prove
+large bmc
 small prove
 large_cover cover
 
 [options]
 prove: mode prove
+bmc: mode bmc
+bmc: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
 prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
