@@ -135,14 +135,16 @@ imaginary lane. Both products are added or subtracted in EX2, and the EX3
 adder adds that sum to the accumulator or to zero. VAMOV multiplies by 1 and VACLR multiplies zero by
 zero, so every V0 and V1 operation takes the same path.
 
-No carry is propagated before EX3. In EX1 each multiplier forms the 16
-partial product rows of its 16x16 product and reduces them to two 32-bit
-rows, which are registered at the end of EX1. The sign terms of the rows are
-complemented (Baugh-Wooley), so both rows are never negative and their sum is
-the product plus 2^31 - 2^16. EX2 selects the two products of each lane,
-complements the rows of a subtracted product, and reduces the four rows and
-one constant row to two 40-bit rows whose sum modulo 2^40 is the signed
-result. The constant row removes the offsets and adds the ones that the
+No carry is propagated before EX3. EX1 only routes the operands to the
+multipliers and registers them. The scalar operand of VMULS, VMACS and VMSUS
+arrives late in EX1 from the scalar unit's bypass, so its broadcast to every
+lane ends in these registers rather than in the partial products. In EX2 each
+multiplier forms the 16 partial product rows of its 16x16 product and reduces
+them to two 32-bit rows. The sign terms of the rows are complemented
+(Baugh-Wooley), so both rows are never negative and their sum is the product
+plus 2^31 - 2^16. EX2 then selects the two products of each lane, complements
+the rows of a subtracted product, and reduces the four rows and one constant
+row to two 40-bit rows whose sum modulo 2^40 is the signed result. The constant row removes the offsets and adds the ones that the
 complements need, and it depends only on the operation. EX2 also reads the
 accumulator. In EX3 a slot adds the accumulator or zero to the two rows
 with one carry-propagate add and writes the accumulator at the end of the
@@ -154,7 +156,9 @@ accumulator before either writes it.
 VRD reads the accumulator in EX2 in the same way and uses it in EX3. The value is shifted right arithmetically by
 ``imm[5:0]`` and bit ``imm - 1`` of the accumulator is added as the rounding
 increment, which equals adding one half LSB before the shift. The result is
-saturated to 16 bits and registered for the write port. The ISA allows shifts
+saturated to 16 bits and registered for the write port. The saturation is
+decided from the shifted value's upper bits and the rounding bit, so that only
+the 16-bit result waits for the rounding add. The ISA allows shifts
 of 0 to 39. The hardware ignores the upper two bits of the immediate and
 rounds the same way for counts of 40 to 63, which the testbench does not
 issue.

@@ -39,7 +39,6 @@ module gj_vmac_slot
   localparam int unsigned LaneBits = 16;
   localparam int unsigned ProdBits = 2 * LaneBits;
   localparam int unsigned ShiftBits = 6;
-  localparam int unsigned WideBits = 1 << ShiftBits;
 
   // Carry-save trees, each three-to-two step adding two rows to the end of the list
   localparam int unsigned ProdRows = LaneBits;
@@ -124,11 +123,12 @@ module gj_vmac_slot
   lane_t      [     Lanes-1:0] mul_b;
   lane_t      [     Lanes-1:0] complex_a;
   lane_t      [     Lanes-1:0] complex_b;
-  prod_rows_t [     Lanes-1:0] ex1_rows;
 
   logic                        ex2_valid_q;
   ctl_t                        ex2_q;
-  prod_rows_t [     Lanes-1:0] ex2_rows_q;
+  lane_t      [     Lanes-1:0] ex2_mul_a_q;
+  lane_t      [     Lanes-1:0] ex2_mul_b_q;
+  prod_rows_t [     Lanes-1:0] ex2_rows;
   acc_rows_t  [     Lanes-1:0] ex2_pair;
 
   logic                        ex3_valid_q;
@@ -287,8 +287,24 @@ module gj_vmac_slot
     endcase
   end
 
-  // Reduce the partial products of each lane to two rows in EX1. The complemented sign terms
-  // keep every row non-negative, so the rows never need more than 32 bits.
+  // Register the routed operands. The scalar operand arrives late in EX1, so its broadcast to
+  // every lane ends in a register and the multipliers run in EX2.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex2_valid_q <= 1'b0;
+    end else begin
+      ex2_valid_q <= ex1_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ex2_q       <= ex1_ctl;
+    ex2_mul_a_q <= mul_a;
+    ex2_mul_b_q <= mul_b;
+  end
+
+  // Reduce the partial products of each lane to two rows. The complemented sign terms keep
+  // every row non-negative, so the rows never need more than 32 bits.
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
       prod_row_t rows[ProdRows + 2*ProdSteps];
@@ -296,7 +312,7 @@ module gj_vmac_slot
       // Form one row per multiplier bit
       for (int row = 0; row < ProdRows; row++) begin
         logic [LaneBits-1:0] bits;
-        bits = mul_a[j] & {LaneBits{mul_b[j][row]}};
+        bits = ex2_mul_a_q[j] & {LaneBits{ex2_mul_b_q[j][row]}};
         if (row == ProdRows - 1) begin
           bits[LaneBits-2:0] = ~bits[LaneBits-2:0];
         end else begin
@@ -317,23 +333,9 @@ module gj_vmac_slot
         rows[ProdRows+2*step+1] = ((x & y) | (x & z) | (y & z)) << 1;
       end
 
-      ex1_rows[j].sum   = rows[3*ProdSteps];
-      ex1_rows[j].carry = rows[3*ProdSteps+1];
+      ex2_rows[j].sum   = rows[3*ProdSteps];
+      ex2_rows[j].carry = rows[3*ProdSteps+1];
     end
-  end
-
-  // Register the product rows
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ex2_valid_q <= 1'b0;
-    end else begin
-      ex2_valid_q <= ex1_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ex2_q      <= ex1_ctl;
-    ex2_rows_q <= ex1_rows;
   end
 
   // Read the accumulator in EX2
@@ -380,8 +382,8 @@ module gj_vmac_slot
       odd = lane % 2 == 1;
       m = lane % HalfLanes;
       paired = ex2_q.kind == KindComplex;
-      first = paired ? ex2_rows_q[2*m] : ex2_rows_q[lane];
-      second = ex2_rows_q[2*m+1];
+      first = paired ? ex2_rows[2*m] : ex2_rows[lane];
+      second = ex2_rows[2*m+1];
       negate_first = odd ? ex2_q.signs.odd_first : ex2_q.signs.even_first;
       negate_second = odd ? ex2_q.signs.odd_second : ex2_q.signs.even_second;
 
@@ -442,21 +444,36 @@ module gj_vmac_slot
     end
   end
 
-  // Shift, round and saturate for VRD
+  // Shift, round and saturate for VRD. The round bit is shifted in below the value, so one
+  // shifter serves both, and saturation is read from the bits above the result before the
+  // rounding add, so that only the 16-bit result waits for the carry.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic signed [WideBits-1:0] wide;
-      logic signed [   AccBits:0] shifted;
-      logic                       round_bit;
-      wide = WideBits'(ex3_acc_q[lane]);
-      round_bit = (ex3_q.shift == '0) ? 1'b0 : wide[ShiftBits'(ex3_q.shift-1)];
-      shifted = (AccBits + 1)'(wide >>> ex3_q.shift) + (AccBits + 1)'(round_bit);
+      logic signed [AccBits:0] wide;
+      logic        [AccBits-1:0] shifted;
+      logic                    round_bit;
+      logic                    sign;
+      logic                    high_zero;
+      logic                    high_ones;
+      logic                    low_ones;
+      logic                    below_min;
+      wide = $signed({ex3_acc_q[lane], 1'b0}) >>> ex3_q.shift;
+      round_bit = wide[0];
+      shifted = wide[AccBits:1];
+      sign = shifted[AccBits-1];
+      high_zero = shifted[AccBits-1:LaneBits-1] == '0;
+      high_ones = &shifted[AccBits-1:LaneBits-1];
+      low_ones = &shifted[LaneBits-2:0];
+
+      // Just below the minimum, rounding brings the value back into range
+      below_min = &shifted[AccBits-1:LaneBits] && !shifted[LaneBits-1] && low_ones;
+
       lane_sat[lane] = 1'b0;
-      read_lanes[lane] = shifted[15:0];
-      if (shifted > (AccBits + 1)'(32767)) begin
+      read_lanes[lane] = shifted[LaneBits-1:0] + LaneBits'(round_bit);
+      if (!sign && (!high_zero || (low_ones && round_bit))) begin
         lane_sat[lane]   = 1'b1;
         read_lanes[lane] = 16'sh7fff;
-      end else if (shifted < -(AccBits + 1)'(32768)) begin
+      end else if (sign && !high_ones && !(below_min && round_bit)) begin
         lane_sat[lane]   = 1'b1;
         read_lanes[lane] = 16'sh8000;
       end
