@@ -186,6 +186,11 @@ can be found. An operation whose slot of a twin pair (V0 and V1, M0 and M1,
 S0 and S1) is held by a bundle above it moves to the other slot of the pair.
 It keeps ``enc_slot``. A bundle is never split.
 
+Readiness is the last input of placement to settle, because it waits for the
+LSU's reports. The scheduler therefore works out the placement for each of
+the 2^T patterns of eligible threads from the bundles and the priority order
+alone, and the real pattern of eligible threads picks one of them.
+
 .. table:: Guarantees
 
    =========================================== ==============================================================
@@ -271,11 +276,23 @@ Timing
 The issue stage is synthesized with ``gj_dec`` and ``gj_sched`` together by
 ``make -f syn/units/units.mk UNIT=issue``, with the port budgets in
 ``syn/units/README.rst``. The priority order, the urgency flags and the events
-are registered, placement evaluates every position for all outcomes of the
-positions above it, and decode registers a bundle's legality beside it and
-applies it at the IS output. The last run misses 2.5 ns by 95.6 ps. Its worst
-path starts at the late ``kill_i``, which gates ``issue``, and fans out to the
-IS register enables of the thread.
+are registered, and decode registers a bundle's legality beside it and
+applies it at the IS output.
+
+The longest paths start at the LSU's loss and landing reports, which pass
+readiness, placement and the issue decision before they reach the IS
+register enables and the RD registers. Each stage of that path is built to
+keep the reports last. Decode splits a report's register into its group of
+eight and its place in the group, and the scoreboard forms every check of the
+IS bundle from its registers before a report decides it. The scheduler works
+out the placement for every pattern of eligible threads in advance, as
+described above. Decode merges the operations of a slot and the writes of a
+register with OR reductions, which synthesis builds as trees, where a running
+assignment over a loop stays a chain that the late issue decision can enter.
+
+The last run (``UNIT=issue``) misses 2.5 ns by 30.9 ps, on the path from
+``mland_i`` through readiness and placement into ``rd_valid_q``. Decode's
+own group meets with 125.9 ps to spare.
 
 Throughput with four threads
 ----------------------------

@@ -35,32 +35,65 @@ module gj_dec
   logic [Threads-1:0] unused_kill;
   assign unused_kill = kill_i;
 
-  // Loss and landing reports per thread
+  // Loss and landing reports per thread. A report names a scalar or a vector register, and
+  // its destination is decoded in two halves, the group of eight registers per thread and
+  // the register within the group, so that no decoded line drives every entry.
+  localparam int unsigned Groups = (NumSregs + NumVregs) / 8;
+
   logic [Threads-1:0][SbRegs-1:0] loss;
   logic [Threads-1:0][SbRegs-1:0] land;
 
-  always_comb begin
-    loss = '0;
-    land = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (mloss_i[k].valid && 32'(mloss_i[k].thread) < Threads) begin
-        if (mloss_i[k].vector) begin
-          loss[mloss_i[k].thread][VregBase+32'(mloss_i[k].dest[3:0])] = 1'b1;
+  function automatic logic [Threads-1:0][SbRegs-1:0] decode_reports(input gj_mdest_t report);
+    logic [Threads-1:0][Groups-1:0] group;
+    logic [7:0]                     member;
+    decode_reports = '0;
+    for (int t = 0; t < Threads; t++) begin
+      for (int g = 0; g < Groups; g++) begin
+        if (g < NumSregs / 8) begin
+          group[t][g] = report.valid && 32'(report.thread) == t && !report.vector &&
+              32'(report.dest[4:3]) == g;
         end else begin
-          loss[mloss_i[k].thread][IdxBits'(mloss_i[k].dest)] = 1'b1;
+          group[t][g] = report.valid && 32'(report.thread) == t && report.vector &&
+              32'(report.dest[3]) == g - NumSregs / 8;
         end
       end
     end
-    for (int k = 0; k < ReturnLanes; k++) begin
-      if (mland_i[k].valid && 32'(mland_i[k].thread) < Threads) begin
-        if (mland_i[k].vector) begin
-          land[mland_i[k].thread][VregBase+32'(mland_i[k].dest[3:0])] = 1'b1;
-        end else begin
-          land[mland_i[k].thread][IdxBits'(mland_i[k].dest)] = 1'b1;
+    for (int m = 0; m < 8; m++) member[m] = 32'(report.dest[2:0]) == m;
+    for (int t = 0; t < Threads; t++) begin
+      for (int g = 0; g < Groups; g++) begin
+        for (int m = 0; m < 8; m++) begin
+          if (g < NumSregs / 8) begin
+            decode_reports[t][8*g+m] = group[t][g] && member[m];
+          end else begin
+            decode_reports[t][VregBase+8*(g-NumSregs/8)+m] = group[t][g] && member[m];
+          end
         end
+      end
+    end
+  endfunction
+
+  logic [1:0][Threads-1:0][SbRegs-1:0]           loss_lane;
+  logic [ReturnLanes-1:0][Threads-1:0][SbRegs-1:0] land_lane;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) loss_lane[k] = decode_reports(mloss_i[k]);
+    for (int k = 0; k < ReturnLanes; k++) land_lane[k] = decode_reports(mland_i[k]);
+    for (int t = 0; t < Threads; t++) begin
+      for (int r = 0; r < SbRegs; r++) begin
+        logic [1:0]             lost;
+        logic [ReturnLanes-1:0] landed;
+        for (int k = 0; k < 2; k++) lost[k] = loss_lane[k][t][r];
+        for (int k = 0; k < ReturnLanes; k++) landed[k] = land_lane[k][t][r];
+        loss[t][r] = |lost;
+        land[t][r] = |landed;
       end
     end
   end
+
+  // Sizes of the reductions in decode
+  localparam int unsigned Pairs = PacketOps * (PacketOps - 1) / 2;
+  localparam int unsigned Writes = 2 * PacketOps;
+  localparam int unsigned OpBits = $bits(gj_op_t);
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     logic                                                   de_valid_q;
@@ -150,34 +183,47 @@ module gj_dec
       end
     end
 
-    // Check bundle legality
+    // Check bundle legality. Wide ORs are written as reductions, which synthesis builds as
+    // trees, where a running OR over a loop stays a chain.
+    logic [Pairs-1:0] pair_slot;
+    logic [Pairs-1:0] pair_write;
+
     always_comb begin
-      slot_twice  = 1'b0;
-      write_twice = 1'b0;
+      int unsigned pair;
+      pair = 0;
       for (int i = 0; i < PacketOps; i++) begin
         for (int j = i + 1; j < PacketOps; j++) begin
-          if (present[i] && present[j]) begin
-            slot_twice |= op[i].enc_slot == op[j].enc_slot;
-            write_twice |= |(dst_onehot[i] & dst_onehot[j]);
-          end
+          pair_slot[pair]  = present[i] && present[j] && op[i].enc_slot == op[j].enc_slot;
+          pair_write[pair] = present[i] && present[j] && |(dst_onehot[i] & dst_onehot[j]);
+          pair++;
         end
       end
     end
+
+    assign slot_twice  = |pair_slot;
+    assign write_twice = |pair_write;
 
     assign no_stop = in.num_ops == 4'(PacketOps) && !in.ops[PacketOps-1][31];
     assign bundle_legal = &(legal | ~present) && !slot_twice && !write_twice && !no_stop;
 
     assign bundle_ok = in.fault == FaultNone && bundle_legal;
 
-    // Place operations on their encoded slots, legality is applied at the IS output
+    // Place operations on their encoded slots, legality is applied at the IS output. A legal
+    // bundle names each slot once, so the operations of a slot are merged with an OR.
+    logic [NumSlots-1:0][OpBits-1:0][PacketOps-1:0] slot_bits;
+
     always_comb begin
-      slot_ops = '0;
-      for (int i = 0; i < PacketOps; i++) begin
-        if (present[i]) begin
-          slot_ops[op[i].enc_slot]         = op[i];
-          slot_ops[op[i].enc_slot].thread  = ThreadBits'(t);
-          slot_ops[op[i].enc_slot].pc      = in.pc;
-          slot_ops[op[i].enc_slot].next_pc = in.next_pc;
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int i = 0; i < PacketOps; i++) begin
+          logic [OpBits-1:0] bits;
+          bits = (present[i] && 32'(op[i].enc_slot) == s) ? op[i] : '0;
+          for (int b = 0; b < OpBits; b++) slot_bits[s][b][i] = bits[b];
+        end
+        for (int b = 0; b < OpBits; b++) slot_ops[s][b] = |slot_bits[s][b];
+        if (slot_ops[s].valid) begin
+          slot_ops[s].thread  = ThreadBits'(t);
+          slot_ops[s].pc      = in.pc;
+          slot_ops[s].next_pc = in.next_pc;
         end
       end
     end
@@ -190,25 +236,34 @@ module gj_dec
       info.next_pc = in.next_pc;
       info.fault   = in.fault;
       info.num_ops = in.num_ops;
-      dst_mask     = '0;
-      lat_mask     = '0;
-      load_mask    = '0;
-      src_mask     = '0;
-      late_mask    = '0;
       for (int i = 0; i < PacketOps; i++) begin
         if (present[i]) begin
           info.ctl |= ctl[i];
           info.num_mem += 2'(mem[i]);
-          src_mask |= src[i];
-          late_mask |= src_late[i];
-          for (int k = 0; k < 2; k++) begin
-            if (dst_en[i][k]) begin
-              dst_mask[dst_idx[i][k]]  = 1'b1;
-              lat_mask[dst_idx[i][k]]  = dst_lat[i][k];
-              load_mask[dst_idx[i][k]] = dst_load[i][k];
-            end
-          end
         end
+      end
+
+      // Merge the writes and reads of each register. A legal bundle writes a register once.
+      for (int r = 0; r < SbRegs; r++) begin
+        logic [Writes-1:0]      hit;
+        logic [2:0][Writes-1:0] lat;
+        logic [Writes-1:0]      load;
+        logic [PacketOps-1:0]   reads;
+        logic [PacketOps-1:0]   late_reads;
+        for (int i = 0; i < PacketOps; i++) begin
+          for (int k = 0; k < 2; k++) begin
+            hit[2*i+k]  = present[i] && dst_en[i][k] && dst_idx[i][k] == IdxBits'(r);
+            load[2*i+k] = dst_load[i][k];
+            for (int b = 0; b < 3; b++) lat[b][2*i+k] = dst_lat[i][k][b];
+          end
+          reads[i]      = present[i] && src[i][r];
+          late_reads[i] = present[i] && src_late[i][r];
+        end
+        dst_mask[r]  = |hit;
+        load_mask[r] = |(hit & load);
+        for (int b = 0; b < 3; b++) lat_mask[r][b] = |(hit & lat[b]);
+        src_mask[r]  = |reads;
+        late_mask[r] = |late_reads;
       end
 
       // P0 is never pending

@@ -27,9 +27,11 @@ module gj_dec_sb #(
   logic [SbRegs-1:0]      load_q;
   logic [SbRegs-1:0]      replay_q;
 
-  logic [SbRegs-1:0]      src_ok;
-  logic [SbRegs-1:0]      late_ok;
-  logic [SbRegs-1:0]      dst_ok;
+  logic [SbRegs-1:0]      held;
+  logic [SbRegs-1:0]      waits;
+  logic [SbRegs-1:0]      land_ok;
+  logic [SbRegs-1:0]      land_wait;
+  logic [SbRegs-1:0]      reg_ok;
 
   // Update entries
   // The load-store unit reports a loss and a landing one cycle after the EX2 or grant cycle
@@ -59,19 +61,25 @@ module gj_dec_sb #(
       end
     end
 
-    // Check operands of the IS bundle
-    // A landing report stands for a count of LandAfterGrant, which every read accepts and
-    // every write of latency 1 or more follows.
-    assign src_ok[r] = !src_i[r] || land_i[r] ||
-        (remain_q[r] <= ReadEx1 && !replay_q[r] && !loss_i[r]);
-    assign late_ok[r] = !src_late_i[r] || land_i[r] ||
-        (remain_q[r] <= ReadEx3 && !replay_q[r] && !loss_i[r]);
-    assign dst_ok[r] = !dst_i[r] || (land_i[r] && dst_lat_i[r] != '0) ||
-        (remain_q[r] <= dst_lat_i[r] + 3'd1 && !replay_q[r] && !loss_i[r] &&
-         !(load_q[r] && remain_q[r] > LoadResolved));
+    // Check operands of the IS bundle from registers first, and let the reports of this cycle
+    // decide last, since they arrive later than the state. A landing report stands for a
+    // count of LandAfterGrant, which every read accepts and every write of latency 1 or more
+    // follows. A loss holds back every use of the register.
+    logic dst_due;
+
+    assign dst_due = remain_q[r] <= dst_lat_i[r] + 3'd1 &&
+        !(load_q[r] && remain_q[r] > LoadResolved);
+    assign held[r] = (src_i[r] && remain_q[r] > ReadEx1) ||
+        (src_late_i[r] && remain_q[r] > ReadEx3) || (dst_i[r] && !dst_due);
+    assign waits[r] = (src_i[r] || src_late_i[r] || dst_i[r]) && replay_q[r];
+    assign land_ok[r] = !dst_i[r] || dst_lat_i[r] != '0;
+    assign land_wait[r] = !dst_due || replay_q[r];
+
+    assign reg_ok[r] = land_i[r] ? land_ok[r] || (!land_wait[r] && !loss_i[r]) :
+        !held[r] && !waits[r] && !((src_i[r] || src_late_i[r] || dst_i[r]) && loss_i[r]);
   end
 
-  assign ready_o = &src_ok && &late_ok && &dst_ok;
+  assign ready_o = &reg_ok;
 
 `ifndef SYNTHESIS
   for (genvar r = 0; r < SbRegs; r++) begin : g_check

@@ -105,7 +105,6 @@ module gj_sched
   end
 
   // Put each thread's bundle at its priority position
-  logic [Threads-1:0]                    pos_eligible;
   logic [Threads-1:0][NumSlots-1:0]      pos_need;
   logic [Threads-1:0][  NumRes-1:0][1:0] pos_demand;
   logic [Threads-1:0]                    pos_placed;
@@ -113,13 +112,11 @@ module gj_sched
   logic [Threads-1:0][NumPairs-1:0]      pos_swap;
 
   always_comb begin
-    pos_eligible = '0;
-    pos_need     = '0;
+    pos_need = '0;
     for (int k = 0; k < Threads; k++) begin
       for (int t = 0; t < Threads; t++) begin
         if (order_q[k][t]) begin
-          pos_eligible[k] = eligible[t];
-          pos_need[k]     = need[t];
+          pos_need[k] = need[t];
         end
       end
       pos_demand[k] = demand(pos_need[k]);
@@ -128,12 +125,18 @@ module gj_sched
 
   // Place bundles in priority order. A lone twin can take either slot of its pair, so a
   // bundle fits when every pair has room by count. Each position is evaluated for every
-  // outcome of the positions above it and the real outcome selects one, to keep the chain short.
+  // outcome of the positions above it, from the bundles alone. Readiness arrives last, so the
+  // placement is then worked out for every pattern of eligible threads, and the real pattern
+  // picks one with an AND-OR.
+  localparam int unsigned Patterns = 1 << Threads;
+
+  logic [Threads-1:0][(1 << (Threads - 1))-1:0] fits;
+  logic [Patterns-1:0][Threads-1:0]             placed_for;
+  logic [Patterns-1:0][Threads-1:0]             placed_thread_for;
+
   always_comb begin
-    logic [(1 << (Threads - 1))-1:0] fits;
-    pos_placed = '0;
     for (int k = 0; k < Threads; k++) begin
-      fits = '0;
+      fits[k] = '0;
       for (int m = 0; m < (1 << k); m++) begin
         logic [NumRes-1:0][2:0] total;
         logic                   room;
@@ -147,9 +150,54 @@ module gj_sched
         for (int r = 0; r < NumRes; r++) begin
           room &= total[r] <= ((r < NumPairs) ? 3'd2 : 3'd1);
         end
-        fits[m] = room;
+        fits[k][m] = room;
       end
-      pos_placed[k] = pos_eligible[k] && fits[32'(pos_placed)&((1<<k)-1)];
+    end
+  end
+
+  // Work out the placement of every pattern of eligible threads
+  always_comb begin
+    for (int p = 0; p < Patterns; p++) begin
+      logic [Threads-1:0] pattern;
+      logic [Threads-1:0] pos_pattern;
+      pattern     = Threads'(p);
+      pos_pattern = '0;
+      for (int k = 0; k < Threads; k++) begin
+        for (int t = 0; t < Threads; t++) begin
+          if (order_q[k][t]) pos_pattern[k] = pattern[t];
+        end
+      end
+
+      placed_for[p] = '0;
+      for (int k = 0; k < Threads; k++) begin
+        placed_for[p][k] = pos_pattern[k] && fits[k][32'(placed_for[p])&((1<<k)-1)];
+      end
+
+      placed_thread_for[p] = '0;
+      for (int t = 0; t < Threads; t++) begin
+        for (int k = 0; k < Threads; k++) begin
+          if (order_q[k][t]) placed_thread_for[p][t] = placed_for[p][k];
+        end
+      end
+    end
+  end
+
+  // Pick the real pattern with reductions, which synthesis builds as trees rather than chains
+  logic [Patterns-1:0]                match;
+  logic [ Threads-1:0][Patterns-1:0] placed_column;
+  logic [ Threads-1:0][Patterns-1:0] pos_column;
+
+  always_comb begin
+    for (int p = 0; p < Patterns; p++) begin
+      match[p] = eligible == Threads'(p);
+      for (int t = 0; t < Threads; t++) begin
+        placed_column[t][p] = placed_thread_for[p][t];
+        pos_column[t][p]    = placed_for[p][t];
+      end
+    end
+    for (int t = 0; t < Threads; t++) begin
+      placed[t]     = |(match & placed_column[t]);
+      pos_placed[t] = |(match & pos_column[t]);
     end
   end
 
@@ -174,15 +222,13 @@ module gj_sched
 
   // Return to thread order
   always_comb begin
-    placed = '0;
-    phys   = '0;
-    swap   = '0;
+    phys = '0;
+    swap = '0;
     for (int t = 0; t < Threads; t++) begin
       for (int k = 0; k < Threads; k++) begin
         if (order_q[k][t]) begin
-          placed[t] = pos_placed[k];
-          phys[t]   = pos_phys[k];
-          swap[t]   = pos_swap[k];
+          phys[t] = pos_phys[k];
+          swap[t] = pos_swap[k];
         end
       end
     end
