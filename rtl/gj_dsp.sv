@@ -460,7 +460,7 @@ module gj_dsp
     assign quiet = u_sched.rd_mem_q[t] == '0 && u_sched.ex1_mem_q[t] == '0
         && !(mreq[0].valid && int'(mreq[0].thread) == t)
         && !(mreq[1].valid && int'(mreq[1].thread) == t) && replay_empty[t];
-    assign held = int'(u_sched.credits_q[t]) + int'(u_lsu.u_entries.freed_q[t]);
+    assign held = int'(u_sched.credits_q[t]) + int'(u_lsu.u_entries.returned_q[t]);
 
     assert property (@(posedge clk_i) disable iff (!rst_n) quiet |-> held == MemCredits)
     else $error("thread %0d: no memory access in flight and no replay entry, but %0d credits", t,

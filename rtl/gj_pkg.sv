@@ -52,7 +52,7 @@ package gj_pkg;
   localparam int unsigned LoopLevels = 3;
   localparam int unsigned LoopBufBundles = 32;
   localparam int unsigned ReplayEntries = 8;
-  localparam int unsigned HoldEntries = 8;
+  localparam int unsigned HoldEntries = 10;
   localparam int unsigned MemCredits = ReplayEntries + HoldEntries;
   localparam int unsigned ReturnLanes = 4;
   localparam int unsigned NumRegions = 8;

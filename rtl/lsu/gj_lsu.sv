@@ -45,6 +45,12 @@ module gj_lsu
   localparam int unsigned EntryBits = $clog2(AllEntries);
   localparam int unsigned WaitBits = 16;
 
+  // Replay bound over the build's entries, derived in the LSU chapter
+  localparam int unsigned LaneStalls = (AllEntries + ReturnLanes - 2) / ReturnLanes;
+  localparam int unsigned ReplayBound =
+      (16 * AllEntries * (AllEntries + LaneStalls) + 39) / 7;
+  localparam int unsigned StampBits = $clog2(ReplayBound + 1) + 2;
+
   typedef logic [VecBytes-1:0] mask_t;
   typedef logic [VecBits-1:0] data_t;
   typedef logic [LineBits-1:0] line_t;
@@ -53,15 +59,42 @@ module gj_lsu
   typedef logic [EntryBits-1:0] entry_t;
   typedef logic [OffBits:0] end_t;
 
-  // Lines and byte masks of one access, in line byte order
+  // Lines, offsets and byte masks of one access, in the form the order search takes
   typedef struct packed {
     line_t line0;
     line_t line1;
+    line_t prior;
     logic  two;
     off_t  off;
+    end_t  last;
     mask_t mask0;
     mask_t mask1;
   } span_t;
+
+  // One replay entry
+  typedef struct packed {
+    logic                           valid;
+    logic                           store;
+    logic                           vector;
+    logic                           sign;
+    logic [1:0]                     size;
+    logic [4:0]                     dest;
+    span_t                          span;
+    logic                           pend0;
+    logic                           pend1;
+    logic                           lane_wait;
+    logic                           drain;
+    logic [Entries-1:0]             deps;
+    logic [StampBits-1:0]           stamp;
+    logic [WaitBits-1:0]            waited;
+    data_t                          data;
+  } record_t;
+
+  // One place in a replay queue
+  typedef struct packed {
+    entry_t entry;
+    logic   line1;
+  } elem_t;
 
   // Load on its way to a return lane
   typedef struct packed {
@@ -84,6 +117,18 @@ module gj_lsu
     logic                  slot;
   } lane_ctl_t;
 
+  // One past the last byte of an access in its first line
+  function automatic end_t end_of(input off_t off, input logic vector, input logic [1:0] size);
+    end_t last;
+    if (vector) return end_t'(VecBytes);
+    unique case (size)
+      2'd0: last = end_t'(off) + end_t'(1);
+      2'd1: last = end_t'(off) + end_t'(2);
+      default: last = end_t'(off) + end_t'(4);
+    endcase
+    return last > end_t'(VecBytes) ? end_t'(VecBytes) : last;
+  endfunction
+
   // Compute the lines and masks of an access
   function automatic span_t span_of(input line_t line, input off_t off, input logic vector,
                                     input logic [1:0] size);
@@ -91,7 +136,9 @@ module gj_lsu
     mask_t scalar_bytes;
     result.line0 = line;
     result.line1 = line + 1'b1;
+    result.prior = line - 1'b1;
     result.off   = off;
+    result.last  = end_of(off, vector, size);
     if (vector) begin
       result.two   = off != '0;
       result.mask0 = {VecBytes{1'b1}} << off;
@@ -108,52 +155,23 @@ module gj_lsu
     end
     return result;
   endfunction
-  // One past the last byte of an access in its first line
-  function automatic end_t end_of(input off_t off, input logic vector, input logic [1:0] size);
-    end_t last;
-    if (vector) return end_t'(VecBytes);
-    unique case (size)
-      2'd0: last = end_t'(off) + end_t'(1);
-      2'd1: last = end_t'(off) + end_t'(2);
-      default: last = end_t'(off) + end_t'(4);
-    endcase
-    return last > end_t'(VecBytes) ? end_t'(VecBytes) : last;
+
+  // Thread of an entry, from its group
+  function automatic logic [ThreadBits-1:0] thread_of(input entry_t index);
+    logic [ThreadBits-1:0] thread;
+    thread = '0;
+    for (int t = 1; t < Threads; t++) begin
+      if (index >= entry_t'(t * Entries)) thread = ThreadBits'(t);
+    end
+    return thread;
   endfunction
 
-  // Entry registers and their decode
-  logic  [AllEntries-1:0]                 entry_valid;
-  logic  [AllEntries-1:0]                 entry_store;
-  logic  [AllEntries-1:0]                 entry_vector;
-  logic  [AllEntries-1:0]                 entry_sign;
-  logic  [AllEntries-1:0][           1:0] entry_size;
-  logic  [AllEntries-1:0][           4:0] entry_dest;
-  line_t [AllEntries-1:0]                 entry_line;
-  off_t  [AllEntries-1:0]                 entry_off;
-  logic  [AllEntries-1:0]                 entry_pend0;
-  logic  [AllEntries-1:0]                 entry_pend1;
-  logic  [AllEntries-1:0]                 entry_lane_wait;
-  logic  [AllEntries-1:0][   Entries-1:0] entry_deps;
-  logic  [AllEntries-1:0][AllEntries-1:0] entry_older;
-  logic  [AllEntries-1:0][  WaitBits-1:0] entry_wait;
-  data_t [AllEntries-1:0]                 entry_data;
-
-  span_t [AllEntries-1:0]                 entry_span;
-  end_t  [AllEntries-1:0]                 entry_end;
-  line_t [AllEntries-1:0]                 entry_before;
-  logic  [AllEntries-1:0]                 active;
-
-  always_comb begin
-    for (int e = 0; e < AllEntries; e++) begin
-      entry_span[e] = span_of(entry_line[e], entry_off[e], entry_vector[e], entry_size[e]);
-      entry_end[e] = end_of(entry_off[e], entry_vector[e], entry_size[e]);
-      entry_before[e] = entry_line[e] - 1'b1;
-      active[e] = entry_valid[e] && (entry_pend0[e] || entry_pend1[e]);
-    end
-  end
+  // Replay entries
+  record_t [AllEntries-1:0] entry;
+  logic    [AllEntries-1:0] blocked;
 
   // Decode the new accesses
   span_t [1:0]                 new_span;
-  end_t  [1:0]                 new_end;
   logic  [1:0]                 new_req;
   logic  [1:0]                 killed;
   logic  [1:0][ThreadBits-1:0] new_thread;
@@ -167,7 +185,6 @@ module gj_lsu
         mreq_i[s].vector,
         mreq_i[s].size
       );
-      new_end[s] = end_of(mreq_i[s].addr[OffBits-1:0], mreq_i[s].vector, mreq_i[s].size);
       new_req[s] = mreq_i[s].valid && mreq_i[s].exec;
       new_thread[s] = mreq_i[s].thread;
       killed[s] = |(kill_i & (Threads'(1) << mreq_i[s].thread));
@@ -181,98 +198,123 @@ module gj_lsu
   logic                      pair;
   logic                      pair_hazard;
   logic                      pair_fwd;
+  logic                      elder;
   logic                      young;
   logic   [1:0]              fwd;
   logic   [1:0]              fwd_pair;
   logic   [1:0]              behind;
 
   gj_lsu_order #(
-      .Cfg   (Cfg),
-      .span_t(span_t)
+      .Cfg     (Cfg),
+      .span_t  (span_t),
+      .record_t(record_t)
   ) u_order (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .new_span_i   (new_span),
+      .mreq_i       (mreq_i),
+      .entry_i      (entry),
+      .new_req_i    (new_req),
+      .new_thread_i (new_thread),
+      .hazard_o     (hazard),
+      .fwd_entry_o  (fwd_entry),
+      .pair_o       (pair),
+      .pair_hazard_o(pair_hazard),
+      .pair_fwd_o   (pair_fwd),
+      .elder_o      (elder),
+      .young_o      (young),
+      .fwd_o        (fwd),
+      .fwd_pair_o   (fwd_pair),
+      .behind_o     (behind)
+  );
+
+  // Replay queues of the banks and of the lane-only entries
+  localparam int unsigned CountBits = $clog2(AllEntries + 1);
+
+  logic   [   NumBanks-1:0]                head_valid;
+  logic   [   NumBanks-1:0]                head_blocked;
+  elem_t  [   NumBanks-1:0]                head;
+  logic   [   NumBanks-1:0][CountBits-1:0] queue_count;
+  logic                                    hold_valid;
+  entry_t                                  hold_entry;
+  logic                                    hold_pop;
+  logic   [           1:0]                 alloc;
+  logic   [           1:0]                 lane_only;
+  entry_t [           1:0]                 alloc_entry;
+  logic   [           1:0]                 fresh_pend0;
+  logic   [           1:0]                 fresh_pend1;
+  logic   [   NumBanks-1:0]                use_bank;
+
+  gj_lsu_queues #(
+      .Cfg   (Cfg),
+      .span_t(span_t),
+      .elem_t(elem_t)
+  ) u_queues (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .new_span_i    (new_span),
-      .new_end_i     (new_end),
-      .mreq_i        (mreq_i),
-      .new_req_i     (new_req),
-      .new_thread_i  (new_thread),
-      .entry_valid_i (entry_valid),
-      .entry_active_i(active),
-      .entry_store_i (entry_store),
-      .entry_span_i  (entry_span),
-      .entry_end_i   (entry_end),
-      .entry_before_i(entry_before),
-      .older_i       (entry_older),
-      .hazard_o      (hazard),
-      .fwd_entry_o   (fwd_entry),
-      .pair_o        (pair),
-      .pair_hazard_o (pair_hazard),
-      .pair_fwd_o    (pair_fwd),
-      .young_o       (young),
-      .fwd_o         (fwd),
-      .fwd_pair_o    (fwd_pair),
-      .behind_o      (behind)
+      .young_i       (young),
+      .alloc_i       (alloc),
+      .lane_only_i   (lane_only),
+      .fresh_pend0_i (fresh_pend0),
+      .fresh_pend1_i (fresh_pend1),
+      .alloc_entry_i (alloc_entry),
+      .blocked_i     (blocked),
+      .use_bank_i    (use_bank),
+      .hold_pop_i    (hold_pop),
+      .head_valid_o  (head_valid),
+      .head_blocked_o(head_blocked),
+      .head_o        (head),
+      .count_o       (queue_count),
+      .hold_valid_o  (hold_valid),
+      .hold_entry_o  (hold_entry)
   );
 
-  // Bank grants and lane claims of the picks and the new accesses
-  logic      [   NumBanks-1:0]                 forced_bank;
-  logic      [   NumBanks-1:0]                 pick_live;
-  logic      [   NumBanks-1:0][AllEntries-1:0] pick_hot;
-  entry_t    [   NumBanks-1:0]                 pick_entry;
-  logic      [   NumBanks-1:0]                 pick_line1;
-  logic      [   NumBanks-1:0]                 pick_both;
-  logic      [   NumBanks-1:0]                 pick_store;
-  logic                                        hold_live;
-  logic      [ AllEntries-1:0]                 hold_hot;
-  entry_t                                      hold_entry;
-  logic      [   NumBanks-1:0]                 thread_bank;
-  logic      [   NumBanks-1:0]                 use_bank;
-  logic      [   NumBanks-1:0]                 part_bank;
-  logic      [ AllEntries-1:0]                 use0;
-  logic      [ AllEntries-1:0]                 use1;
-  logic      [ AllEntries-1:0]                 replay_done;
-  logic      [            1:0]                 new_done;
-  logic      [            1:0]                 new_use0;
-  logic      [            1:0]                 new_use1;
-  logic      [            1:0]                 new_lane_ok;
-  lane_ctl_t [ReturnLanes-1:0]                 claim;
-  gj_mdest_t [ReturnLanes-1:0]                 land_now;
+  // Bank grants and lane claims of the heads and the new accesses
+  logic      [   NumBanks-1:0] forced_bank;
+  logic      [   NumBanks-1:0] thread_bank;
+  logic      [   NumBanks-1:0] part_bank;
+  logic      [   NumBanks-1:0] head_store;
+  logic      [ AllEntries-1:0] use0;
+  logic      [ AllEntries-1:0] use1;
+  logic      [ AllEntries-1:0] replay_done;
+  logic      [            1:0] new_done;
+  logic      [            1:0] new_use0;
+  logic      [            1:0] new_use1;
+  logic      [            1:0] new_lane_ok;
+  lane_ctl_t [ReturnLanes-1:0] claim;
+  gj_mdest_t [ReturnLanes-1:0] land_now;
 
   gj_lsu_grant #(
       .Cfg       (Cfg),
       .span_t    (span_t),
-      .lane_ctl_t(lane_ctl_t)
+      .record_t  (record_t),
+      .elem_t    (elem_t),
+      .lane_ctl_t(lane_ctl_t),
+      .StampBits (StampBits)
   ) u_grant (
       .mreq_i        (mreq_i),
       .new_span_i    (new_span),
+      .entry_i       (entry),
       .new_req_i     (new_req),
       .killed_i      (killed),
       .new_thread_i  (new_thread),
       .fwd_i         (fwd),
       .behind_i      (behind),
       .forced_bank_i (forced_bank),
-      .pick_live_i   (pick_live),
-      .pick_hot_i    (pick_hot),
-      .pick_entry_i  (pick_entry),
-      .pick_line1_i  (pick_line1),
-      .pick_both_i   (pick_both),
-      .pick_store_i  (pick_store),
-      .hold_live_i   (hold_live),
-      .hold_hot_i    (hold_hot),
+      .head_valid_i  (head_valid),
+      .head_blocked_i(head_blocked),
+      .head_i        (head),
+      .hold_valid_i  (hold_valid),
       .hold_entry_i  (hold_entry),
-      .older_i       (entry_older),
-      .entry_vector_i(entry_vector),
-      .entry_dest_i  (entry_dest),
-      .entry_size_i  (entry_size),
-      .entry_sign_i  (entry_sign),
-      .entry_span_i  (entry_span),
       .thread_bank_o (thread_bank),
       .use_bank_o    (use_bank),
       .part_bank_o   (part_bank),
+      .bank_store_o  (head_store),
       .use0_o        (use0),
       .use1_o        (use1),
       .replay_done_o (replay_done),
+      .hold_pop_o    (hold_pop),
       .new_done_o    (new_done),
       .new_use0_o    (new_use0),
       .new_use1_o    (new_use1),
@@ -281,73 +323,23 @@ module gj_lsu
       .land_o        (land_now)
   );
 
-  // Bank picks for the next cycle
-  logic   [           1:0] fresh_pend0;
-  logic   [           1:0] fresh_pend1;
-  logic   [           1:0] fresh_active;
-  logic   [           1:0] settle;
-  logic   [           1:0] alloc;
-  logic   [           1:0] lane_only;
-  entry_t [           1:0] alloc_entry;
-  logic   [AllEntries-1:0] pend0_next;
-  logic   [AllEntries-1:0] pend1_next;
-  logic   [AllEntries-1:0] active_next;
-  logic   [AllEntries-1:0] blocked_next;
-
-  gj_lsu_pick #(
-      .Cfg   (Cfg),
-      .span_t(span_t)
-  ) u_pick (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .mreq_i        (mreq_i),
-      .new_span_i    (new_span),
-      .entry_span_i  (entry_span),
-      .killed_i      (killed),
-      .hazard_i      (hazard),
-      .pair_i        (pair),
-      .pair_hazard_i (pair_hazard),
-      .pair_fwd_i    (pair_fwd),
-      .young_i       (young),
-      .new_use0_i    (new_use0),
-      .new_use1_i    (new_use1),
-      .settle_i      (settle),
-      .lane_only_i   (lane_only),
-      .alloc_entry_i (alloc_entry),
-      .valid_i       (entry_valid),
-      .store_i       (entry_store),
-      .pend0_i       (entry_pend0),
-      .pend1_i       (entry_pend1),
-      .lane_wait_i   (entry_lane_wait),
-      .older_i       (entry_older),
-      .pend0_next_i  (pend0_next),
-      .pend1_next_i  (pend1_next),
-      .active_next_i (active_next),
-      .blocked_next_i(blocked_next),
-      .replay_done_i (replay_done),
-      .fresh_pend0_o (fresh_pend0),
-      .fresh_pend1_o (fresh_pend1),
-      .fresh_active_o(fresh_active),
-      .pick_live_o   (pick_live),
-      .pick_hot_o    (pick_hot),
-      .pick_entry_o  (pick_entry),
-      .pick_line1_o  (pick_line1),
-      .pick_both_o   (pick_both),
-      .pick_store_o  (pick_store),
-      .hold_live_o   (hold_live),
-      .hold_hot_o    (hold_hot),
-      .hold_entry_o  (hold_entry)
-  );
-
   // Replay and holding entries
-  mask_t [NumBanks-1:0] bank_mask;
-  data_t [NumBanks-1:0] ram_rdata;
-  data_t [         1:0] fwd_data;
+  entry_t [NumBanks-1:0] head_entry;
+  mask_t  [NumBanks-1:0] bank_mask;
+  data_t  [NumBanks-1:0] ram_rdata;
+  data_t  [         1:0] fwd_data;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) head_entry[b] = head[b].entry;
+  end
 
   gj_lsu_entries #(
-      .Cfg     (Cfg),
-      .span_t  (span_t),
-      .WaitBits(WaitBits)
+      .Cfg        (Cfg),
+      .span_t     (span_t),
+      .record_t   (record_t),
+      .WaitBits   (WaitBits),
+      .StampBits  (StampBits),
+      .ReplayBound(ReplayBound)
   ) u_entries (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -362,6 +354,7 @@ module gj_lsu
       .pair_i         (pair),
       .pair_hazard_i  (pair_hazard),
       .pair_fwd_i     (pair_fwd),
+      .elder_i        (elder),
       .young_i        (young),
       .fwd_i          (fwd),
       .fwd_pair_i     (fwd_pair),
@@ -370,39 +363,20 @@ module gj_lsu
       .new_lane_ok_i  (new_lane_ok),
       .new_use0_i     (new_use0),
       .new_use1_i     (new_use1),
-      .fresh_pend0_i  (fresh_pend0),
-      .fresh_pend1_i  (fresh_pend1),
-      .fresh_active_i (fresh_active),
       .use0_i         (use0),
       .use1_i         (use1),
       .replay_done_i  (replay_done),
       .part_bank_i    (part_bank),
-      .pick_entry_i   (pick_entry),
+      .bank_entry_i   (head_entry),
       .bank_mask_i    (bank_mask),
       .ram_rdata_i    (ram_rdata),
-      .valid_o        (entry_valid),
-      .store_o        (entry_store),
-      .vector_o       (entry_vector),
-      .sign_o         (entry_sign),
-      .size_o         (entry_size),
-      .dest_o         (entry_dest),
-      .line_o         (entry_line),
-      .off_o          (entry_off),
-      .pend0_o        (entry_pend0),
-      .pend1_o        (entry_pend1),
-      .lane_wait_o    (entry_lane_wait),
-      .deps_o         (entry_deps),
-      .older_o        (entry_older),
-      .wait_o         (entry_wait),
-      .data_o         (entry_data),
-      .pend0_next_o   (pend0_next),
-      .pend1_next_o   (pend1_next),
-      .active_next_o  (active_next),
-      .blocked_next_o (blocked_next),
-      .settle_o       (settle),
+      .entry_o        (entry),
+      .blocked_o      (blocked),
       .alloc_o        (alloc),
       .lane_only_o    (lane_only),
       .alloc_entry_o  (alloc_entry),
+      .fresh_pend0_o  (fresh_pend0),
+      .fresh_pend1_o  (fresh_pend1),
       .fwd_data_o     (fwd_data),
       .credit_ret_o   (credit_ret_o),
       .replay_empty_o (replay_empty_o)
@@ -447,13 +421,13 @@ module gj_lsu
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       entry_t e;
-      e = pick_entry[b];
+      e = head_entry[b];
       bank_use[b] = use_bank[b];
-      bank_we[b] = pick_store[b];
-      bank_thread[b] = ThreadBits'(e / Entries);
-      bank_line[b] = pick_line1[b] ? entry_span[e].line1 : entry_span[e].line0;
-      bank_mask[b] = pick_line1[b] ? entry_span[e].mask1 : entry_span[e].mask0;
-      bank_data[b] = entry_data[pick_entry[b]];
+      bank_we[b] = head_store[b];
+      bank_thread[b] = thread_of(e);
+      bank_line[b] = head[b].line1 ? entry[e].span.line1 : entry[e].span.line0;
+      bank_mask[b] = head[b].line1 ? entry[e].span.mask1 : entry[e].span.mask0;
+      bank_data[b] = entry[e].data;
       for (int s = 0; s < 2; s++) begin
         if (new_use0[s] && bank_of_line(new_span[s].line0) == bank_t'(b)) begin
           bank_use[b] = 1'b1;
@@ -543,43 +517,41 @@ module gj_lsu
   // EX3 and EX4 to the lane write ports
   gj_lsu_return #(
       .Cfg       (Cfg),
+      .record_t  (record_t),
       .lane_ctl_t(lane_ctl_t)
   ) u_return (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .claim_i     (claim),
-      .fwd_data_i  (fwd_data),
-      .entry_data_i(entry_data),
-      .ram_rdata_i (ram_rdata),
-      .lane_o      (lane_o),
-      .lane_next_o (lane_next_o),
-      .lane_data_o (lane_data_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .claim_i    (claim),
+      .fwd_data_i (fwd_data),
+      .entry_i    (entry),
+      .ram_rdata_i(ram_rdata),
+      .lane_o     (lane_o),
+      .lane_next_o(lane_next_o),
+      .lane_data_o(lane_data_o)
   );
 
   // Replay counters
   gj_lsu_perf #(
       .Cfg     (Cfg),
       .span_t  (span_t),
+      .record_t(record_t),
       .WaitBits(WaitBits)
   ) u_perf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .perf_clear_i  (perf_clear_i),
-      .entry_span_i  (entry_span),
-      .new_span_i    (new_span),
-      .dma_wr_req_i  (dma_wr_req_i),
-      .dma_rd_req_i  (dma_rd_req_i),
-      .host_req_i    (host_req_i),
-      .entry_valid_i (entry_valid),
-      .entry_active_i(active),
-      .entry_pend0_i (entry_pend0),
-      .entry_pend1_i (entry_pend1),
-      .entry_deps_i  (entry_deps),
-      .new_req_i     (new_req),
-      .alloc_i       (alloc),
-      .replay_done_i (replay_done),
-      .wait_i        (entry_wait),
-      .perf_o        (perf_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .perf_clear_i (perf_clear_i),
+      .new_span_i   (new_span),
+      .dma_wr_req_i (dma_wr_req_i),
+      .dma_rd_req_i (dma_rd_req_i),
+      .host_req_i   (host_req_i),
+      .head_valid_i (head_valid),
+      .queue_count_i(queue_count),
+      .entry_i      (entry),
+      .new_req_i    (new_req),
+      .alloc_i      (alloc),
+      .replay_done_i(replay_done),
+      .perf_o       (perf_o)
   );
 
 endmodule

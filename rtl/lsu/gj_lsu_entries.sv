@@ -5,76 +5,60 @@ module gj_lsu_entries
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg,
     parameter type span_t = logic,
+    parameter type record_t = logic,
     parameter int unsigned WaitBits = 16,
+    parameter int unsigned StampBits = 16,
+    parameter int unsigned ReplayBound = 1000,
     localparam int unsigned Threads = Cfg.threads,
     localparam int unsigned VecBits = Cfg.vec_bits,
     localparam int unsigned VecBytes = VecBits / 8,
-    localparam int unsigned OffBits = $clog2(VecBytes),
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
     localparam int unsigned EntryBits = $clog2(AllEntries),
     localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // The entries keep the fields of a request that its replay and its lane need
-    input  gj_mreq_t [           1:0]                 mreq_i,
+    input  gj_mreq_t [           1:0]               mreq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [   Threads-1:0]                 kill_i,
-    input  span_t    [           1:0]                 new_span_i,
-    input  logic     [           1:0]                 new_req_i,
-    input  logic     [           1:0]                 killed_i,
+    input  logic     [   Threads-1:0]               kill_i,
+    input  span_t    [           1:0]               new_span_i,
+    input  logic     [           1:0]               new_req_i,
+    input  logic     [           1:0]               killed_i,
     input  logic     [           1:0][ThreadBits-1:0] new_thread_i,
     input  logic     [           1:0][   VecBits-1:0] new_line_data_i,
     input  logic     [           1:0][   Entries-1:0] hazard_i,
-    input  logic                                      pair_i,
-    input  logic                                      pair_hazard_i,
-    input  logic                                      pair_fwd_i,
-    input  logic                                      young_i,
-    input  logic     [           1:0]                 fwd_i,
-    input  logic     [           1:0]                 fwd_pair_i,
+    input  logic                                    pair_i,
+    input  logic                                    pair_hazard_i,
+    input  logic                                    pair_fwd_i,
+    input  logic                                    elder_i,
+    input  logic                                    young_i,
+    input  logic     [           1:0]               fwd_i,
+    input  logic     [           1:0]               fwd_pair_i,
     input  logic     [           1:0][ EntryBits-1:0] fwd_entry_i,
-    input  logic     [           1:0]                 new_done_i,
-    input  logic     [           1:0]                 new_lane_ok_i,
-    input  logic     [           1:0]                 new_use0_i,
-    input  logic     [           1:0]                 new_use1_i,
-    input  logic     [           1:0]                 fresh_pend0_i,
-    input  logic     [           1:0]                 fresh_pend1_i,
-    input  logic     [           1:0]                 fresh_active_i,
-    input  logic     [AllEntries-1:0]                 use0_i,
-    input  logic     [AllEntries-1:0]                 use1_i,
-    input  logic     [AllEntries-1:0]                 replay_done_i,
-    input  logic     [  NumBanks-1:0]                 part_bank_i,
-    input  logic     [  NumBanks-1:0][ EntryBits-1:0] pick_entry_i,
+    input  logic     [           1:0]               new_done_i,
+    input  logic     [           1:0]               new_lane_ok_i,
+    input  logic     [           1:0]               new_use0_i,
+    input  logic     [           1:0]               new_use1_i,
+    input  logic     [AllEntries-1:0]               use0_i,
+    input  logic     [AllEntries-1:0]               use1_i,
+    input  logic     [AllEntries-1:0]               replay_done_i,
+    input  logic     [  NumBanks-1:0]               part_bank_i,
+    input  logic     [  NumBanks-1:0][ EntryBits-1:0] bank_entry_i,
     input  logic     [  NumBanks-1:0][  VecBytes-1:0] bank_mask_i,
     input  logic     [  NumBanks-1:0][   VecBits-1:0] ram_rdata_i,
-    output logic     [AllEntries-1:0]                 valid_o,
-    output logic     [AllEntries-1:0]                 store_o,
-    output logic     [AllEntries-1:0]                 vector_o,
-    output logic     [AllEntries-1:0]                 sign_o,
-    output logic     [AllEntries-1:0][           1:0] size_o,
-    output logic     [AllEntries-1:0][           4:0] dest_o,
-    output logic     [AllEntries-1:0][  LineBits-1:0] line_o,
-    output logic     [AllEntries-1:0][   OffBits-1:0] off_o,
-    output logic     [AllEntries-1:0]                 pend0_o,
-    output logic     [AllEntries-1:0]                 pend1_o,
-    output logic     [AllEntries-1:0]                 lane_wait_o,
-    output logic     [AllEntries-1:0][   Entries-1:0] deps_o,
-    output logic     [AllEntries-1:0][AllEntries-1:0] older_o,
-    output logic     [AllEntries-1:0][  WaitBits-1:0] wait_o,
-    output logic     [AllEntries-1:0][   VecBits-1:0] data_o,
-    output logic     [AllEntries-1:0]                 pend0_next_o,
-    output logic     [AllEntries-1:0]                 pend1_next_o,
-    output logic     [AllEntries-1:0]                 active_next_o,
-    output logic     [AllEntries-1:0]                 blocked_next_o,
-    output logic     [           1:0]                 settle_o,
-    output logic     [           1:0]                 alloc_o,
-    output logic     [           1:0]                 lane_only_o,
+    output record_t  [AllEntries-1:0]               entry_o,
+    output logic     [AllEntries-1:0]               blocked_o,
+    output logic     [           1:0]               alloc_o,
+    output logic     [           1:0]               lane_only_o,
     output logic     [           1:0][ EntryBits-1:0] alloc_entry_o,
+    output logic     [           1:0]               fresh_pend0_o,
+    output logic     [           1:0]               fresh_pend1_o,
     output logic     [           1:0][   VecBits-1:0] fwd_data_o,
     output logic     [   Threads-1:0][           3:0] credit_ret_o,
-    output logic     [   Threads-1:0]                 replay_empty_o
+    output logic     [   Threads-1:0]               replay_empty_o
 );
 
   localparam int unsigned LocalBits = $clog2(Entries);
@@ -82,121 +66,155 @@ module gj_lsu_entries
 
   typedef logic [VecBytes-1:0] mask_t;
   typedef logic [VecBits-1:0] data_t;
-  typedef logic [LineBits-1:0] line_t;
-  typedef logic [OffBits-1:0] off_t;
   typedef logic [BankBits-1:0] bank_t;
   typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [StampBits-1:0] stamp_t;
 
-  // Entry registers
-  logic  [AllEntries-1:0]                 valid_q;
-  logic  [AllEntries-1:0]                 store_q;
-  logic  [AllEntries-1:0]                 vector_q;
-  logic  [AllEntries-1:0]                 sign_q;
-  logic  [AllEntries-1:0][           1:0] size_q;
-  logic  [AllEntries-1:0][           4:0] dest_q;
-  line_t [AllEntries-1:0]                 line_q;
-  off_t  [AllEntries-1:0]                 off_q;
-  logic  [AllEntries-1:0]                 pend0_q;
-  logic  [AllEntries-1:0]                 pend1_q;
-  logic  [AllEntries-1:0]                 lane_wait_q;
-  logic  [AllEntries-1:0]                 drain_q;
-  logic  [AllEntries-1:0][   Entries-1:0] deps_q;
-  logic  [AllEntries-1:0][AllEntries-1:0] older_q;
-  logic  [AllEntries-1:0][  WaitBits-1:0] wait_q;
-  data_t [AllEntries-1:0]                 data_q;
+  // Entry control state
+  logic   [AllEntries-1:0]               valid_q;
+  logic   [AllEntries-1:0]               pend0_q;
+  logic   [AllEntries-1:0]               pend1_q;
+  logic   [AllEntries-1:0]               lane_wait_q;
+  logic   [AllEntries-1:0]               drain_q;
+  logic   [AllEntries-1:0][ Entries-1:0] deps_q;
+  logic   [AllEntries-1:0][WaitBits-1:0] wait_q;
 
-  assign valid_o     = valid_q;
-  assign store_o     = store_q;
-  assign vector_o    = vector_q;
-  assign sign_o      = sign_q;
-  assign size_o      = size_q;
-  assign dest_o      = dest_q;
-  assign line_o      = line_q;
-  assign off_o       = off_q;
-  assign pend0_o     = pend0_q;
-  assign pend1_o     = pend1_q;
-  assign lane_wait_o = lane_wait_q;
-  assign deps_o      = deps_q;
-  assign older_o     = older_q;
-  assign wait_o      = wait_q;
-  assign data_o      = data_q;
+  // Entry fields, written into the chosen free entry in every EX2
+  logic   [AllEntries-1:0]               store_q;
+  logic   [AllEntries-1:0]               vector_q;
+  logic   [AllEntries-1:0]               sign_q;
+  logic   [AllEntries-1:0][         1:0] size_q;
+  logic   [AllEntries-1:0][         4:0] dest_q;
+  span_t  [AllEntries-1:0]               span_q;
+  stamp_t [AllEntries-1:0]               stamp_q;
+  data_t  [AllEntries-1:0]               data_q;
 
-  // New accesses that take an entry
-  logic       elder;
-  logic [1:0] settle;
-  logic [1:0] alloc;
-  logic [1:0] lane_only;
+  logic   [AllEntries-1:0]               active;
 
   always_comb begin
-    elder = mreq_i[0].enc_m1;
-    for (int s = 0; s < 2; s++) begin
-      settle[s] = new_req_i[s] && !new_done_i[s];
-      alloc[s] = settle[s] && !killed_i[s];
-      lane_only[s] = fwd_i[s] && !new_lane_ok_i[s];
+    for (int e = 0; e < AllEntries; e++) begin
+      active[e]             = valid_q[e] && (pend0_q[e] || pend1_q[e]);
+      entry_o[e].valid      = valid_q[e];
+      entry_o[e].store      = store_q[e];
+      entry_o[e].vector     = vector_q[e];
+      entry_o[e].sign       = sign_q[e];
+      entry_o[e].size       = size_q[e];
+      entry_o[e].dest       = dest_q[e];
+      entry_o[e].span       = span_q[e];
+      entry_o[e].pend0      = pend0_q[e];
+      entry_o[e].pend1      = pend1_q[e];
+      entry_o[e].lane_wait  = lane_wait_q[e];
+      entry_o[e].drain      = drain_q[e];
+      entry_o[e].deps       = deps_q[e];
+      entry_o[e].stamp      = stamp_q[e];
+      entry_o[e].waited     = wait_q[e];
+      entry_o[e].data       = data_q[e];
     end
   end
 
-  assign settle_o    = settle;
-  assign alloc_o     = alloc;
-  assign lane_only_o = lane_only;
+  // Entries that wait for an older entry of their thread
+  // Only registered state decides this. A dependence on an entry that finished is masked by its
+  // active flag until the bit is cleared.
+  always_comb begin
+    for (int e = 0; e < AllEntries; e++) begin
+      blocked_o[e] = |(deps_q[e] & active[(e/Entries)*Entries+:Entries]);
+    end
+  end
 
-  // Free entries for the new accesses
-  logic [1:0][EntryBits-1:0] alloc_entry;
-  logic [1:0]                alloc_found;
+  // New accesses that take an entry
+  logic [1:0] settle;
+  logic [1:0] alloc;
+  logic [1:0] lane_only;
+  logic [1:0] fresh_pend0;
+  logic [1:0] fresh_pend1;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      logic [  Entries-1:0] free;
-      logic                 skip;
-      logic                 found_first;
-      logic                 found_second;
-      logic [LocalBits-1:0] first;
-      logic [LocalBits-1:0] second;
-      free = ~valid_q[int'(new_thread_i[s][ThreadSel-1:0])*Entries+:Entries];
-      skip = pair_i && s != int'(elder) && settle[elder];
-      found_first = 1'b0;
-      found_second = 1'b0;
-      first = '0;
-      second = '0;
+      settle[s]      = new_req_i[s] && !new_done_i[s];
+      alloc[s]       = settle[s] && !killed_i[s];
+      lane_only[s]   = fwd_i[s] && !new_lane_ok_i[s];
+      fresh_pend0[s] = !lane_only[s] && !new_use0_i[s];
+      fresh_pend1[s] = !lane_only[s] && new_span_i[s].two && !new_use1_i[s];
+    end
+  end
+
+  assign alloc_o       = alloc;
+  assign lane_only_o   = lane_only;
+  assign fresh_pend0_o = fresh_pend0;
+  assign fresh_pend1_o = fresh_pend1;
+
+  // Free entries of each thread, from registered state
+  logic [Threads-1:0][LocalBits-1:0] first_free;
+  logic [Threads-1:0][LocalBits-1:0] second_free;
+  logic [Threads-1:0]                first_found;
+  logic [Threads-1:0]                second_found;
+
+  always_comb begin
+    for (int t = 0; t < Threads; t++) begin
+      first_found[t]  = 1'b0;
+      second_found[t] = 1'b0;
+      first_free[t]   = '0;
+      second_free[t]  = '0;
       for (int i = 0; i < Entries; i++) begin
-        if (free[i] && found_first && !found_second) begin
-          found_second = 1'b1;
-          second = LocalBits'(i);
+        if (!valid_q[t*Entries+i] && first_found[t] && !second_found[t]) begin
+          second_found[t] = 1'b1;
+          second_free[t]  = LocalBits'(i);
         end
-        if (free[i] && !found_first) begin
-          found_first = 1'b1;
-          first = LocalBits'(i);
+        if (!valid_q[t*Entries+i] && !first_found[t]) begin
+          first_found[t] = 1'b1;
+          first_free[t]  = LocalBits'(i);
         end
       end
-      alloc_entry[s] = EntryBits'(int'(new_thread_i[s][ThreadSel-1:0]) * Entries)
-          + EntryBits'(skip ? second : first);
-      alloc_found[s] = skip ? found_second : found_first;
+    end
+  end
+
+  // Choose each access's entry before the outcome of the cycle is known
+  // Physical M1 takes its thread's second free entry when M0 carries the same thread.
+  entry_t [1:0] alloc_entry;
+  logic   [1:0] alloc_found;
+  logic         share;
+
+  assign share = mreq_i[0].valid && mreq_i[1].valid && new_thread_i[0] == new_thread_i[1];
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      int t;
+      t = int'(new_thread_i[s][ThreadSel-1:0]);
+      if (s == 1 && share) begin
+        alloc_entry[s] = entry_t'(t * Entries) + entry_t'(second_free[t]);
+        alloc_found[s] = second_found[t];
+      end else begin
+        alloc_entry[s] = entry_t'(t * Entries) + entry_t'(first_free[t]);
+        alloc_found[s] = first_found[t];
+      end
     end
   end
 
   assign alloc_entry_o = alloc_entry;
 
+  // Allocation stamps
+  // The cycle count orders the entries of different cycles and the low bit the older and younger
+  // access of one cycle. A wait under the replay bound keeps every live pair of stamps within
+  // half the range.
+  logic [StampBits-2:0] now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) now_q <= '0;
+    else now_q <= now_q + 1'b1;
+  end
+
   // Entry state after this cycle
   logic [AllEntries-1:0] pend0_next;
   logic [AllEntries-1:0] pend1_next;
-  logic [AllEntries-1:0] active_next;
   logic [AllEntries-1:0] free_now;
 
   always_comb begin
     for (int e = 0; e < AllEntries; e++) begin
-      pend0_next[e] = valid_q[e] && pend0_q[e] && !use0_i[e];
-      pend1_next[e] = valid_q[e] && pend1_q[e] && !use1_i[e];
-      active_next[e] = pend0_next[e] || pend1_next[e];
-      free_now[e] = drain_q[e] || (replay_done_i[e] && store_q[e]);
-    end
-    for (int e = 0; e < AllEntries; e++) begin
-      blocked_next_o[e] = |(deps_q[e] & active_next[(e/Entries)*Entries+:Entries]);
+      pend0_next[e] = pend0_q[e] && !use0_i[e];
+      pend1_next[e] = pend1_q[e] && !use1_i[e];
+      free_now[e]   = valid_q[e] && (drain_q[e] || (replay_done_i[e] && store_q[e]));
     end
   end
-
-  assign pend0_next_o  = pend0_next;
-  assign pend1_next_o  = pend1_next;
-  assign active_next_o = active_next;
 
   // Part-line load data lands in its entry in EX4
   logic   [NumBanks-1:0] part_valid;
@@ -212,7 +230,7 @@ module gj_lsu_entries
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       part_valid[b] = part_bank_i[b];
-      part_entry[b] = pick_entry_i[b];
+      part_entry[b] = bank_entry_i[b];
       part_mask[b]  = bank_mask_i[b];
       for (int s = 0; s < 2; s++) begin
         if (alloc[s] && !mreq_i[s].store) begin
@@ -269,7 +287,7 @@ module gj_lsu_entries
       fwd_pair_q[s]   <= fwd_pair_i[s];
       fwd_entry_q[s]  <= fwd_entry_i[s];
       copy_entry_q[s] <= alloc_entry[s];
-      if (fwd_pair_i[s]) pair_data_q[s] <= new_line_data_i[elder];
+      if (fwd_pair_i[s]) pair_data_q[s] <= new_line_data_i[elder_i];
     end
   end
 
@@ -281,17 +299,27 @@ module gj_lsu_entries
 
   assign fwd_data_o = fwd_data;
 
+  // Same-bundle dependence of the younger access on the older one
+  // It is set whenever the two overlap, and is harmless when the older access took no entry or
+  // holds no line, because a dependence counts only while its entry is active.
+  logic [1:0] pair_dep;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      pair_dep[s] = pair_i && s != int'(elder_i) && pair_hazard_i && !pair_fwd_i;
+    end
+  end
+
   // Entry control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      pend0_q <= '0;
-      pend1_q <= '0;
+      valid_q     <= '0;
+      pend0_q     <= '0;
+      pend1_q     <= '0;
       lane_wait_q <= '0;
-      drain_q <= '0;
-      deps_q <= '0;
-      older_q <= '0;
-      wait_q <= '0;
+      drain_q     <= '0;
+      deps_q      <= '0;
+      wait_q      <= '0;
     end else begin
       for (int e = 0; e < AllEntries; e++) begin
         if (valid_q[e]) begin
@@ -309,41 +337,26 @@ module gj_lsu_entries
             wait_q[e] <= wait_q[e] + 1'b1;
           end
         end
-        for (int o = 0; o < Entries; o++) begin
-          deps_q[e][o] <= deps_q[e][o] && active_next[(e/Entries)*Entries+o];
-        end
+        deps_q[e] <= deps_q[e] & active[(e/Entries)*Entries+:Entries];
       end
       for (int s = 0; s < 2; s++) begin
         if (alloc[s]) begin
           valid_q[alloc_entry[s]] <= 1'b1;
-          pend0_q[alloc_entry[s]] <= fresh_pend0_i[s];
-          pend1_q[alloc_entry[s]] <= fresh_pend1_i[s];
+          pend0_q[alloc_entry[s]] <= fresh_pend0[s];
+          pend1_q[alloc_entry[s]] <= fresh_pend1[s];
           lane_wait_q[alloc_entry[s]] <= lane_only[s];
           drain_q[alloc_entry[s]] <= 1'b0;
           wait_q[alloc_entry[s]] <= '0;
-          for (int o = 0; o < Entries; o++) begin
-            deps_q[alloc_entry[s]][o] <= !lane_only[s] && hazard_i[s][o]
-                && active_next[int'(new_thread_i[s][ThreadSel-1:0])*Entries+o];
-          end
-          if (pair_i && s != int'(elder) && pair_hazard_i && !pair_fwd_i && alloc[elder]
-              && fresh_active_i[elder]) begin
-            deps_q[alloc_entry[s]][alloc_entry[elder][LocalBits-1:0]] <= 1'b1;
-          end
-          for (int o = 0; o < AllEntries; o++) begin
-            older_q[alloc_entry[s]][o] <= valid_q[o];
-            older_q[o][alloc_entry[s]] <= 1'b0;
+          deps_q[alloc_entry[s]] <= lane_only[s] ? '0 : hazard_i[s];
+          if (pair_dep[s] && !lane_only[s]) begin
+            deps_q[alloc_entry[s]][alloc_entry[elder_i][LocalBits-1:0]] <= 1'b1;
           end
         end
-      end
-
-      // Two entries taken in one cycle: the encoded M0 of a bundle, else physical M0, is older
-      if (alloc[0] && alloc[1]) begin
-        older_q[alloc_entry[young_i]][alloc_entry[!young_i]] <= 1'b1;
       end
     end
   end
 
-  // Entry payload
+  // Entry fields and payload
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < AllEntries; e++) begin
       for (int b = 0; b < NumBanks; b++) begin
@@ -358,56 +371,43 @@ module gj_lsu_entries
       end
     end
     for (int s = 0; s < 2; s++) begin
-      if (alloc[s]) begin
-        store_q[alloc_entry[s]] <= mreq_i[s].store;
+      if (mreq_i[s].valid) begin
+        store_q[alloc_entry[s]]  <= mreq_i[s].store;
         vector_q[alloc_entry[s]] <= mreq_i[s].vector;
-        sign_q[alloc_entry[s]] <= mreq_i[s].sign;
-        size_q[alloc_entry[s]] <= mreq_i[s].size;
-        dest_q[alloc_entry[s]] <= mreq_i[s].dest;
-        line_q[alloc_entry[s]] <= new_span_i[s].line0;
-        off_q[alloc_entry[s]] <= new_span_i[s].off;
-        if (mreq_i[s].store) begin
-          data_q[alloc_entry[s]] <= new_line_data_i[s];
-        end
+        sign_q[alloc_entry[s]]   <= mreq_i[s].sign;
+        size_q[alloc_entry[s]]   <= mreq_i[s].size;
+        dest_q[alloc_entry[s]]   <= mreq_i[s].dest;
+        span_q[alloc_entry[s]]   <= new_span_i[s];
+        stamp_q[alloc_entry[s]]  <= {now_q, 1'(s == int'(young_i))};
+        if (mreq_i[s].store) data_q[alloc_entry[s]] <= new_line_data_i[s];
       end
     end
   end
 
-  // Credits back to the scheduler
-  // Entries freed in a cycle return their credits in the next one from a register, which keeps
-  // the grants and lane claims out of the scheduler's credit count. A new access that would have
-  // waited in an entry but is killed on arrival returns its credit with that register as well, so
-  // that the late kill reaches only registers and no output.
-  logic [Threads-1:0][3:0] freed_q;
+  // Credits back to the scheduler, from a register
+  // Every access of EX2 that takes no entry (complete, guarded off or killed) and every entry
+  // freed in the cycle return their credits in the next one, so no grant, lane claim or kill
+  // reaches the scheduler's count in the same cycle.
+  logic [Threads-1:0][3:0] returned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freed_q <= '0;
+      returned_q <= '0;
     end else begin
       for (int t = 0; t < Threads; t++) begin
-        logic [3:0] dropped;
-        dropped = '0;
+        logic [3:0] passed;
+        passed = '0;
         for (int s = 0; s < 2; s++) begin
-          if (settle[s] && kill_i[t] && new_thread_i[s] == ThreadBits'(t)) begin
-            dropped = dropped + 1'b1;
+          if (mreq_i[s].valid && new_thread_i[s] == ThreadBits'(t) && !alloc[s]) begin
+            passed = passed + 1'b1;
           end
         end
-        freed_q[t] <= 4'($countones(free_now[t*Entries+:Entries])) + dropped;
+        returned_q[t] <= 4'($countones(free_now[t*Entries+:Entries])) + passed;
       end
     end
   end
 
-  always_comb begin
-    for (int t = 0; t < Threads; t++) begin
-      credit_ret_o[t] = freed_q[t];
-      for (int s = 0; s < 2; s++) begin
-        if (mreq_i[s].valid && new_thread_i[s] == ThreadBits'(t)
-            && (!mreq_i[s].exec || new_done_i[s])) begin
-          credit_ret_o[t] = credit_ret_o[t] + 1'b1;
-        end
-      end
-    end
-  end
+  assign credit_ret_o = returned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -428,14 +428,23 @@ module gj_lsu_entries
   end
 
 `ifndef SYNTHESIS
-  // Credits cover the entries, so a losing access always finds one
+  // Credits cover the entries, so every access of EX2 has a free entry chosen for it
   for (genvar s = 0; s < 2; s++) begin : g_alloc_sva
-    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc[s] |-> alloc_found[s])
-    else $error("slot %0d lost an access: replay buffer full", s);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_i[s].valid |-> alloc_found[s])
+    else $error("slot %0d has no free entry: replay buffer full", s);
   end
 
-  // Every entry finishes within this many cycles of its EX2, 154 at four threads
-  localparam int unsigned ReplayBound = (16 * AllEntries + 55) / 7;
+  // The kill reaches only registers
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int s = 0; s < 2; s++) begin
+        assert (!(alloc[s] && |(kill_i & (Threads'(1) << new_thread_i[s]))))
+        else $error("slot %0d: a killed access took an entry", s);
+      end
+    end
+  end
+
+  // Every entry finishes within the replay bound
   for (genvar e = 0; e < AllEntries; e++) begin : g_entry_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[e] |-> wait_q[e] < WaitBits'(ReplayBound))

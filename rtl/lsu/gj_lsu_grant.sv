@@ -5,44 +5,40 @@ module gj_lsu_grant
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg,
     parameter type span_t = logic,
+    parameter type record_t = logic,
+    parameter type elem_t = logic,
     parameter type lane_ctl_t = logic,
+    parameter int unsigned StampBits = 16,
     localparam int unsigned Threads = Cfg.threads,
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
     localparam int unsigned EntryBits = $clog2(AllEntries)
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    // The grants read the fields of a request that a lane carries
+    // The grants read the fields of a request and of an entry that a lane carries
     input  gj_mreq_t  [            1:0]                 mreq_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  span_t     [            1:0]                 new_span_i,
+    input  record_t   [ AllEntries-1:0]                 entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [            1:0]                 new_req_i,
     input  logic      [            1:0]                 killed_i,
     input  logic      [            1:0][ThreadBits-1:0] new_thread_i,
     input  logic      [            1:0]                 fwd_i,
     input  logic      [            1:0]                 behind_i,
     input  logic      [   NumBanks-1:0]                 forced_bank_i,
-    input  logic      [   NumBanks-1:0]                 pick_live_i,
-    input  logic      [   NumBanks-1:0][AllEntries-1:0] pick_hot_i,
-    input  logic      [   NumBanks-1:0][ EntryBits-1:0] pick_entry_i,
-    input  logic      [   NumBanks-1:0]                 pick_line1_i,
-    input  logic      [   NumBanks-1:0]                 pick_both_i,
-    input  logic      [   NumBanks-1:0]                 pick_store_i,
-    input  logic                                        hold_live_i,
-    input  logic      [ AllEntries-1:0]                 hold_hot_i,
+    input  logic      [   NumBanks-1:0]                 head_valid_i,
+    input  logic      [   NumBanks-1:0]                 head_blocked_i,
+    input  elem_t     [   NumBanks-1:0]                 head_i,
+    input  logic                                        hold_valid_i,
     input  logic      [  EntryBits-1:0]                 hold_entry_i,
-    input  logic      [ AllEntries-1:0][AllEntries-1:0] older_i,
-    input  logic      [ AllEntries-1:0]                 entry_vector_i,
-    input  logic      [ AllEntries-1:0][           4:0] entry_dest_i,
-    input  logic      [ AllEntries-1:0][           1:0] entry_size_i,
-    input  logic      [ AllEntries-1:0]                 entry_sign_i,
-    input  span_t     [ AllEntries-1:0]                 entry_span_i,
     output logic      [   NumBanks-1:0]                 thread_bank_o,
     output logic      [   NumBanks-1:0]                 use_bank_o,
     output logic      [   NumBanks-1:0]                 part_bank_o,
+    output logic      [   NumBanks-1:0]                 bank_store_o,
     output logic      [ AllEntries-1:0]                 use0_o,
     output logic      [ AllEntries-1:0]                 use1_o,
     output logic      [ AllEntries-1:0]                 replay_done_o,
+    output logic                                        hold_pop_o,
     output logic      [            1:0]                 new_done_o,
     output logic      [            1:0]                 new_use0_o,
     output logic      [            1:0]                 new_use1_o,
@@ -53,11 +49,39 @@ module gj_lsu_grant
 
   localparam int unsigned LaneBits = $clog2(ReturnLanes);
   localparam int unsigned Claimers = NumBanks + 1;
-  localparam int unsigned RankBits = ($clog2(Claimers) > LaneBits + 1) ? $clog2(Claimers) : LaneBits + 1;
+  localparam int unsigned RankBits = $clog2(Claimers + 1);
 
   typedef logic [EntryBits-1:0] entry_t;
+  typedef logic [StampBits-1:0] stamp_t;
 
-  // Grant the picks
+  // Thread of an entry, from its group
+  function automatic logic [ThreadBits-1:0] thread_of(input entry_t entry);
+    logic [ThreadBits-1:0] thread;
+    thread = '0;
+    for (int t = 1; t < Threads; t++) begin
+      if (entry >= entry_t'(t * Entries)) thread = ThreadBits'(t);
+    end
+    return thread;
+  endfunction
+
+  // Read the heads' entries
+  entry_t [NumBanks-1:0] head_entry;
+  logic   [NumBanks-1:0] head_line1;
+  logic   [NumBanks-1:0] head_both;
+  logic   [NumBanks-1:0] head_store;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      head_entry[b] = head_i[b].entry;
+      head_line1[b] = head_i[b].line1;
+      head_both[b]  = entry_i[head_entry[b]].pend0 && entry_i[head_entry[b]].pend1;
+      head_store[b] = entry_i[head_entry[b]].store;
+    end
+  end
+
+  assign bank_store_o = head_store;
+
+  // Grant the heads that wait for no one
   logic [NumBanks-1:0] replay_bank;
   logic [NumBanks-1:0] mate_gnt;
   logic [NumBanks-1:0] complete;
@@ -65,79 +89,58 @@ module gj_lsu_grant
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      replay_bank[b] = pick_live_i[b] && !forced_bank_i[b];
+      replay_bank[b] = head_valid_i[b] && !head_blocked_i[b] && !forced_bank_i[b];
     end
     for (int b = 0; b < NumBanks; b++) begin
       int up;
       int down;
       up   = (b + 1) % NumBanks;
       down = (b + NumBanks - 1) % NumBanks;
-      if (pick_line1_i[b]) begin
-        mate_gnt[b] = replay_bank[down] && !pick_line1_i[down]
-                      && |(pick_hot_i[down] & pick_hot_i[b]);
+      if (head_line1[b]) begin
+        mate_gnt[b] = replay_bank[down] && !head_line1[down] && head_entry[down] == head_entry[b];
       end else begin
-        mate_gnt[b] = replay_bank[up] && pick_line1_i[up] && |(pick_hot_i[up] & pick_hot_i[b]);
+        mate_gnt[b] = replay_bank[up] && head_line1[up] && head_entry[up] == head_entry[b];
       end
-      complete[b] = replay_bank[b] && (!pick_both_i[b] || mate_gnt[b]);
-      lead[b] = !pick_line1_i[b] || !pick_both_i[b];
+      complete[b] = replay_bank[b] && (!head_both[b] || mate_gnt[b]);
+      lead[b] = !head_line1[b] || !head_both[b];
     end
   end
 
-  // Lanes go to replayed loads first, oldest first
-  logic   [Claimers-1:0]                 claim_req;
-  entry_t [Claimers-1:0]                 claim_entry;
-  logic   [Claimers-1:0][AllEntries-1:0] claim_hot;
-  logic   [Claimers-1:0][  Claimers-1:0] claim_older;
-  logic   [Claimers-1:0][  RankBits-1:0] claim_rank;
-  logic   [Claimers-1:0]                 claim_ok;
-  logic   [  LaneBits:0]                 replay_lanes;
+  // Lanes go to replayed loads first, oldest first by stamp
+  logic   [Claimers-1:0]                claim_req;
+  entry_t [Claimers-1:0]                claim_entry;
+  stamp_t [Claimers-1:0]                claim_stamp;
+  logic   [Claimers-1:0][Claimers-1:0]  claim_older;
+  logic   [Claimers-1:0][RankBits-1:0]  claim_rank;
+  logic   [Claimers-1:0]                claim_ok;
+  logic   [  LaneBits:0]                replay_lanes;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      claim_req[b]   = lead[b] && complete[b] && !pick_store_i[b];
-      claim_entry[b] = pick_entry_i[b];
-      claim_hot[b]   = pick_hot_i[b];
+      claim_req[b]   = lead[b] && complete[b] && !head_store[b];
+      claim_entry[b] = head_entry[b];
     end
-    claim_req[NumBanks]   = hold_live_i;
+    claim_req[NumBanks]   = hold_valid_i;
     claim_entry[NumBanks] = hold_entry_i;
-    claim_hot[NumBanks]   = hold_hot_i;
 
-    // Read the age bits through the one-hot picks
-    // The encoded entry numbers also drive the bank data selects, and their buffer trees made
-    // them arrive late at the lane ranks.
+    // Stamps compare by the sign of their difference
+    for (int i = 0; i < Claimers; i++) claim_stamp[i] = entry_i[claim_entry[i]].stamp;
     for (int i = 0; i < Claimers; i++) begin
-      logic [AllEntries-1:0] row;
-      row = '0;
-      for (int e = 0; e < AllEntries; e++) begin
-        if (claim_hot[i][e]) row = row | older_i[e];
-      end
       for (int j = 0; j < Claimers; j++) begin
-        claim_older[i][j] = j != i && |(row & claim_hot[j]);
+        stamp_t diff;
+        diff = claim_stamp[j] - claim_stamp[i];
+        claim_older[i][j] = j != i && diff[StampBits-1];
       end
     end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The claims need their ranks only
-  gj_lsu_oldest #(
-      .Width   (Claimers),
-      .Ranked  (1'b1),
-      .RankBits(RankBits)
-  ) u_claim_oldest (
-      .req_i  (claim_req),
-      .older_i(claim_older),
-      .first_o(),
-      .rank_o (claim_rank)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_comb begin
     for (int i = 0; i < Claimers; i++) begin
-      claim_ok[i] = claim_req[i] && claim_rank[i] < RankBits'(ReturnLanes);
+      claim_rank[i] = RankBits'($countones(claim_req & claim_older[i]));
+      claim_ok[i]   = claim_req[i] && claim_rank[i] < RankBits'(ReturnLanes);
     end
     replay_lanes = $countones(claim_req) > ReturnLanes ?
         (LaneBits + 1)'(ReturnLanes) : (LaneBits + 1)'($countones(claim_req));
   end
+
+  assign hold_pop_o = claim_ok[NumBanks];
 
   // A load that gets no lane drops its grants for this cycle
   logic [NumBanks-1:0] use_bank;
@@ -147,19 +150,19 @@ module gj_lsu_grant
     for (int b = 0; b < NumBanks; b++) begin
       logic lane_ok;
       lane_ok = lead[b] ? claim_ok[b] : claim_ok[(b+NumBanks-1)%NumBanks];
-      use_bank[b] = replay_bank[b] && (pick_store_i[b] || !complete[b] || lane_ok);
-      part_bank_o[b] = use_bank[b] && !pick_store_i[b] && !complete[b];
-      done_bank[b] = lead[b] && complete[b] && (pick_store_i[b] || claim_ok[b]);
+      use_bank[b] = replay_bank[b] && (head_store[b] || !complete[b] || lane_ok);
+      part_bank_o[b] = use_bank[b] && !head_store[b] && !complete[b];
+      done_bank[b] = lead[b] && complete[b] && (head_store[b] || claim_ok[b]);
     end
     use0_o = '0;
     use1_o = '0;
     replay_done_o = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      if (use_bank[b] && !pick_line1_i[b]) use0_o = use0_o | pick_hot_i[b];
-      if (use_bank[b] && pick_line1_i[b]) use1_o = use1_o | pick_hot_i[b];
-      if (done_bank[b]) replay_done_o = replay_done_o | pick_hot_i[b];
+      if (use_bank[b] && !head_line1[b]) use0_o[head_entry[b]] = 1'b1;
+      if (use_bank[b] && head_line1[b]) use1_o[head_entry[b]] = 1'b1;
+      if (done_bank[b]) replay_done_o[head_entry[b]] = 1'b1;
     end
-    if (claim_ok[NumBanks]) replay_done_o = replay_done_o | hold_hot_i;
+    if (claim_ok[NumBanks]) replay_done_o[hold_entry_i] = 1'b1;
   end
 
   assign use_bank_o = use_bank;
@@ -240,26 +243,26 @@ module gj_lsu_grant
         e = claim_entry[i];
         if (claim_ok[i] && claim_rank[i][LaneBits-1:0] == LaneBits'(l)) begin
           claim_o[l].valid = 1'b1;
-          claim_o[l].thread = ThreadBits'(e / Entries);
-          claim_o[l].vector = entry_vector_i[e];
-          claim_o[l].dest = entry_dest_i[e];
-          claim_o[l].size = entry_size_i[e];
-          claim_o[l].sign = entry_sign_i[e];
-          claim_o[l].off = entry_span_i[e].off;
+          claim_o[l].thread = thread_of(e);
+          claim_o[l].vector = entry_i[e].vector;
+          claim_o[l].dest = entry_i[e].dest;
+          claim_o[l].size = entry_i[e].size;
+          claim_o[l].sign = entry_i[e].sign;
+          claim_o[l].off = entry_i[e].span.off;
           if (i < NumBanks) begin
-            claim_o[l].use0 = !pick_line1_i[i];
-            claim_o[l].use1 = pick_line1_i[i] || pick_both_i[i];
+            claim_o[l].use0 = !head_line1[i];
+            claim_o[l].use1 = head_line1[i] || head_both[i];
           end
-          claim_o[l].bank0 = bank_of_line(entry_span_i[e].line0);
-          claim_o[l].bank1 = bank_of_line(entry_span_i[e].line1);
-          claim_o[l].mask0 = entry_span_i[e].mask0;
-          claim_o[l].mask1 = entry_span_i[e].mask1;
+          claim_o[l].bank0 = bank_of_line(entry_i[e].span.line0);
+          claim_o[l].bank1 = bank_of_line(entry_i[e].span.line1);
+          claim_o[l].mask0 = entry_i[e].span.mask0;
+          claim_o[l].mask1 = entry_i[e].span.mask1;
           claim_o[l].from_entry = 1'b1;
           claim_o[l].entry = e;
           land_o[l].valid = 1'b1;
-          land_o[l].thread = ThreadBits'(e / Entries);
-          land_o[l].vector = entry_vector_i[e];
-          land_o[l].dest = entry_dest_i[e];
+          land_o[l].thread = thread_of(e);
+          land_o[l].vector = entry_i[e].vector;
+          land_o[l].dest = entry_i[e].dest;
         end
       end
       for (int s = 0; s < 2; s++) begin

@@ -5,6 +5,7 @@ module gj_lsu_order
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg,
     parameter type span_t = logic,
+    parameter type record_t = logic,
     localparam int unsigned Threads = Cfg.threads,
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
@@ -15,25 +16,20 @@ module gj_lsu_order
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  span_t    [           1:0]                 new_span_i,
-    input  logic     [           1:0][     OffBits:0] new_end_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The search reads the valid, store and slot order flags of a request only
+    // The search reads the valid, store and slot order flags of a request, and the order fields
+    // of an entry only
     input  gj_mreq_t [           1:0]                 mreq_i,
+    input  record_t  [AllEntries-1:0]                 entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [           1:0]                 new_req_i,
     input  logic     [           1:0][ThreadBits-1:0] new_thread_i,
-    input  logic     [AllEntries-1:0]                 entry_valid_i,
-    input  logic     [AllEntries-1:0]                 entry_active_i,
-    input  logic     [AllEntries-1:0]                 entry_store_i,
-    input  span_t    [AllEntries-1:0]                 entry_span_i,
-    input  logic     [AllEntries-1:0][     OffBits:0] entry_end_i,
-    input  logic     [AllEntries-1:0][  LineBits-1:0] entry_before_i,
-    input  logic     [AllEntries-1:0][AllEntries-1:0] older_i,
     output logic     [           1:0][   Entries-1:0] hazard_o,
     output logic     [           1:0][ EntryBits-1:0] fwd_entry_o,
     output logic                                      pair_o,
     output logic                                      pair_hazard_o,
     output logic                                      pair_fwd_o,
+    output logic                                      elder_o,
     output logic                                      young_o,
     output logic     [           1:0]                 fwd_o,
     output logic     [           1:0]                 fwd_pair_o,
@@ -102,48 +98,53 @@ module gj_lsu_order
       logic [Entries-1:0]              contained;
       logic [Entries-1:0]              store_hit;
       logic [Entries-1:0]              youngest;
-      logic [Entries-1:0][Entries-1:0] local_older;
+      logic [Entries-1:0]              active;
       int                              base;
       base = int'(new_thread_i[s][ThreadSel-1:0]) * Entries;
+      for (int i = 0; i < Entries; i++) begin
+        active[i] = entry_i[base+i].valid && (entry_i[base+i].pend0 || entry_i[base+i].pend1);
+      end
       for (int i = 0; i < Entries; i++) begin
         logic same_line;
         logic next_line;
         logic line_before;
-        same_line = new_span_i[s].line0 == entry_span_i[base+i].line0;
-        next_line = new_span_i[s].line0 == entry_span_i[base+i].line1;
-        line_before = new_span_i[s].line0 == entry_before_i[base+i];
-        hit[i] = entry_active_i[base+i] && overlap_at(
+        same_line = new_span_i[s].line0 == entry_i[base+i].span.line0;
+        next_line = new_span_i[s].line0 == entry_i[base+i].span.line1;
+        line_before = new_span_i[s].line0 == entry_i[base+i].span.prior;
+        hit[i] = active[i] && overlap_at(
           same_line,
           next_line,
           line_before,
           new_span_i[s].off,
-          new_end_i[s],
+          new_span_i[s].last,
           new_span_i[s].two,
-          entry_span_i[base+i].off,
-          entry_end_i[base+i],
-          entry_span_i[base+i].two
+          entry_i[base+i].span.off,
+          entry_i[base+i].span.last,
+          entry_i[base+i].span.two
         );
         contained[i] = contains_at(
           same_line,
           next_line,
           line_before,
           same_line,
-          entry_span_i[base+i].off,
-          entry_end_i[base+i],
-          entry_span_i[base+i].two,
+          entry_i[base+i].span.off,
+          entry_i[base+i].span.last,
+          entry_i[base+i].span.two,
           new_span_i[s].off,
-          new_end_i[s],
+          new_span_i[s].last,
           new_span_i[s].two
         );
-        hazard_o[s][i] = hit[i] && (entry_store_i[base+i] || mreq_i[s].store);
-        store_hit[i] = hit[i] && entry_store_i[base+i];
-        for (int j = 0; j < Entries; j++) local_older[i][j] = older_i[base+i][base+j];
+        hazard_o[s][i] = hit[i] && (entry_i[base+i].store || mreq_i[s].store);
+        store_hit[i] = hit[i] && entry_i[base+i].store;
       end
+      // A younger overlapping store that also overlaps entry i waits for it
+      // Every store that overlaps the new load and is younger than a store that holds all of the
+      // load's bytes overlaps that store, so its dependence bits tell the youngest one.
       for (int i = 0; i < Entries; i++) begin
         logic younger_hit;
         younger_hit = 1'b0;
         for (int j = 0; j < Entries; j++) begin
-          if (store_hit[j] && local_older[j][i]) younger_hit = 1'b1;
+          if (store_hit[j] && entry_i[base+j].deps[i]) younger_hit = 1'b1;
         end
         youngest[i]   = store_hit[i] && !younger_hit;
         fwd_hot[s][i] = youngest[i] && !mreq_i[s].store && contained[i];
@@ -161,6 +162,7 @@ module gj_lsu_order
   logic elder;
 
   assign elder   = mreq_i[0].enc_m1;
+  assign elder_o = elder;
   assign pair_o  = new_req_i[0] && new_req_i[1] && new_thread_i[0] == new_thread_i[1];
   assign young_o = pair_o ? !elder : 1'b1;
 
@@ -177,10 +179,10 @@ module gj_lsu_order
       pair_next0,
       pair_next1,
       new_span_i[0].off,
-      new_end_i[0],
+      new_span_i[0].last,
       new_span_i[0].two,
       new_span_i[1].off,
-      new_end_i[1],
+      new_span_i[1].last,
       new_span_i[1].two
   ) && (mreq_i[0].store || mreq_i[1].store);
   assign pair_fwd_o = pair_hazard_o && mreq_i[elder].store && !mreq_i[!elder].store && contains_at(
@@ -189,10 +191,10 @@ module gj_lsu_order
       elder ? pair_next1 : pair_next0,
       pair_same,
       new_span_i[elder].off,
-      new_end_i[elder],
+      new_span_i[elder].last,
       new_span_i[elder].two,
       new_span_i[!elder].off,
-      new_end_i[!elder],
+      new_span_i[!elder].last,
       new_span_i[!elder].two
   );
 
@@ -230,37 +232,37 @@ module gj_lsu_order
       for (int s = 0; s < 2; s++) begin
         for (int e = 0; e < AllEntries; e++) begin
           assert (overlap_at(
-              new_span_i[s].line0 == entry_span_i[e].line0,
-              new_span_i[s].line0 == entry_span_i[e].line1,
-              new_span_i[s].line0 == entry_before_i[e],
+              new_span_i[s].line0 == entry_i[e].span.line0,
+              new_span_i[s].line0 == entry_i[e].span.line1,
+              new_span_i[s].line0 == entry_i[e].span.prior,
               new_span_i[s].off,
-              new_end_i[s],
+              new_span_i[s].last,
               new_span_i[s].two,
-              entry_span_i[e].off,
-              entry_end_i[e],
-              entry_span_i[e].two
+              entry_i[e].span.off,
+              entry_i[e].span.last,
+              entry_i[e].span.two
           ) == overlap(
-              new_span_i[s], entry_span_i[e]
-          ) || !entry_valid_i[e] || !mreq_i[s].valid)
+              new_span_i[s], entry_i[e].span
+          ) || !entry_i[e].valid || !mreq_i[s].valid)
           else $error("slot %0d and entry %0d: offset overlap disagrees with the masks", s, e);
         end
       end
       for (int s = 0; s < 2; s++) begin
         for (int e = 0; e < AllEntries; e++) begin
           assert (contains_at(
-              new_span_i[s].line0 == entry_span_i[e].line0,
-              new_span_i[s].line0 == entry_span_i[e].line1,
-              new_span_i[s].line0 == entry_before_i[e],
-              new_span_i[s].line0 == entry_span_i[e].line0,
-              entry_span_i[e].off,
-              entry_end_i[e],
-              entry_span_i[e].two,
+              new_span_i[s].line0 == entry_i[e].span.line0,
+              new_span_i[s].line0 == entry_i[e].span.line1,
+              new_span_i[s].line0 == entry_i[e].span.prior,
+              new_span_i[s].line0 == entry_i[e].span.line0,
+              entry_i[e].span.off,
+              entry_i[e].span.last,
+              entry_i[e].span.two,
               new_span_i[s].off,
-              new_end_i[s],
+              new_span_i[s].last,
               new_span_i[s].two
           ) == contains(
-              entry_span_i[e], new_span_i[s]
-          ) || !entry_valid_i[e] || !mreq_i[s].valid)
+              entry_i[e].span, new_span_i[s]
+          ) || !entry_i[e].valid || !mreq_i[s].valid)
           else $error("slot %0d and entry %0d: offset containment disagrees with the masks", s, e);
         end
       end

@@ -5,29 +5,27 @@ module gj_lsu_perf
 #(
     parameter gj_cfg_t     Cfg      = GjLargeCfg,
     parameter type         span_t   = logic,
+    parameter type         record_t = logic,
     parameter int unsigned WaitBits = 16
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
-    input  logic                                                      perf_clear_i,
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  logic                                                              perf_clear_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The conflict flags read the lines of a span and the bank of a request only
-    input  span_t        [Cfg.threads*MemCredits-1:0]                 entry_span_i,
-    input  span_t        [                       1:0]                 new_span_i,
-    input  gj_bank_req_t                                              dma_wr_req_i,
-    input  gj_bank_req_t                                              dma_rd_req_i,
-    input  gj_bank_req_t                                              host_req_i,
+    // The conflict flags read the lines of a span and the bank of a request, and the counters
+    // an entry's wait only
+    input  span_t        [                       1:0]                         new_span_i,
+    input  gj_bank_req_t                                                      dma_wr_req_i,
+    input  gj_bank_req_t                                                      dma_rd_req_i,
+    input  gj_bank_req_t                                                      host_req_i,
+    input  record_t      [Cfg.threads*MemCredits-1:0]                         entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_valid_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_active_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_pend0_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_pend1_i,
-    input  logic         [Cfg.threads*MemCredits-1:0][MemCredits-1:0] entry_deps_i,
-    input  logic         [                       1:0]                 new_req_i,
-    input  logic         [                       1:0]                 alloc_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 replay_done_i,
-    input  logic         [Cfg.threads*MemCredits-1:0][  WaitBits-1:0] wait_i,
-    output gj_lsu_perf_t                                              perf_o
+    input  logic         [              NumBanks-1:0]                         head_valid_i,
+    input  logic         [              NumBanks-1:0][$clog2(Cfg.threads*MemCredits+1)-1:0] queue_count_i,
+    input  logic         [                       1:0]                         new_req_i,
+    input  logic         [                       1:0]                         alloc_i,
+    input  logic         [Cfg.threads*MemCredits-1:0]                         replay_done_i,
+    output gj_lsu_perf_t                                                      perf_o
 );
 
   localparam int unsigned Entries = MemCredits;
@@ -46,54 +44,34 @@ module gj_lsu_perf
 
   assign replay_done = replay_done_i;
   assign alloc = alloc_i;
-  assign wait_q = wait_i;
+
+  always_comb begin
+    for (int e = 0; e < AllEntries; e++) wait_q[e] = entry_i[e].waited;
+  end
 
   typedef logic [BankBits-1:0] bank_t;
 
-  // Bank conflicts, from the entries' registered state
-  // Requesters are merged as one-or-more and two-or-more flags in a tree, because a running
-  // count over 133 requesters is a chain of adders far longer than the clock.
-  localparam int unsigned Requesters = 2 * AllEntries + 5;
-
+  // Bank conflicts, from the queues' registered state
+  // Every entry in a bank's queue counts as a requester of the bank, whether or not it waits
+  // for an older entry of its thread.
   logic [NumBanks-1:0] conflict;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      logic [Requesters-1:0] wants;
-      logic [Requesters-1:0] any;
-      logic [Requesters-1:0] many;
-      wants = '0;
-      for (int e = 0; e < AllEntries; e++) begin
-        if (entry_valid_i[e]
-            && !(|(entry_deps_i[e] & entry_active_i[(e/Entries)*Entries+:Entries]))) begin
-          wants[2*e]   = entry_pend0_i[e] && bank_of_line(entry_span_i[e].line0) == bank_t'(b);
-          wants[2*e+1] = entry_pend1_i[e] && bank_of_line(entry_span_i[e].line1) == bank_t'(b);
-        end
-      end
+      logic [4:0] wants;
+      wants[0] = head_valid_i[b];
       for (int s = 0; s < 2; s++) begin
-        wants[2*AllEntries+s] = new_req_i[s] &&
+        wants[1+s] = new_req_i[s] &&
             (bank_of_line(new_span_i[s].line0) == bank_t'(b) ||
              (new_span_i[s].two && bank_of_line(new_span_i[s].line1) == bank_t'(b)));
       end
-      wants[2*AllEntries+2] = dma_wr_req_i.valid && bank_of_line(dma_wr_req_i.line) == bank_t'(b);
-      wants[2*AllEntries+3] = dma_rd_req_i.valid && bank_of_line(dma_rd_req_i.line) == bank_t'(b);
-      wants[2*AllEntries+4] = host_req_i.valid && bank_of_line(host_req_i.line) == bank_t'(b);
-
-      // Pairwise merge, halving the width each level
-      any = wants;
-      many = '0;
-      for (int width = Requesters; width > 1; width = (width + 1) / 2) begin
-        for (int i = 0; i < (width + 1) / 2; i++) begin
-          if (2 * i + 1 < width) begin
-            many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
-            any[i]  = any[2*i] || any[2*i+1];
-          end else begin
-            many[i] = many[2*i];
-            any[i]  = any[2*i];
-          end
-        end
-      end
-      conflict[b] = many[0];
+      wants[3] = (dma_wr_req_i.valid && bank_of_line(dma_wr_req_i.line) == bank_t'(b)) ||
+                 (dma_rd_req_i.valid && bank_of_line(dma_rd_req_i.line) == bank_t'(b));
+      wants[4] = host_req_i.valid && bank_of_line(host_req_i.line) == bank_t'(b);
+      conflict[b] = queue_count_i[b] != '0 || $countones(wants) > 1
+          || (dma_wr_req_i.valid && dma_rd_req_i.valid
+              && bank_of_line(dma_wr_req_i.line) == bank_t'(b)
+              && bank_of_line(dma_rd_req_i.line) == bank_t'(b));
     end
   end
 

@@ -4,13 +4,17 @@ module gj_lsu_return
   import gj_pkg::*;
 #(
     parameter gj_cfg_t Cfg        = GjLargeCfg,
+    parameter type     record_t   = logic,
     parameter type     lane_ctl_t = logic
 ) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
     input  lane_ctl_t [           ReturnLanes-1:0]                   claim_i,
     input  logic      [                       1:0][Cfg.vec_bits-1:0] fwd_data_i,
-    input  logic      [Cfg.threads*MemCredits-1:0][Cfg.vec_bits-1:0] entry_data_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The merge reads an entry's data only
+    input  record_t   [Cfg.threads*MemCredits-1:0]                   entry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [              NumBanks-1:0][Cfg.vec_bits-1:0] ram_rdata_i,
     output gj_lane_t  [           ReturnLanes-1:0]                   lane_o,
     output gj_lane_t  [           ReturnLanes-1:0]                   lane_next_o,
@@ -48,7 +52,7 @@ module gj_lsu_return
 
   always_comb begin
     for (int l = 0; l < ReturnLanes; l++) begin
-      merged[l] = ex4_q[l].from_entry ? entry_data_i[ex4_q[l].entry] : ex4_base_q[l];
+      merged[l] = ex4_q[l].from_entry ? entry_i[ex4_q[l].entry].data : ex4_base_q[l];
       for (int k = 0; k < VecBytes; k++) begin
         if (ex4_q[l].use0 && ex4_q[l].mask0[k])
           merged[l][8*k+:8] = ram_rdata_i[ex4_q[l].bank0][8*k+:8];

@@ -1,0 +1,105 @@
+// LSU replay queue
+
+module gj_lsu_queue #(
+    parameter type         elem_t = logic,
+    parameter int unsigned Depth  = 64,
+    parameter int unsigned Ports  = 3
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic  [Ports-1:0]             push_i,
+    input  elem_t [Ports-1:0]             push_elem_i,
+    input  logic                          pop_i,
+    output logic                          head_valid_o,
+    output elem_t                         head_o,
+    output logic  [$clog2(Depth+1)-1:0]   count_o
+);
+
+  localparam int unsigned PtrBits = $clog2(Depth);
+  localparam int unsigned CountBits = $clog2(Depth + 1);
+
+  typedef logic [PtrBits-1:0] ptr_t;
+  typedef logic [CountBits-1:0] count_t;
+
+  // Step a pointer around the ring
+  function automatic ptr_t ptr_add(input ptr_t ptr, input int unsigned step);
+    logic [PtrBits:0] sum;
+    sum = {1'b0, ptr} + (PtrBits + 1)'(step);
+    return sum >= (PtrBits + 1)'(Depth) ? ptr_t'(sum - (PtrBits + 1)'(Depth)) : ptr_t'(sum);
+  endfunction
+
+  elem_t  [Depth-1:0] body_q;
+  ptr_t               read_q;
+  ptr_t               write_q;
+  count_t             count_q;
+  logic               head_valid_q;
+  elem_t              head_q;
+
+  // Place the appends in port order
+  ptr_t   [Ports-1:0] place;
+  count_t             pushed;
+  elem_t              first;
+
+  always_comb begin
+    pushed = '0;
+    first  = push_elem_i[0];
+    for (int k = Ports - 1; k >= 0; k--) begin
+      if (push_i[k]) first = push_elem_i[k];
+    end
+    for (int k = 0; k < Ports; k++) begin
+      place[k] = ptr_add(write_q, int'(pushed));
+      if (push_i[k]) pushed = pushed + 1'b1;
+    end
+  end
+
+  // Refill the head from the body, or from this cycle's first append when the body is empty
+  // The first append is written to the body as well and read past at once, so the body writes
+  // do not wait for the pop.
+  logic take;
+  logic refill;
+
+  assign take   = !head_valid_q || pop_i;
+  assign refill = take && (count_q != '0 || pushed != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q       <= '0;
+      write_q      <= '0;
+      count_q      <= '0;
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+    end else begin
+      write_q <= ptr_add(write_q, int'(pushed));
+      count_q <= count_q + pushed - count_t'(refill);
+      if (take) head_valid_q <= refill;
+      if (refill) begin
+        read_q <= ptr_add(read_q, 1);
+        head_q <= count_q != '0 ? body_q[read_q] : first;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Ports; k++) begin
+      if (push_i[k]) body_q[place[k]] <= push_elem_i[k];
+    end
+  end
+
+  assign head_valid_o = head_valid_q;
+  assign head_o       = head_q;
+  assign count_o      = count_q;
+
+`ifndef SYNTHESIS
+  // The body never holds more than the ring
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(count_q) + 32'(pushed) <= Depth + 32'(refill))
+  else $error("replay queue overflow: %0d held, %0d appended", count_q, pushed);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_q)
+  else $error("replay queue popped while empty");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !head_valid_q |-> count_q == '0)
+  else $error("replay queue holds entries behind an empty head");
+`endif
+
+endmodule
