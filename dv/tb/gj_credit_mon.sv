@@ -71,4 +71,25 @@ module gj_credit_mon
     end
   end
 
+  // Check every thread's credits in every cycle
+  // The scheduler's count, the thread's memory operations in RD, EX1 and EX2, its valid replay
+  // entries and the credits on their way back add up to the thread's credit count.
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int t = 0; t < Threads; t++) begin
+        automatic int unsigned sched = u_dut.u_sched.credits_q[t];
+        automatic int unsigned flight = u_dut.u_sched.rd_mem_q[t] + u_dut.u_sched.ex1_mem_q[t];
+        automatic int unsigned held = $countones(
+            u_dut.u_lsu.u_entries.valid_q[t*MemCredits+:MemCredits]);
+        automatic int unsigned back = u_dut.u_lsu.credit_ret_o[t];
+        for (int s = 0; s < 2; s++) begin
+          if (u_dut.u_lsu.mreq_i[s].valid && int'(u_dut.u_lsu.mreq_i[s].thread) == t) flight++;
+        end
+        assert (sched + flight + held + back == MemCredits)
+        else $error("cycle %0d thread %0d: %0d credits, %0d in flight, %0d entries, %0d returning, not %0d",
+                    cycle, t, sched, flight, held, back, MemCredits);
+      end
+    end
+  end
+
 endmodule

@@ -170,9 +170,10 @@ module gj_lsu_entries
 
   // Choose each access's entry before the outcome of the cycle is known
   // Physical M1 takes its thread's second free entry when M0 carries the same thread.
-  entry_t [1:0] alloc_entry;
-  logic   [1:0] alloc_found;
-  logic         share;
+  entry_t [1:0]                alloc_entry;
+  logic   [1:0][LocalBits-1:0] alloc_local;
+  logic   [1:0]                alloc_found;
+  logic                        share;
 
   assign share = mreq_i[0].valid && mreq_i[1].valid && new_thread_i[0] == new_thread_i[1];
 
@@ -181,12 +182,13 @@ module gj_lsu_entries
       int t;
       t = int'(new_thread_i[s][ThreadSel-1:0]);
       if (s == 1 && share) begin
-        alloc_entry[s] = entry_t'(t * Entries) + entry_t'(second_free[t]);
+        alloc_local[s] = second_free[t];
         alloc_found[s] = second_found[t];
       end else begin
-        alloc_entry[s] = entry_t'(t * Entries) + entry_t'(first_free[t]);
+        alloc_local[s] = first_free[t];
         alloc_found[s] = first_found[t];
       end
+      alloc_entry[s] = entry_t'(t * Entries) + entry_t'(alloc_local[s]);
     end
   end
 
@@ -349,7 +351,7 @@ module gj_lsu_entries
           wait_q[alloc_entry[s]] <= '0;
           deps_q[alloc_entry[s]] <= lane_only[s] ? '0 : hazard_i[s];
           if (pair_dep[s] && !lane_only[s]) begin
-            deps_q[alloc_entry[s]][alloc_entry[elder_i][LocalBits-1:0]] <= 1'b1;
+            deps_q[alloc_entry[s]][alloc_local[elder_i]] <= 1'b1;
           end
         end
       end

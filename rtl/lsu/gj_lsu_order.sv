@@ -10,6 +10,7 @@ module gj_lsu_order
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
     localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned LocalBits = $clog2(MemCredits),
     localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1,
     localparam int unsigned OffBits = $clog2(Cfg.vec_bits / 8)
 ) (
@@ -151,9 +152,13 @@ module gj_lsu_order
       end
       entry_fwd[s] = |fwd_hot[s];
       entry_behind[s] = |hazard_o[s] && !entry_fwd[s];
-      fwd_entry_o[s] = entry_t'(base);
-      for (int i = 0; i < Entries; i++) begin
-        if (fwd_hot[s][i]) fwd_entry_o[s] = fwd_entry_o[s] | entry_t'(i);
+      begin
+        logic [LocalBits-1:0] index;
+        index = '0;
+        for (int i = 0; i < Entries; i++) begin
+          if (fwd_hot[s][i]) index = index | LocalBits'(i);
+        end
+        fwd_entry_o[s] = entry_t'(base) + entry_t'(index);
       end
     end
   end

@@ -1081,9 +1081,9 @@ module tb_lsu;
       drive(m0, m1, kill_m1 ? Threads'(2) : Threads'(1));
       ex2 = cycle;
 
-      // Credits of entries come back the cycle after they are freed, here the two stores
-      // A killed load that would have waited for its lane returns its credit a cycle later.
-      expect_counts($sformatf("case %0d EX2", i), 0, m0_store ? 2 : 1, 2, 0);
+      // Credits come back the cycle after the access or the entry that held them, here the two
+      // stores freed in the cycle before
+      expect_counts($sformatf("case %0d EX2", i), 0, 1, 2, 0);
       expect_counts($sformatf("case %0d EX2", i), 1, 1, 2, 0);
       if (m0_lives && !lost[0][m0_dest]) fail($sformatf("case %0d: live M0 load found a lane", i));
       if (!kill_m1 && !lost[1][m1_dest]) fail($sformatf("case %0d: live M1 load found a lane", i));
@@ -1091,7 +1091,7 @@ module tb_lsu;
       // Check the cycle after EX2, when the held load claims its lane
       mark_counts();
       idle(1);
-      expect_counts($sformatf("case %0d EX2+1", i), 0, !kill_m1 && !m0_store ? 1 : 0,
+      expect_counts($sformatf("case %0d EX2+1", i), 0, (!kill_m1 || m0_store) ? 1 : 0,
                     m0_lives ? 1 : 0, 0);
       expect_counts($sformatf("case %0d EX2+1", i), 1, kill_m1 ? 1 : 0, kill_m1 ? 0 : 1, 0);
       if (!kill_m1 && land_cycle[1][m1_dest] != ex2 + 1)
