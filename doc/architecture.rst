@@ -237,17 +237,20 @@ order among themselves, because a fixed order among them would let two low
 threads take turns while a third waits. A bundle that is issuable from cycle c
 issues by cycle c + ``wait_bound`` + the number of threads.
 
-Replay credits: a thread holds 16 credits, one for each entry of its replay
-buffer. The 16 entries are the 8 replay entries of the requirements plus 8 for
-the thread's accesses between IS and EX2. With 8 credits alone, a thread that
-issues two memory operations in every bundle would stop at its first loss,
-although it depends on nothing that the loss delays. A bundle takes one
-credit per memory operation at issue and issues only if it holds enough. The LSU returns them through ``credit_ret``, those of a
-freed entry one cycle after it is freed, and those of an access that is killed on
-arrival in EX2 but would have waited in an entry one cycle after the kill, from the
-same register, so that the kill never reaches ``credit_ret`` in its own cycle. When ``kill[t]``
-is asserted, the scheduler returns the credits of the thread's bundles in RD
-and EX1 itself, because they never reach the LSU.
+Replay credits: a thread holds 18 credits, one for each entry of its replay
+buffer. The 18 entries are the 8 replay entries of the requirements plus 10
+for the thread's accesses between IS and the cycle in which their credit
+reaches the scheduler. The LSU returns every credit from a register, one
+cycle after the access left EX2 without an entry or after its entry was
+freed, because the same-cycle return of accesses that complete in EX2 did
+not meet the clock. An access therefore holds its credit for four cycles
+(IS, RD, EX1 and EX2) plus the return cycle, and a thread that issues two
+memory operations in every bundle holds 10 credits that way. With fewer, it
+would stop at its first loss, although it depends on nothing that the loss
+delays. A bundle takes one credit per memory operation at issue and issues
+only if it holds enough. When ``kill[t]`` is asserted, the scheduler returns
+the credits of the thread's bundles in RD and EX1 itself, because they never
+reach the LSU.
 
 Front end
 ---------
@@ -284,22 +287,34 @@ two memory requests of EX2 as ``mreq[slot]`` with the store data in
 only returns its credit. The AGU checks each access against the regions in
 EX1 and reports its fault as ``mfault[slot]`` in EX2, from a register.
 
-The bank arbiter runs in EX2. Replays go first, oldest first, then new
-accesses (M0 before M1), then the DMA's inbound and outbound streams and the
-host. A DMA stream that has lost a bank three cycles running wins it on the
-fourth, and the host wins after 15. A new access that loses any line goes to
-its thread's replay buffer. Loads return through four lanes claimed at the
-grant of their last line. A lane's write port is valid three cycles after that
-grant. Same-bundle order, forwarding and the replay rules are given in the LSU
-section of the interface chapter.
+The bank arbiter runs in EX2. Replays go first, then new accesses (M0 before
+M1), then the DMA's inbound and outbound streams and the host. A DMA stream
+that has lost a bank three cycles running wins it on the fourth, and the host
+wins after 15. A new access that loses any line goes to its thread's replay
+buffer. Loads return through four lanes claimed at the grant of their last
+line. A lane's write port is valid three cycles after that grant. Same-bundle
+order, forwarding and the replay rules are given in the LSU section of the
+interface chapter.
+
+No cycle searches the replay entries. Each bank keeps a queue of the entries
+that still need a line in it, in the order in which they were appended, and
+the head of the queue, held in a register, is the bank's replay candidate. A
+new access that loses a line is appended at the end of EX2 (M0 before M1),
+and it is the head in the next cycle when the queue was empty. A head that
+must wait for an older entry of its thread leaves the head and is appended
+again at the tail, so it never holds other threads' replays behind it. Each
+queue holds every entry of the block (72 in the large build, 36 in the small
+one). Entries that wait only for a lane have a queue of their own. Lane
+claims rank the heads by an allocation stamp, so the oldest entry always
+ranks first. The kill gates the appends as it gates the allocation.
 
 Load-store pipeline
 ~~~~~~~~~~~~~~~~~~~
 
 The load-store unit spreads the work of one access over four cycles so that
-each stage fits the 2.5 ns clock. The replay candidate of every bank is chosen
-a cycle early, and the bank inputs are registered at the end of EX2, so the
-RAM macros see only flip-flops. The tables give the stages of a new access in
+each stage fits the 2.5 ns clock. The replay candidate of every bank is the
+registered head of its queue, and the bank inputs are registered at the end
+of EX2, so the RAM macros see only flip-flops. The tables give the stages of a new access in
 EX2 in cycle g and of a replay entry granted in cycle g.
 
 .. table:: Stages of a new access in EX2 in cycle g
@@ -308,9 +323,10 @@ EX2 in cycle g and of a replay entry granted in cycle g.
    Stage  Cycle Work
    ====== ===== ====================================================================
    EX2    g     line, bank and byte masks, order search over the
-                thread's own 16 entries, bank grants, lane claim, loss report,
-                credit return, entry allocation, bank inputs registered (kill gates
-                the write enable only), forwarding choice registered
+                thread's own 18 entries, bank grants, lane claim, loss report,
+                fields written into the entry chosen for it, valid bit and queue
+                appends, credit return registered, bank inputs registered (kill
+                gates the write enable only), forwarding choice registered
    EX3    g+1   bank takes the access, forwarded store data read from its entry or
                 from the older store of the bundle
    EX4    g+2   bank read data merged over the forwarded or held bytes, rotated
@@ -324,21 +340,20 @@ EX2 in cycle g and of a replay entry granted in cycle g.
    ====== ===== ====================================================================
    Stage  Cycle Work
    ====== ===== ====================================================================
-   pick   g-1   oldest entry per bank that will still need the bank and wait on no
-                other entry, chosen from the entry state after g-1, and the oldest
-                entry that waits only for a lane
-   EX2    g     the pick is granted unless a starving DMA stream or the host takes
-                the bank, lane ranks among the nine picks, bank inputs registered,
-                entry updated (a store entry is freed at the end of g)
+   head   g-1   the entry becomes the head of its bank's queue, or of the lane
+                queue for an entry that waits only for a lane
+   EX2    g     the head is granted unless it waits for an older entry of its
+                thread or a starving DMA stream or the host takes the bank, lane
+                ranks among the nine heads by stamp, bank inputs registered, entry
+                updated, head refilled (a store entry is freed at the end of g)
    EX3    g+1   bank takes the access, the load entry drains and is freed at the end
    EX4    g+2   bank read data merged over the entry's bytes into the lane register
    WB     g+3   lane write port valid
    ====== ===== ====================================================================
 
-A new entry made in g can be picked for g+1, so a lost access still replays
-one cycle after its EX2 at the earliest. The pick of a new entry is dropped
-in g+1 when its bundle was killed in g. DMA and host reads return their data
-from the macros in g+2.
+A new entry made in g can be the head in g+1, so a lost access still replays
+one cycle after its EX2 at the earliest. A killed access is never appended.
+DMA and host reads return their data from the macros in g+2.
 
 Reset
 -----

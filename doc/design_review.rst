@@ -5,7 +5,8 @@ The architecture plan was reviewed before design work by readers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added six more
 cases (SR-1 to SR-6), and a review of the later changes to the replay
-buffer, the DMA and protection added five (RC-1 to RC-5). Each row gives the failing case, its severity, the fix
+buffer, the DMA and protection added five (RC-1 to RC-5), and a review of
+the replay queues added RC-8 and RC-9. Each row gives the failing case, its severity, the fix
 and the test or run that covers it. Tests are lines of ``dv/tests/*.list``
 and run under ``make test``. Timing runs name their own make target.
 
@@ -138,8 +139,9 @@ and run under ``make test``. Timing runs name their own make target.
        to a forced DMA grant, the next bundle, which depends on nothing,
        waits for the replay.
      - High
-     - Each thread keeps 8 replay entries for losing accesses and 8 more for
-       its accesses between IS and EX2, 16 credits in all.
+     - Each thread keeps 8 replay entries for losing accesses and 10 more
+       for its accesses between IS and the registered credit return, 18
+       credits in all.
      - ``top_lsu_stream``, ``top_small_lsu_stream`` (no credit stall while
        fewer than 8 accesses wait; the case reaches at most 2 waiting loads)
    * - RC-2
@@ -183,7 +185,33 @@ and run under ``make test``. Timing runs name their own make target.
        access that would have waited in an entry), and the scheduler refunds
        those of killed bundles in RD and EX1.
      - Assertion in ``gj_dsp`` that a thread with no memory access between
-       IS and EX2 and an empty replay buffer holds all 16 credits, checked
-       in every top-level test; ``verif_fwd_credit_s84``,
+       IS and EX2 and an empty replay buffer holds all 18 credits, and the
+       credit sum of every thread checked in every cycle by ``gj_credit_mon``,
+       both in every top-level test; ``verif_fwd_credit_s84``,
        ``verif_small_fwd_credit_s93``, ``verif_kill_sweep_traffic``,
        ``verif_soft_reset_t0``
+   * - RC-8
+     - A queue head that waits for an older entry of its own thread held the
+       whole bank queue, so another thread's replay behind it waited for that
+       thread's dependence. A store behind 11 entries, a dependent unaligned
+       load at the head of an empty bank's queue and a third thread's load
+       behind it came to 12 cycles, and any forced grant passed the 12-cycle
+       bound.
+     - High
+     - A head that must wait leaves the head and is appended at the tail in
+       the same cycle (a third append port), so the oldest unfinished entry
+       still reaches the head of each of its queues. The replay bound is
+       derived again for the queues in the LSU chapter.
+     - ``queue_head_wait``, ``queue_small_head_wait`` (every wait checked
+       against 12 cycles); the bound assertion in ``gj_lsu_entries`` in
+       every test
+   * - RC-9
+     - A queue sized from the 8 replay entries of a thread overflows when
+       four threads pile their losses into one bank, because every entry of
+       every thread can need the same bank.
+     - Medium
+     - Each queue holds every entry of the block (72 in the large build, 36
+       in the small one).
+     - Overflow assertion in ``gj_lsu_queue``, checked in every test;
+       ``queue_one_bank``, ``queue_small_one_bank`` (every thread's accesses
+       on one bank)

@@ -23,7 +23,7 @@ Ports
    ``lane_o[3:0]``       out    lane write ports, valid three cycles after the grant
    ``lane_next_o[3:0]``  out    tags that ``lane_o`` will carry in the next cycle
    ``lane_data_o[3:0]``  out    lane data (scalar loads extended in bits 31:0)
-   ``credit_ret_o[t]``   out    credits returned to thread t in this cycle, see Credits
+   ``credit_ret_o[t]``   out    credits returned to thread t in this cycle (registered), see Credits
    ``replay_empty_o[t]`` out    thread t holds no entry (registered)
    ``dma_wr_*``          in/out DMA inbound line write, granted in the request cycle
    ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant, from the macros
@@ -39,9 +39,10 @@ Source files
 ------------
 
 ``rtl/lsu/lsu.f`` lists the unit's files. ``gj_lsu`` decodes the new
-accesses and the entries' lines, drives the bank ports and the loss and
-landing reports, and connects the modules below by name. The span and lane
-record types are passed to the modules as type parameters. Every module
+accesses, drives the bank ports and the loss and landing reports, and
+connects the modules below by name. The modules pass the entries to each
+other as one array of entry records (``record_t``), and the span, queue place
+and lane record types are passed to them as type parameters. Every module
 takes a line's bank from ``bank_of_line`` in the shared package. A thread's
 group of entries is indexed with only the thread bits that the build has
 (one in the small build), so that no read can pass the end of the entry
@@ -53,16 +54,14 @@ arrays.
    File                   Contents
    ====================== ===============================================================
    ``gj_lsu.sv``          top: decode, bank port select, loss and landing reports
-   ``gj_lsu_entries.sv``  replay and holding entries, their next state, allocation,
-                          part-line merges, forwarding data and credit returns
+   ``gj_lsu_entries.sv``  replay and holding entries, allocation, part-line merges,
+                          forwarding data, allocation stamps and credit returns
    ``gj_lsu_order.sv``    order and forwarding search against the thread's entries and
                           within the bundle, with its offset checks
-   ``gj_lsu_pick.sv``     bank picks and the lane-wait pick for the next cycle, and the
-                          state of new entries
+   ``gj_lsu_queues.sv``   the bank queues and the lane queue, with their appends
+   ``gj_lsu_queue.sv``    one queue: a ring of entry numbers and a registered head
    ``gj_lsu_grant.sv``    replay and new-access bank grants, lane claims and the lane
                           records for the return path
-   ``gj_lsu_oldest.sv``   oldest-first selection and rank over an age matrix, used by the
-                          bank picks, the lane-wait pick and the lane claims
    ``gj_lsu_agents.sv``   DMA and host arbitration and read returns
    ``gj_lsu_banks.sv``    bank input registers and the RAM wrappers
    ``gj_lsu_return.sv``   EX3 and EX4 of the return lanes
@@ -87,7 +86,7 @@ banks take them in g+1 and their read data is used in g+2. Load latency stays
    ===== ===============================================================
    Cycle Work
    ===== ===============================================================
-   g-1   the bank's pick for g is chosen from the entries' state after g-1
+   g-1   the entry becomes the head of the bank's queue
    g     EX2: arbitration, lane claim, entry update, bank inputs registered
    g+1   EX3: bank access, forwarded store data read from its source
    g+2   EX4: bank read data, merge with the entry's or the store's bytes,
@@ -102,8 +101,8 @@ read for its merge in g+2 and freed at the end of g+1, and a new access can
 take the entry in g+2 at the earliest, so its writes land after that read.
 
 Note that ``kill_i`` reaches only the write enable of the registered bank
-inputs, the entry allocation and the lane and loss reports. A killed new
-access still reads its banks in g+1.
+inputs, the entry's valid bit, the queue appends, the credit register and the
+lane and loss reports. A killed new access still reads its banks in g+1.
 
 The loss and landing reports (``mloss_o``, ``mland_o``) are registered, so
 they reach the scoreboard in g+1 for a loss in EX2 or a lane claimed in g.
@@ -117,7 +116,7 @@ Each bank is granted to one requester per cycle in this order:
 
 #. a DMA stream or the host that has reached its starvation bound (DMA write
    stream, then DMA read stream, then host),
-#. replay entries, oldest first over all threads,
+#. the head of the bank's replay queue,
 #. new accesses, physical M0 first,
 #. the DMA write stream, the DMA read stream and the host.
 
@@ -126,15 +125,35 @@ host wins after losing 15 cycles running. When both DMA streams reach their
 bound on one bank in the same cycle, the read stream waits one more cycle.
 Each line of an unaligned access is arbitrated on its own.
 
-Each bank's replay is picked one cycle ahead. At the end of every cycle the
-unit forms the state that its entries will have in the next cycle, lines
-granted in this cycle removed and this cycle's new entries added, and picks
-for every bank the oldest entry that will still need that bank and will not
-wait for another entry. In EX2 each bank therefore sees one registered pick.
-A new entry is younger than every entry already held, so it is picked only
-for a bank that no older entry wants. Its pick is dropped in the next cycle
-when the bundle that made it was killed, and the bank is then left to the
-new accesses and the agents of that cycle.
+Each bank keeps a replay queue of the entries that still need a line in it.
+The queue is a ring of entry numbers, each with a flag for the entry's
+second line, and its head is held in a register, so the bank's replay
+candidate for a cycle is known at the start of the cycle. No cycle searches
+the entries, and ``mreq_i`` reaches the queues only through the append
+enables and the entries' valid bits.
+
+.. table:: Appends to one bank queue in a cycle, in order
+
+   ===== ==================================================================
+   Port  Append
+   ===== ==================================================================
+   0     the older new access that lost a line in the bank and took an entry
+   1     the younger one
+   2     the head, when it waits for an older entry of its thread
+   ===== ==================================================================
+
+The older new access is the encoded M0 when both belong to one thread and
+physical M0 otherwise. A head leaves when its line is used or when it waits
+for an older entry of its thread. The head is then refilled from the ring,
+or from the first append of the cycle when the ring is empty, so a new
+access that loses in an empty queue is the head in the next cycle. Whether a
+head waits is known from registered state only (its dependence bits and the
+older entries' pending lines). A head that waits goes to the tail, so it
+never holds other threads' replays behind it. Every queue can hold every
+entry of the block (72 in the large build, 36 in the small one), because
+each entry is at most once in a queue, and an assertion checks that no
+queue overflows. The kill gates the appends as it gates the allocation, so
+no killed access enters a queue.
 
 A new access requests its banks even when it will be placed behind an older
 entry or killed, and a load that gets no lane keeps its banks without using
@@ -146,7 +165,7 @@ Every starvation bound is taken from the requester's lost count and its line
 of the previous cycle. A requester that loses holds its request and line
 until it is granted, and an assertion checks this, so the forced bank is the
 one the requester asks for. The DMA and host requests therefore reach only
-their own grants, not the thread grants and the picks.
+their own grants, not the thread grants and the queues.
 
 Return lanes
 ------------
@@ -157,23 +176,36 @@ gets no lane drops every grant it received in that cycle and tries again. A
 new load that is killed in EX2 still counts against the lanes of that cycle,
 so a new load on the other slot can miss a lane because of it.
 
-The replayed loads that can claim a lane in a cycle are the banks' picks and
-at most one entry that waits only for a lane (the oldest such entry, picked
-one cycle ahead like the banks). Their ranks come from the age bits of these
-nine candidates alone.
+The replayed loads that can claim a lane in a cycle are the heads of the
+bank queues and the head of the lane queue, which holds the entries that
+wait only for a lane in the order they were made. They rank by allocation
+stamp. The stamp is the cycle count of the entry's EX2, with a low bit that
+puts the older access of a cycle first, and two stamps compare by the sign
+of their difference. Stamps are wide enough that the live ones stay within
+half their range while every wait is under the replay bound (16 bits in the
+large build, 14 in the small one). The oldest unfinished entry therefore has
+lane rank 0.
 
 Replay buffer
 -------------
 
-Every thread has ``MemCredits`` (16) entries, and all of them are alike. They
-are counted as ``ReplayEntries`` (8), the thread's replay buffer, plus
-``HoldEntries`` (8) for its accesses between IS and EX2, and every entry is a
-credit. Eight credits alone would not do, because a thread that issues two
-memory operations in every bundle holds all eight between IS and EX2. Its
-first loss would then stop its next bundle, although a conflict must delay
-only the losing access and its consumers. A new access that does not
-complete in EX2 takes a free entry of its thread, and its order is checked
-against that thread's 16 entries only.
+Every thread has ``MemCredits`` (18) entries, and all of them are alike.
+They are counted as ``ReplayEntries`` (8), the thread's replay buffer, plus
+``HoldEntries`` (10) for its accesses between IS and the cycle in which their
+credit reaches the scheduler, and every entry is a credit. A thread that
+issues two memory operations in every bundle holds 10 credits in IS, RD, EX1,
+EX2 and the return register, so it still has its 8 replay entries for
+losses, and one loss does not stop its next bundle.
+
+In every EX2 each request is given a free entry of its thread, chosen from
+the registered valid bits (physical M1 takes the second free entry when both
+requests belong to one thread), and the request's fields are written into
+it whatever the outcome. The lines, the line before the first, the byte
+offset and end and both byte masks are kept in the entry in the form the
+order search and the bank ports use, so no entry's span is decoded again.
+Only the valid bit, the pending lines, the dependence bits, the lane-wait
+flag and the queue appends depend on the cycle's outcome. The order of a new
+access is checked against its thread's 18 entries only.
 The entry records the lines still to do, the store data in line byte order
 or the load bytes already read, and the entries of its thread that it must
 wait for. A store entry is freed when its last line is granted. A load entry
@@ -190,7 +222,9 @@ Ordering rules:
 * A new load whose bytes are all written by the youngest older store entry
   of its thread that overlaps it takes that store's data. Any other new
   access that overlaps an older active entry of its thread is placed behind
-  every such entry.
+  every such entry. The youngest store is the one that no other overlapping
+  store depends on, because every younger store that overlaps the load also
+  overlaps a store that holds all of its bytes.
 * An entry requests banks only when none of the entries it waits for has a
   line left to do.
 
@@ -203,61 +237,63 @@ taken again in g+1 at the earliest, so its data still holds in g+1.
 Credits
 -------
 
-``credit_ret_o[t]`` counts every new access of thread t that leaves EX2
-complete in the current cycle (completed, forwarded or ``exec`` low), every
-entry of thread t that was freed in the cycle before, and every new access
-of thread t that was killed in the cycle before although it would have
-waited in an entry. The freed entries and the killed waiting accesses are
-counted into a register, so the scheduler's credit count waits neither for
-the grants and lane claims of the cycle nor for ``kill_i``, which reaches no
-output. An entry's credit therefore comes back one cycle after the entry is
-free, and the entry can be taken again before that. Because a thread never
-holds more credits than it has free entries, a losing access always finds a
-free entry. An assertion checks this.
+``credit_ret_o[t]`` leaves a register. It counts every access of thread t
+that left EX2 in the cycle before without taking an entry (completed,
+forwarded, ``exec`` low or killed) and every entry of thread t that was
+freed in the cycle before. No grant, lane claim or kill reaches the
+scheduler's count in its own cycle. An earlier layout of the small build
+missed setup by 164.7 ps on the same-cycle return of accesses that complete
+in EX2, from ``mreq_i`` through the bank arbitration and the lane claims,
+which is why the return is registered and the thread has 10 holding entries.
+Because a thread never holds more credits than it has free entries, every
+request of EX2 finds a free entry. An assertion checks this.
+
+In every cycle and for every thread, the scheduler's credits, the thread's
+memory operations in RD, EX1 and EX2, its valid entries and
+``credit_ret_o[t]`` add up to ``MemCredits``. The top-level testbench checks
+this sum in every cycle (``gj_credit_mon``).
 
 Replay bound
 ------------
 
-Every replay finishes within a bound that follows from the arbitration
-rules. The wait W of an entry is counted from its EX2 cycle to the grant of
-its last line, or to its lane claim for an entry that waits only for a lane.
-Only entries that are held at the end of that EX2 cycle can be older than
-the entry, so with T threads of C credits at most N = T x C entries, the
-entry itself included, take part.
+Every replay finishes within a bound that follows from the queue rules. The
+wait W of an entry E is counted from its EX2 cycle to the grant of its last
+line, or to its lane claim for an entry that waits only for a lane. Only
+entries that are held at the end of that EX2 cycle can be older than E, so
+with T threads of C credits at most N = T x C entries, E included, finish
+before E does.
 
-In every later cycle, take the oldest entry that has not finished. It waits
-for no other entry, because an entry waits only for older entries of its own
-thread, so it is the pick of every bank it needs. Its lane rank is 0 or 1,
-because only the oldest entry that waits only for a lane can rank ahead of
-it. It therefore finishes in that cycle unless one of these takes a bank it
-needs:
+Take the oldest unfinished entry O in any cycle. It waits for no other
+entry, because an entry waits only for older entries of its own thread, so
+O is never appended again and nothing is ever placed ahead of it in a
+queue. Ahead of O in each of its queues are at most N - 1 entries. In every
+cycle in which O is not granted a line it needs, the head of that bank does
+one of the following:
 
-* the DMA write or read stream at its starvation bound, each at most once in
-  any four cycles,
-* the host at its starvation bound, at most once in any 16 cycles,
-* in the cycle after its EX2 only, the dropped pick of a killed access of
-  another thread that arrived in the same cycle. The pick of a new entry is
-  dropped one cycle late, and it can hold the bank that the live entry
-  wanted.
+* leaves the queue, granted or appended behind O, at most N - 1 times for
+  each queue,
+* is O or another entry and loses the bank to a DMA stream or the host at
+  its starvation bound, each DMA stream at most once in any four cycles and
+  the host at most once in any 16,
+* is a load that gets no lane because four older heads claimed the lanes.
+  Those four finish in that cycle, and all of them are older than an entry
+  that was in the queue before O was last appended, so this happens at most
+  L = ceil((N - 1) / 4) times while O is the oldest.
 
-Each of the N entries finishes once, so
-W <= N + 1 + 2 ceil(W/4) + ceil(W/16). Because ceil(W/4) <= (W + 3)/4 and
-ceil(W/16) <= (W + 15)/16, this gives W <= floor((16N + 55) / 7). This is
-154 cycles in the large build (4 threads of 16 credits) and 81 in the small
-build. ``ReplayBound`` in ``gj_lsu_entries`` is this formula over the build's
-entries, and its assertion checks every entry in every test. The
-bound is far from tight, because it lets every older entry and every forced
-agent grant fall on the entry's own banks. The top-level case
-``lsu_overload`` (three threads and both DMA streams on one bank) reaches a
-longest wait of 67 cycles (``make test``, test ``top_lsu_overload``).
-
-The formal job ``lsu`` proves the steps of this argument at two threads of
-two credits: the credit count that limits the entries, the allocation order
-that the age bits follow, the rule that an entry waits only for older
-entries, the progress of the oldest unfinished entry with its two
-exceptions, and the spacing of the agents' forced grants. The sum itself is
-not proven. A direct proof of the bound at that size (17 cycles) is the job
-``lsu_open``, which has not finished (see the verification chapter).
+O itself ranks first for a lane. Each of the at most N entries that are the
+oldest in turn before E finishes therefore takes at most N + L cycles apart
+from the forced agent grants, so
+W <= N (N + L) + 2 ceil(W/4) + ceil(W/16). Because ceil(W/4) <= (W + 3)/4
+and ceil(W/16) <= (W + 15)/16, this gives
+W <= floor((16 N (N + L) + 39) / 7). This is 14,817 cycles in the large build
+(N = 72, L = 18) and 3,708 in the small build (N = 36, L = 9).
+``ReplayBound`` in ``gj_lsu`` is this formula over the build's entries, and
+its assertion in ``gj_lsu_entries`` checks every entry in every test. The
+bound is far from tight, because it lets every entry ahead of every oldest
+entry and every forced agent grant fall on the entry's own banks. The
+top-level case ``lsu_overload`` (three threads and both DMA streams on one
+bank) gives its longest wait in its log (``make test``, test
+``top_lsu_overload``).
 
 Counters
 --------
@@ -272,7 +308,8 @@ Counters
    ``wait_mid``         the same, 4 to 12 cycles
    ``wait_long``        the same, over 12 cycles
    ``wait_max``         longest such wait
-   ``bank_conflicts``   bank cycles with more than one requester
+   ``bank_conflicts``   bank cycles with more than one requester, where
+                        every entry in the bank's queue counts as one
    ==================== =====================================================
 
 The counters are updated two cycles after the event.
@@ -427,17 +464,18 @@ each).
    ``lsu_loads``       0            6            4                 97.78%        0, 12, 3
    ``lsu_half_stores`` 0            5            4 (loads only)    97.79%        0, 12, 3
    ``lsu_random``      0            7            4                 97.54%        0, 12, 3
-   ``lsu_pairs``       0            9            5                 96.95%        0, 12, 3
+   ``lsu_pairs``       0            6            4                 97.42%        0, 12, 3
    =================== ============ ============ ================= ============= =============
 
 "Within 3" is the share of replayed loads that land no later than three
 cycles after their EX2, which the testbench prints at the end of each run.
 The 99th percentile misses the specification's limit of 3 cycles. The
-pipelined unit grants exactly what the unpipelined one granted, because each
-pick is chosen from the entry state that the same-cycle arbiter would have
-seen, so the figures did not change with it. Without the DMA streams
-(plusarg ``+no_agents``) the target is met: ``lsu_random``, ``lsu_loads`` and
-``lsu_pairs`` give a 99th percentile of 2, 3 and 2 and a longest wait of 4.
+figures are those of the replay queues. Against the oldest-first search that
+the queues replaced, ``lsu_loads``, ``lsu_half_stores`` and ``lsu_random``
+are unchanged and ``lsu_pairs`` improved from a longest wait of 9 and a 99th
+percentile of 5. On the search and without the DMA streams (plusarg
+``+no_agents``) the target was met: ``lsu_random``, ``lsu_loads`` and
+``lsu_pairs`` gave a 99th percentile of 2, 3 and 2 and a longest wait of 4.
 With them, a DMA stream that reaches its bound takes a bank from a waiting
 replay, and replays lose to older replays. Return lanes were never short.
 
@@ -563,9 +601,14 @@ Known limits
 * At most one entry that waits only for a lane claims a lane per cycle.
 * The order check of a new entry that waits for an older entry is covered by
   the random tests only. A fault that drops that wait for new entries passed
-  ``lsu_directed``, because oldest-first grants on a shared bank keep the
-  two in order unless the older entry itself waits for a third one.
-* The entry payload (64 entries of 512 bits) is held in flip-flops, read
-  through 64-way multiplexers by the eight bank ports, the four lanes and the
+  ``lsu_directed`` on the oldest-first search, because oldest-first grants on
+  a shared bank kept the two in order unless the older entry itself waited
+  for a third one.
+* The entry payload (72 entries of 512 bits) is held in flip-flops, read
+  through 72-way multiplexers by the eight bank ports, the four lanes and the
   two forwarding reads. The RAM macros of the PDK have one read port, too
   few to hold it.
+* The group of 18 entries of a thread does not start at a power of two, so
+  the entry number is a sum of the group base and the local index, and the
+  72-entry arrays are read with 7-bit indices that could pass their end.
+  Every index is an entry number, and the allocation keeps it in range.

@@ -57,6 +57,11 @@ module gj_lsu_queues
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       head_blocked[b] = head_valid[b] && blocked_i[head[b].entry];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
       for (int k = 0; k < 2; k++) begin
         int s;
         logic want0;
@@ -70,9 +75,10 @@ module gj_lsu_queues
       end
       push[b][2] = head_blocked[b];
       push_elem[b][2] = head[b];
-      pop[b] = head_blocked[b] || use_bank_i[b];
     end
   end
+
+  assign pop = head_blocked | use_bank_i;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     gj_lsu_queue #(
@@ -98,7 +104,10 @@ module gj_lsu_queues
   // Lane queue of the entries that wait only for a lane
   logic  [1:0] hold_push;
   elem_t [1:0] hold_elem;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The lane queue keeps no line
   elem_t       hold_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
