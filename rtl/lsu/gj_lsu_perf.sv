@@ -76,20 +76,26 @@ module gj_lsu_perf
   end
 
   // Sort the finished entries into the wait bins and find each group's longest wait
-  // The maximum is split over two cycles, because a 64-entry tree of 16-bit compares is longer
+  // The maximum is split over two cycles, because a 72-entry tree of 16-bit compares is longer
   // than one clock. The bins compare the wait before its increment for the same reason.
+  // Groups are padded to a power of two, because 72 and 36 entries do not split evenly
   localparam int unsigned Groups = 8;
-  localparam int unsigned GroupSize = AllEntries / Groups;
+  localparam int unsigned GroupSize = 2 ** $clog2((AllEntries + Groups - 1) / Groups);
+  localparam int unsigned Padded = Groups * GroupSize;
 
-  logic [AllEntries-1:0]               short_hit;
-  logic [AllEntries-1:0]               mid_hit;
-  logic [AllEntries-1:0]               long_hit;
-  logic [AllEntries-1:0][WaitBits-1:0] longest;
+  logic [AllEntries-1:0]             short_hit;
+  logic [AllEntries-1:0]             mid_hit;
+  logic [AllEntries-1:0]             long_hit;
+  logic [Padded-1:0][WaitBits-1:0]   longest;
+  logic [Padded-1:0]                 finished;
   logic [    Groups-1:0][WaitBits-1:0] group_longest;
   logic [    Groups-1:0]               group_any;
 
   always_comb begin
+    longest  = '0;
+    finished = '0;
     for (int e = 0; e < AllEntries; e++) begin
+      finished[e] = finished_q[e];
       short_hit[e] = finished_q[e] && wait_q[e] < WaitBits'(ShortWait);
       mid_hit[e] = finished_q[e] && wait_q[e] >= WaitBits'(ShortWait)
                    && wait_q[e] < WaitBits'(MidWait);
@@ -105,7 +111,7 @@ module gj_lsu_perf
         end
       end
       group_longest[g] = level[0];
-      group_any[g] = |finished_q[g*GroupSize+:GroupSize];
+      group_any[g] = |finished[g*GroupSize+:GroupSize];
     end
   end
 
