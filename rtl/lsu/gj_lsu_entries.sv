@@ -112,14 +112,6 @@ module gj_lsu_entries
     end
   end
 
-  // Entries that wait for an older entry of their thread
-  // Only registered state decides this. A dependence on an entry that finished is masked by its
-  // active flag until the bit is cleared.
-  always_comb begin
-    for (int e = 0; e < AllEntries; e++) begin
-      blocked_o[e] = |(deps_q[e] & active[(e/Entries)*Entries+:Entries]);
-    end
-  end
 
   // New accesses that take an entry
   logic [1:0] settle;
@@ -218,6 +210,55 @@ module gj_lsu_entries
     end
   end
 
+  // Same-bundle dependence of the younger access on the older one
+  // It is set whenever the two overlap, and is harmless when the older access took no entry or
+  // holds no line, because a dependence counts only while its entry is active.
+  logic [1:0] pair_dep;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      pair_dep[s] = pair_i && s != int'(elder_i) && pair_hazard_i && !pair_fwd_i;
+    end
+  end
+
+  // Entries that will wait for an older entry of their thread in the next cycle
+  // The flag is registered so that a queue head reads one bit. A dependence bit on an entry that
+  // finished is masked by its active flag until the bit is cleared, because the entry can be
+  // taken again by then.
+  logic [AllEntries-1:0]             active_next;
+  logic [         1:0][Entries-1:0]  fresh_deps;
+  logic [AllEntries-1:0]             blocked_q;
+
+  always_comb begin
+    for (int e = 0; e < AllEntries; e++) begin
+      active_next[e] = valid_q[e] && (pend0_next[e] || pend1_next[e]);
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (alloc[s]) active_next[alloc_entry[s]] = fresh_pend0[s] || fresh_pend1[s];
+      fresh_deps[s] = lane_only[s] ? '0 : hazard_i[s];
+      if (pair_dep[s] && !lane_only[s]) fresh_deps[s][alloc_local[elder_i]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+    end else begin
+      for (int e = 0; e < AllEntries; e++) begin
+        blocked_q[e] <= |(deps_q[e] & active[(e/Entries)*Entries+:Entries]
+                          & active_next[(e/Entries)*Entries+:Entries]);
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (alloc[s]) begin
+          blocked_q[alloc_entry[s]] <= |(fresh_deps[s]
+              & active_next[int'(new_thread_i[s][ThreadSel-1:0])*Entries+:Entries]);
+        end
+      end
+    end
+  end
+
+  assign blocked_o = blocked_q;
+
   // Part-line load data lands in its entry in EX4
   logic   [NumBanks-1:0] part_valid;
   entry_t [NumBanks-1:0] part_entry;
@@ -301,17 +342,6 @@ module gj_lsu_entries
 
   assign fwd_data_o = fwd_data;
 
-  // Same-bundle dependence of the younger access on the older one
-  // It is set whenever the two overlap, and is harmless when the older access took no entry or
-  // holds no line, because a dependence counts only while its entry is active.
-  logic [1:0] pair_dep;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      pair_dep[s] = pair_i && s != int'(elder_i) && pair_hazard_i && !pair_fwd_i;
-    end
-  end
-
   // Entry control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,10 +379,7 @@ module gj_lsu_entries
           lane_wait_q[alloc_entry[s]] <= lane_only[s];
           drain_q[alloc_entry[s]] <= 1'b0;
           wait_q[alloc_entry[s]] <= '0;
-          deps_q[alloc_entry[s]] <= lane_only[s] ? '0 : hazard_i[s];
-          if (pair_dep[s] && !lane_only[s]) begin
-            deps_q[alloc_entry[s]][alloc_local[elder_i]] <= 1'b1;
-          end
+          deps_q[alloc_entry[s]] <= fresh_deps[s];
         end
       end
     end
@@ -430,6 +457,13 @@ module gj_lsu_entries
   end
 
 `ifndef SYNTHESIS
+  // The registered wait flag agrees with the dependence bits
+  for (genvar e = 0; e < AllEntries; e++) begin : g_blocked_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[e] |-> blocked_q[e] == |(deps_q[e] & active[(e/Entries)*Entries+:Entries]))
+    else $error("entry %0d: registered wait flag disagrees with its dependences", e);
+  end
+
   // Credits cover the entries, so every access of EX2 has a free entry chosen for it
   for (genvar s = 0; s < 2; s++) begin : g_alloc_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_i[s].valid |-> alloc_found[s])

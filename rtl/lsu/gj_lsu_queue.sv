@@ -15,7 +15,9 @@ module gj_lsu_queue #(
     output logic  [$clog2(Depth+1)-1:0]   count_o
 );
 
-  localparam int unsigned PtrBits = $clog2(Depth);
+  // The ring has room for the places written past the tail in every cycle
+  localparam int unsigned Ring = Depth + Ports - 1;
+  localparam int unsigned PtrBits = $clog2(Ring);
   localparam int unsigned CountBits = $clog2(Depth + 1);
 
   typedef logic [PtrBits-1:0] ptr_t;
@@ -25,36 +27,35 @@ module gj_lsu_queue #(
   function automatic ptr_t ptr_add(input ptr_t ptr, input int unsigned step);
     logic [PtrBits:0] sum;
     sum = {1'b0, ptr} + (PtrBits + 1)'(step);
-    return sum >= (PtrBits + 1)'(Depth) ? ptr_t'(sum - (PtrBits + 1)'(Depth)) : ptr_t'(sum);
+    return sum >= (PtrBits + 1)'(Ring) ? ptr_t'(sum - (PtrBits + 1)'(Ring)) : ptr_t'(sum);
   endfunction
 
-  elem_t  [Depth-1:0] body_q;
-  ptr_t               read_q;
-  ptr_t               write_q;
-  count_t             count_q;
-  logic               head_valid_q;
-  elem_t              head_q;
+  elem_t  [Ring-1:0] body_q;
+  ptr_t              read_q;
+  ptr_t              write_q;
+  count_t            count_q;
+  logic              head_valid_q;
+  elem_t             head_q;
 
-  // Place the appends in port order
-  ptr_t   [Ports-1:0] place;
+  // Pack the appends in port order
+  // The places past the tail are written in every cycle, and only the tail and the count wait
+  // for the append enables, which carry the kill and the grants.
+  elem_t  [Ports-1:0] packed_elem;
   count_t             pushed;
-  elem_t              first;
 
   always_comb begin
-    pushed = '0;
-    first  = push_elem_i[0];
-    for (int k = Ports - 1; k >= 0; k--) begin
-      if (push_i[k]) first = push_elem_i[k];
-    end
+    packed_elem = push_elem_i;
+    pushed      = '0;
     for (int k = 0; k < Ports; k++) begin
-      place[k] = ptr_add(write_q, int'(pushed));
-      if (push_i[k]) pushed = pushed + 1'b1;
+      if (push_i[k]) begin
+        packed_elem[pushed] = push_elem_i[k];
+        pushed = pushed + 1'b1;
+      end
     end
   end
 
   // Refill the head from the body, or from this cycle's first append when the body is empty
-  // The first append is written to the body as well and read past at once, so the body writes
-  // do not wait for the pop.
+  // The first append is written to the body as well and read past at once.
   logic take;
   logic refill;
 
@@ -74,15 +75,13 @@ module gj_lsu_queue #(
       if (take) head_valid_q <= refill;
       if (refill) begin
         read_q <= ptr_add(read_q, 1);
-        head_q <= count_q != '0 ? body_q[read_q] : first;
+        head_q <= count_q != '0 ? body_q[read_q] : packed_elem[0];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Ports; k++) begin
-      if (push_i[k]) body_q[place[k]] <= push_elem_i[k];
-    end
+    for (int k = 0; k < Ports; k++) body_q[ptr_add(write_q, k)] <= packed_elem[k];
   end
 
   assign head_valid_o = head_valid_q;
@@ -90,9 +89,9 @@ module gj_lsu_queue #(
   assign count_o      = count_q;
 
 `ifndef SYNTHESIS
-  // The body never holds more than the ring
+  // The queue never holds more than Depth entries, head included
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(count_q) + 32'(pushed) <= Depth + 32'(refill))
+    32'(count_q) + 32'(pushed) + 32'(head_valid_q && !pop_i) <= Depth)
   else $error("replay queue overflow: %0d held, %0d appended", count_q, pushed);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_q)
