@@ -40,7 +40,7 @@ Ports
    ``redirect_i``       in     ``gj_redirect_t [T]``            clears the control block, no issue in that cycle
    ``ctl_release_i``    in     ``logic [T]``                    clears the control block
    ``kill_i``           in     ``logic [T]``                    no issue in that cycle, refunds credits of RD and EX1
-   ``credit_ret_i``     in     ``logic [T][4]``                 credits returned by the LSU this cycle (freed entries a cycle late)
+   ``credit_ret_i``     in     ``logic [T][4]``                 credits returned by the LSU this cycle, from a register
    ``share_i``          in     ``logic [T][8]``                 minimum bundles per 256-cycle window
    ``wait_bound_i``     in     ``logic [T][8]``                 cycles of waiting before the thread goes to the top
    ``rd_op_o``          out    ``gj_op_t [8]``                  registered operations in RD on physical slots
@@ -203,10 +203,11 @@ row follows from the rotation and is not checked on its own.
 Credits
 ~~~~~~~
 
-A thread starts with 16 credits. An issued bundle takes ``num_mem`` of them,
-``credit_ret_i`` adds its count at the clock edge, and ``kill_i[t]`` adds back
-the memory operations of the thread's bundles in RD and EX1. The LSU returns
-those of the killed bundle in EX2, some of them a cycle later.
+A thread starts with 18 credits (``MemCredits``). An issued bundle takes
+``num_mem`` of them, ``credit_ret_i`` adds its count at the clock edge, and
+``kill_i[t]`` adds back the memory operations of the thread's bundles in RD
+and EX1. The LSU returns those of the killed bundle in EX2 a cycle later,
+from the same register as every other return.
 
 Events
 ~~~~~~
@@ -223,7 +224,7 @@ Assertions
 Both units check at run time that a thread issues only a ready, eligible
 bundle, that issued bundles use disjoint physical slots and keep their size,
 that every steered operation lands on its encoded slot or its twin, that the
-credits never exceed 16, that an urgent eligible thread issues within T
+credits never exceed 18, that an urgent eligible thread issues within T
 cycles, and that loss and landing reports match a pending load.
 
 Verification
