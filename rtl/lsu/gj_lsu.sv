@@ -554,4 +554,20 @@ module gj_lsu
       .perf_o       (perf_o)
   );
 
+`ifndef SYNTHESIS
+  // A bank head names a live entry that still has that line to do and waits for no lane
+  for (genvar b = 0; b < NumBanks; b++) begin : g_head_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid[b] |-> entry[head_entry[b]].valid && !entry[head_entry[b]].lane_wait
+        && (head[b].line1 ? entry[head_entry[b]].pend1 : entry[head_entry[b]].pend0))
+    else $error("bank %0d: head entry %0d has nothing to do there", b, head_entry[b]);
+  end
+
+  // The lane queue's head waits for a lane only
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold_valid |-> entry[hold_entry].valid && entry[hold_entry].lane_wait
+      && !entry[hold_entry].pend0 && !entry[hold_entry].pend1)
+  else $error("lane queue head %0d does not wait for a lane", hold_entry);
+`endif
+
 endmodule
