@@ -292,8 +292,12 @@ its assertion in ``gj_lsu_entries`` checks every entry in every test. The
 bound is far from tight, because it lets every entry ahead of every oldest
 entry and every forced agent grant fall on the entry's own banks. The
 top-level case ``lsu_overload`` (three threads and both DMA streams on one
-bank) gives its longest wait in its log (``make test``, test
-``top_lsu_overload``).
+bank) reaches a longest wait of 70 cycles in the large build and 41 in the
+small one (tests ``top_lsu_overload`` and ``top_small_lsu_overload``), against
+67 on the oldest-first search.
+
+The LSU proofs, their sizes and their depths are listed in
+``dv/formal/README.rst``.
 
 Counters
 --------
