@@ -589,19 +589,22 @@ Known limits
 
 * The 99th percentile of the replay wait misses its target in the LSU
   testbench (see Results).
-* Synthesized alone at 2.5 ns, the pipelined unit missed timing by
-  1,235.2 ps (``make -f syn/units/units.mk UNIT=lsu``), on a path through
-  the replay counters' longest-wait tree. That tree now spans two cycles,
-  and the counters are updated two cycles after the event. The unit then
-  missed by 1,244.2 ps on the bank conflict flags of the performance
-  counters. With the flags merged in a tree and the order search testing
-  byte offsets instead of shifted masks, the unit misses by 519.4 ps, on a
-  path from the DMA write request through the bank grants into the next
-  cycle's bank picks (``pick_hot_q``), so its timing is not closed.
-  Runs of the same make target on the RTL before and after the split into
-  the modules of Source files, which changes no logic, missed by 434.5 ps
-  and 600.3 ps, both on paths from the thread of the M1 request.
-  ``syn/units/README.rst`` gives the figures.
+* Synthesized alone at 2.5 ns, the unit with the oldest-first search
+  missed timing by 434.5 ps to 600.3 ps (``make -f syn/units/units.mk
+  UNIT=lsu``), on paths from the thread of the M1 request into the age bits
+  of a new entry and into the bank write data, and its small-build layout
+  missed setup by 164.7 ps on the same-cycle credit return.
+  ``syn/units/README.rst`` gives the figures. The replay queues remove the
+  search, the age matrix and the same-cycle return. The unit run on the
+  queues misses by 769.5 ps (222,292 µm², 991,733 cells of which 76,508
+  registers), on a path from the low address bits of the M1 request through
+  the order search, the new-access grants and lane claims and the
+  allocation into the registered wait flag of an entry
+  (``u_entries.blocked_q``). The flag has since been taken from the held
+  entries' next state and the new accesses' hazards only, so that a new
+  entry's allocation no longer reaches the flags of the held entries. That
+  change has not been through the unit run, so the unit's timing is not
+  closed.
 * At most one entry that waits only for a lane claims a lane per cycle.
 * The order check of a new entry that waits for an older entry is covered by
   the random tests only. A fault that drops that wait for new entries passed

@@ -224,35 +224,37 @@ module gj_lsu_entries
   // Entries that will wait for an older entry of their thread in the next cycle
   // The flag is registered so that a queue head reads one bit. A dependence bit on an entry that
   // finished is masked by its active flag until the bit is cleared, because the entry can be
-  // taken again by then.
-  logic [AllEntries-1:0]             active_next;
+  // taken again by then. An entry depends only on entries held before it, so the held entries'
+  // next state decides the flag, and only the same-bundle dependence looks at a new entry.
+  logic [AllEntries-1:0]             held_next;
   logic [         1:0][Entries-1:0]  fresh_deps;
+  logic [         1:0]               fresh_wait;
   logic [AllEntries-1:0]             blocked_q;
 
   always_comb begin
     for (int e = 0; e < AllEntries; e++) begin
-      active_next[e] = valid_q[e] && (pend0_next[e] || pend1_next[e]);
+      held_next[e] = valid_q[e] && (pend0_next[e] || pend1_next[e]);
     end
     for (int s = 0; s < 2; s++) begin
-      if (alloc[s]) active_next[alloc_entry[s]] = fresh_pend0[s] || fresh_pend1[s];
       fresh_deps[s] = lane_only[s] ? '0 : hazard_i[s];
       if (pair_dep[s] && !lane_only[s]) fresh_deps[s][alloc_local[elder_i]] = 1'b1;
+      fresh_wait[s] = |(hazard_i[s]
+          & held_next[int'(new_thread_i[s][ThreadSel-1:0])*Entries+:Entries])
+          || (pair_dep[s] && alloc[elder_i] && (fresh_pend0[elder_i] || fresh_pend1[elder_i]));
     end
   end
 
+  // Write the flag of every chosen entry, because a free entry's flag is never read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blocked_q <= '0;
     end else begin
       for (int e = 0; e < AllEntries; e++) begin
         blocked_q[e] <= |(deps_q[e] & active[(e/Entries)*Entries+:Entries]
-                          & active_next[(e/Entries)*Entries+:Entries]);
+                          & held_next[(e/Entries)*Entries+:Entries]);
       end
       for (int s = 0; s < 2; s++) begin
-        if (alloc[s]) begin
-          blocked_q[alloc_entry[s]] <= |(fresh_deps[s]
-              & active_next[int'(new_thread_i[s][ThreadSel-1:0])*Entries+:Entries]);
-        end
+        if (mreq_i[s].valid) blocked_q[alloc_entry[s]] <= fresh_wait[s];
       end
     end
   end
@@ -457,10 +459,10 @@ module gj_lsu_entries
   end
 
 `ifndef SYNTHESIS
-  // The registered wait flag agrees with the dependence bits
+  // The registered wait flag of an entry with lines to do agrees with its dependence bits
   for (genvar e = 0; e < AllEntries; e++) begin : g_blocked_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[e] |-> blocked_q[e] == |(deps_q[e] & active[(e/Entries)*Entries+:Entries]))
+      active[e] |-> blocked_q[e] == |(deps_q[e] & active[(e/Entries)*Entries+:Entries]))
     else $error("entry %0d: registered wait flag disagrees with its dependences", e);
   end
 
