@@ -1,21 +1,25 @@
--- LSU pick, EX2 to EX4 pipeline and replay buffers, cycle by cycle
+-- LSU replay queues, EX2 to EX4 pipeline and replay buffers, cycle by cycle
 
 const
   NumThreads: 2;
-  NumEntries: 2;
-  NumGlobal: 3;
+  Entries0: 3;
+  Entries1: 1;
+  NumGlobal: 4;
+  QueueSize: 4;
   NumLines: 2;
   NumOps: 3;
   NumLanes: 1;
   DmaBound: 3;
-  StallBound: 6;
+  StallBound: 4;
 
 type
   thread_t: 0..NumThreads-1;
-  entry_t: 0..NumEntries-1;
   global_t: 0..NumGlobal-1;
+  count_t: 0..QueueSize;
+  place_t: 0..QueueSize-1;
   bundle_t: 0..42;
-  single_t: 0..4;
+  single_t: 0..2;
+  input_t: 0..104;
   line_t: 0..NumLines-1;
   half_t: 0..1;
   slot_t: 0..1;
@@ -23,7 +27,6 @@ type
   op_t: 1..NumOps;
   kind_t: enum { LOAD, STORE };
   shape_t: enum { L0, U10, H10 };
-  dma_choice_t: enum { DMA_IDLE, DMA_LINE0, DMA_LINE1 };
 
   image_t: array [line_t] of array [half_t] of value_t;
 
@@ -36,12 +39,20 @@ type
     expect: image_t;
   end;
 
+  -- A load that waits only for a lane has no lines pending and lane_wait set
   entry_rec_t: record
     valid: boolean;
     acc: access_t;
     pending: array [line_t] of boolean;
+    lane_wait: boolean;
     drain: 0..2;
     data: image_t;
+  end;
+
+  -- Entries in the order they were appended; slot 0 is the head register
+  queue_t: record
+    count: count_t;
+    slot: array [place_t] of global_t;
   end;
 
   -- Load on its way to a lane; from_entry names the replay entry it merges,
@@ -57,12 +68,6 @@ type
     store: global_t;
   end;
 
-  -- Replay chosen for a bank one cycle ahead
-  pick_rec_t: record
-    valid: boolean;
-    entry: global_t;
-  end;
-
   -- First line of a split load, written into its entry from EX4
   part_rec_t: record
     valid: boolean;
@@ -71,23 +76,32 @@ type
     data: image_t;
   end;
 
+  -- Store data that a lane-only entry takes from a store entry in EX3
+  fill_rec_t: record
+    valid: boolean;
+    entry: global_t;
+    store: global_t;
+  end;
+
 var
   issued: array [thread_t] of 0..NumOps;
-  credits: array [thread_t] of 0..NumEntries;
-  freed: array [thread_t] of 0..NumEntries;
+  credits: array [thread_t] of 0..Entries0;
+  back: array [thread_t] of 0..Entries0;
   reference: array [thread_t] of image_t;
   mem: array [thread_t] of image_t;
   ex2_valid: array [slot_t] of boolean;
   ex2: array [slot_t] of access_t;
   entries: array [global_t] of entry_rec_t;
   payload: array [global_t] of value_t;
-  pick: array [line_t] of pick_rec_t;
+  queue: array [line_t] of queue_t;
+  lane_queue: queue_t;
   older: array [global_t] of array [global_t] of boolean;
   ex3_lane: lane_rec_t;
   ex4_lane: lane_rec_t;
   out_lane: lane_rec_t;
   ex3_part: array [line_t] of part_rec_t;
   ex4_part: array [line_t] of part_rec_t;
+  ex3_fill: fill_rec_t;
   dma_valid: boolean;
   dma_line: line_t;
   dma_lost: 0..DmaBound;
@@ -145,19 +159,19 @@ begin
   endif;
 end;
 
-function size(t: thread_t): 1..NumEntries;
+function size(t: thread_t): 1..Entries0;
 begin
   if t = 0 then
-    return NumEntries;
+    return Entries0;
   else
-    return 1;
+    return Entries1;
   endif;
 end;
 
--- Thread 0 owns entries 0 and 1, thread 1 owns entry 2
+-- Thread 0 owns the first entries, thread 1 the rest
 function owner(g: global_t): thread_t;
 begin
-  if g < NumEntries then
+  if g < Entries0 then
     return 0;
   else
     return 1;
@@ -213,6 +227,40 @@ begin
   endswitch;
 end;
 
+-- The 105 issue inputs of a cycle: thread 0's bundle, thread 1's access and
+-- whether thread 0's single access, or the encoded M0 of its pair, goes to
+-- physical M1
+function bundle0(i: input_t): bundle_t;
+begin
+  if i <= 2 then
+    return 0;
+  elsif i <= 8 then
+    return i - 2;
+  elsif i <= 32 then
+    return 1 + (i - 9) / 4;
+  elsif i <= 68 then
+    return i - 26;
+  else
+    return i - 62;
+  endif;
+end;
+
+function single1(i: input_t): single_t;
+begin
+  if i <= 2 then
+    return i;
+  elsif i <= 8 | i >= 33 then
+    return 0;
+  else
+    return 1 + (i - 9) % 2;
+  endif;
+end;
+
+function swapped(i: input_t): boolean;
+begin
+  return (i >= 9 & i <= 32 & ((i - 9) / 2) % 2 = 1) | i >= 69;
+end;
+
 -- An entry still has lines to do
 function active(g: global_t): boolean;
 begin
@@ -237,6 +285,64 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+-- Valid entries of a thread
+function held(t: thread_t): 0..NumGlobal;
+var
+  n: 0..NumGlobal;
+begin
+  n := 0;
+  for g: global_t do
+    if entries[g].valid & owner(g) = t then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- Times an entry appears in a queue
+function occurs(q: queue_t; g: global_t): 0..QueueSize;
+var
+  n: 0..QueueSize;
+begin
+  n := 0;
+  for p: place_t do
+    if p < q.count & q.slot[p] = g then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+procedure append(var q: queue_t; g: global_t);
+begin
+  if q.count = QueueSize then
+    error "replay queue overflow";
+  endif;
+  q.slot[q.count] := g;
+  q.count := q.count + 1;
+end;
+
+-- Drop the head; the next entry becomes the head register
+procedure pop(var q: queue_t);
+begin
+  if q.count = 0 then
+    error "pop of an empty queue";
+  endif;
+  for p: place_t do
+    if p + 1 < q.count then
+      q.slot[p] := q.slot[p + 1];
+    endif;
+  endfor;
+  q.count := q.count - 1;
+  undefine q.slot[q.count];
+end;
+
+procedure clear_queue(var q: queue_t);
+begin
+  q.count := 0;
+  undefine q.slot;
 end;
 
 procedure clear_image(var d: image_t);
@@ -268,11 +374,19 @@ begin
   undefine r.data;
 end;
 
+procedure clear_fill(var r: fill_rec_t);
+begin
+  r.valid := false;
+  undefine r.entry;
+  undefine r.store;
+end;
+
 procedure free_entry(g: global_t);
 begin
   entries[g].valid := false;
   undefine entries[g].acc;
   undefine entries[g].pending;
+  undefine entries[g].lane_wait;
   undefine entries[g].drain;
   undefine entries[g].data;
   for o: global_t do
@@ -297,7 +411,7 @@ begin
   for t: thread_t do
     issued[t] := 0;
     credits[t] := size(t);
-    freed[t] := 0;
+    back[t] := 0;
     clear_image(reference[t]);
     clear_image(mem[t]);
   endfor;
@@ -310,9 +424,9 @@ begin
     undefine payload[g];
   endfor;
   for l: line_t do
-    pick[l].valid := false;
-    undefine pick[l].entry;
+    clear_queue(queue[l]);
   endfor;
+  clear_queue(lane_queue);
   clear_lane(ex3_lane);
   clear_lane(ex4_lane);
   clear_lane(out_lane);
@@ -320,13 +434,14 @@ begin
     clear_part(ex3_part[l]);
     clear_part(ex4_part[l]);
   endfor;
+  clear_fill(ex3_fill);
   dma_valid := false;
   undefine dma_line;
   dma_lost := 0;
   stalled := 0;
 end;
 
--- Build an issued access and step the thread's sequential image
+-- Build an issued access; its expected data is taken in EX2, where a kill is known
 procedure make_access(var a: access_t; t: thread_t; m1: boolean; k: kind_t;
                       s: shape_t);
 begin
@@ -336,59 +451,76 @@ begin
   a.shape := s;
   a.op := issued[t] + 1;
   clear_image(a.expect);
+  issued[t] := issued[t] + 1;
+  credits[t] := credits[t] - 1;
+end;
+
+-- Step the thread's sequential image by an access that takes effect
+procedure program_order(var a: access_t);
+begin
   for l: line_t do
     for h: half_t do
-      if covers(s, l, h) then
-        if k = LOAD then
-          a.expect[l][h] := reference[t][l][h];
+      if covers(a.shape, l, h) then
+        if a.kind = LOAD then
+          a.expect[l][h] := reference[a.thread][l][h];
         else
-          reference[t][l][h] := a.op;
+          reference[a.thread][l][h] := a.op;
         endif;
       endif;
     endfor;
   endfor;
-  issued[t] := issued[t] + 1;
-  credits[t] := credits[t] - 1;
 end;
 
 startstate "reset"
   restart();
 end;
 
--- One clock cycle. The parameters are the issue and DMA inputs of the cycle:
--- b0 is thread 0's bundle (none, one of six accesses or one of 36 pairs), b1
--- thread 1's access (none, or a wrapping load or store). To stay inside five
--- minutes, thread 1 issues only the wrapping shape and the DMA stream writes
--- only line 1.
-ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
+-- One clock cycle. The parameters are the issue, kill and DMA inputs of the
+-- cycle: the issue input picks thread 0's bundle (none, one of six accesses
+-- or one of 36 pairs in either slot order) and thread 1's access (none, a
+-- wrapping load or a wrapping store), kill1 kills thread 1's access in EX2
+-- and dma_in starts a DMA write to line 1. To stay inside five minutes,
+-- thread 1 issues only the wrapping shape, only thread 1 is killed and the
+-- DMA stream writes only line 1.
+ruleset i: input_t; dma_in: boolean; kill1: boolean do
   rule "clock"
-    (swap -> (count0(b0) = 1 & b1 != 0))
-    & (count0(b0) = 2 -> b1 = 0)
-    & issued[0] + count0(b0) <= op_limit(0) & count0(b0) <= credits[0]
-    & (b1 != 0 -> (issued[1] + 1 <= op_limit(1) & credits[1] >= 1))
-    & b1 % 2 = 0
-    & ((dma_valid | issued[0] = op_limit(0)) -> dma_in = DMA_IDLE)
-    & dma_in != DMA_LINE0
+    (kill1 -> ((ex2_valid[0] & ex2[0].thread = 1)
+               | (ex2_valid[1] & ex2[1].thread = 1)))
+    & (dma_in -> (!dma_valid & issued[0] < op_limit(0)))
+    & issued[0] + count0(bundle0(i)) <= op_limit(0)
+    & count0(bundle0(i)) <= credits[0]
+    & (single1(i) != 0 -> (issued[1] < op_limit(1) & credits[1] >= 1))
   ==>
   var
     bank_busy: array [line_t] of boolean;
     replay_grant: array [global_t] of array [line_t] of boolean;
     new_grant: array [slot_t] of array [line_t] of boolean;
+    rotate: array [line_t] of boolean;
+    rotated: array [line_t] of global_t;
     finishing: array [global_t] of boolean;
+    candidate: array [global_t] of boolean;
+    lane_won: array [global_t] of boolean;
+    rank: 0..NumGlobal;
     lanes_used: 0..NumLanes;
+    lane_head: global_t;
+    lane_head_valid: boolean;
     effective: array [slot_t] of boolean;
+    placed: array [slot_t] of boolean;
+    placed_entry: array [slot_t] of global_t;
     behind: boolean;
     forward: boolean;
     forward_data: image_t;
     youngest: global_t;
-    pg: global_t;
+    h: global_t;
     found: boolean;
     complete: boolean;
+    killed: boolean;
     all_granted: boolean;
     done: array [line_t] of boolean;
     d: image_t;
-    returned: array [thread_t] of 0..NumEntries*2;
-    freeing: array [thread_t] of 0..NumEntries;
+    drained: array [thread_t] of 0..Entries0;
+    returning: array [thread_t] of 0..Entries0;
+    progress: boolean;
     k2: kind_t;
     s2: shape_t;
     free_slot: global_t;
@@ -400,12 +532,23 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
     s: slot_t;
     next_lane: lane_rec_t;
     next_part: array [line_t] of part_rec_t;
+    next_fill: fill_rec_t;
     forward_store: boolean;
+    b0: bundle_t;
+    b1: single_t;
+    swap: boolean;
+    start_valid: array [global_t] of boolean;
+    start_active: array [global_t] of boolean;
+    start_acc: array [global_t] of access_t;
   begin
+    b0 := bundle0(i);
+    b1 := single1(i);
+    swap := swapped(i);
     for th: thread_t do
-      returned[th] := 0;
-      freeing[th] := 0;
+      drained[th] := 0;
+      returning[th] := 0;
     endfor;
+    progress := false;
 
     -- Lane write port, g+3
     if out_lane.valid then
@@ -413,16 +556,16 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
     endif;
 
     -- EX4: merge the data the entry already holds, then free drained loads.
-    -- A load entry freed here stands for one freed at the end of the last cycle, so its
-    -- credit comes back at this cycle's edge.
+    -- A load entry freed here stands for one freed at the end of the last cycle,
+    -- so its credit has been in the return register during this cycle.
     clear_lane(out_lane);
     if ex4_lane.valid then
       out_lane := ex4_lane;
       if ex4_lane.from_entry then
         for l: line_t do
           if !ex4_lane.have[l] then
-            for h: half_t do
-              out_lane.data[l][h] := entries[ex4_lane.entry].data[l][h];
+            for hf: half_t do
+              out_lane.data[l][hf] := entries[ex4_lane.entry].data[l][hf];
             endfor;
           endif;
         endfor;
@@ -433,38 +576,52 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
         if !entries[ex4_part[l].entry].valid then
           error "split load data for a free entry";
         endif;
-        for h: half_t do
-          if covers(entries[ex4_part[l].entry].acc.shape, l, h) then
-            entries[ex4_part[l].entry].data[l][h] := ex4_part[l].data[l][h];
+        for hf: half_t do
+          if covers(entries[ex4_part[l].entry].acc.shape, l, hf) then
+            entries[ex4_part[l].entry].data[l][hf] := ex4_part[l].data[l][hf];
           endif;
         endfor;
       endif;
     endfor;
     for g: global_t do
-      if entries[g].valid & !active(g) then
+      if entries[g].valid & !active(g) & !entries[g].lane_wait then
         if entries[g].drain = 0 then
           error "drained entry still held";
         endif;
         entries[g].drain := entries[g].drain - 1;
         if entries[g].drain = 0 then
-          returned[owner(g)] := returned[owner(g)] + 1;
+          drained[owner(g)] := drained[owner(g)] + 1;
+          progress := true;
           free_entry(g);
         endif;
       endif;
     endfor;
 
-    -- EX3: a load forwarded from a store entry reads its data now. The entry
-    -- may have been freed at its grant, but it is not taken again before this.
+    -- EX3: a forwarded load reads its store entry's data now, for the lane or
+    -- for its lane-only entry. The store entry may have been freed at its
+    -- grant, but it is not taken again before this.
     if ex3_lane.valid & ex3_lane.from_store then
       for l: line_t do
-        for h: half_t do
-          if covers(ex3_lane.acc.shape, l, h) then
-            ex3_lane.data[l][h] := payload[ex3_lane.store];
+        for hf: half_t do
+          if covers(ex3_lane.acc.shape, l, hf) then
+            ex3_lane.data[l][hf] := payload[ex3_lane.store];
           endif;
         endfor;
       endfor;
       ex3_lane.from_store := false;
       undefine ex3_lane.store;
+    endif;
+    if ex3_fill.valid then
+      if !entries[ex3_fill.entry].valid | !entries[ex3_fill.entry].lane_wait then
+        error "store data for an entry that does not wait for a lane";
+      endif;
+      for l: line_t do
+        for hf: half_t do
+          if covers(entries[ex3_fill.entry].acc.shape, l, hf) then
+            entries[ex3_fill.entry].data[l][hf] := payload[ex3_fill.store];
+          endif;
+        endfor;
+      endfor;
     endif;
 
     -- EX3 to EX4
@@ -474,8 +631,20 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
     for l: line_t do
       clear_part(next_part[l]);
     endfor;
+    clear_fill(next_fill);
 
-    -- EX2: a starving DMA stream, then replays oldest first
+    -- Entry state at the start of EX2
+    for g: global_t do
+      start_valid[g] := entries[g].valid;
+      start_active[g] := active(g);
+      if entries[g].valid then
+        start_acc[g] := entries[g].acc;
+      else
+        undefine start_acc[g];
+      endif;
+    endfor;
+
+    -- EX2: a starving DMA stream, then the queue heads
     dma_starving := dma_valid & dma_lost = DmaBound;
     for l: line_t do
       bank_busy[l] := dma_starving & dma_line = l;
@@ -485,21 +654,35 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
         replay_grant[g][l] := false;
       endfor;
     endfor;
+
+    -- A head that waits for an older entry of its thread leaves the head
     for l: line_t do
-      if pick[l].valid then
-        pg := pick[l].entry;
-        if !active(pg) | !entries[pg].pending[l] | blocked(pg) then
-          error "bank pick names an entry that is not ready";
+      rotate[l] := false;
+      undefine rotated[l];
+      if queue[l].count > 0 then
+        h := queue[l].slot[0];
+        if !active(h) | !entries[h].pending[l] then
+          error "queue head names an entry that does not need the bank";
         endif;
-        if !bank_busy[l] then
-          replay_grant[pg][l] := true;
+        if blocked(h) then
+          rotate[l] := true;
+        elsif !bank_busy[l] then
+          replay_grant[h][l] := true;
           bank_busy[l] := true;
         endif;
       endif;
     endfor;
 
-    -- Lanes go to finishing replayed loads, oldest first; no lane voids the grants
-    lanes_used := 0;
+    -- Lane claims: granted loads that finish and the lane queue's head, by age
+    lane_head_valid := lane_queue.count > 0;
+    if lane_head_valid then
+      lane_head := lane_queue.slot[0];
+      if !entries[lane_head].valid | !entries[lane_head].lane_wait then
+        error "lane queue head names an entry that does not wait for a lane";
+      endif;
+    else
+      undefine lane_head;
+    endif;
     for g: global_t do
       finishing[g] := false;
       if active(g) then
@@ -511,22 +694,27 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
         endfor;
         finishing[g] := all_granted;
       endif;
+      candidate[g] := (finishing[g] & entries[g].acc.kind = LOAD)
+                      | (lane_head_valid & lane_head = g);
     endfor;
+    lanes_used := 0;
     for g: global_t do
-      if finishing[g] & entries[g].acc.kind = LOAD then
-        found := false;
+      lane_won[g] := false;
+      if candidate[g] then
+        rank := 0;
         for o: global_t do
-          if o != g & finishing[o] & entries[o].acc.kind = LOAD & older[o][g] then
-            found := true;
+          if o != g & candidate[o] & older[o][g] then
+            rank := rank + 1;
           endif;
         endfor;
-        if lanes_used = NumLanes | (found & NumLanes = 1) then
+        if rank < NumLanes then
+          lane_won[g] := true;
+          lanes_used := lanes_used + 1;
+        elsif finishing[g] then
           finishing[g] := false;
           for l: line_t do
             replay_grant[g][l] := false;
           endfor;
-        else
-          lanes_used := lanes_used + 1;
         endif;
       endif;
     endfor;
@@ -538,9 +726,9 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
           t := owner(g);
           entries[g].pending[l] := false;
           if entries[g].acc.kind = STORE then
-            for h: half_t do
-              if covers(entries[g].acc.shape, l, h) then
-                mem[t][l][h] := entries[g].acc.op;
+            for hf: half_t do
+              if covers(entries[g].acc.shape, l, hf) then
+                mem[t][l][hf] := entries[g].acc.op;
               endif;
             endfor;
           elsif finishing[g] then
@@ -555,23 +743,24 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
               endfor;
             endif;
             next_lane.have[l] := true;
-            for h: half_t do
-              next_lane.data[l][h] := mem[t][l][h];
+            for hf: half_t do
+              next_lane.data[l][hf] := mem[t][l][hf];
             endfor;
           else
             next_part[l].valid := true;
             next_part[l].entry := g;
             next_part[l].line := l;
             clear_image(next_part[l].data);
-            for h: half_t do
-              next_part[l].data[l][h] := mem[t][l][h];
+            for hf: half_t do
+              next_part[l].data[l][hf] := mem[t][l][hf];
             endfor;
           endif;
         endif;
       endfor;
       if finishing[g] then
         if entries[g].acc.kind = STORE then
-          freeing[owner(g)] := freeing[owner(g)] + 1;
+          returning[owner(g)] := returning[owner(g)] + 1;
+          progress := true;
           free_entry(g);
         else
           entries[g].drain := 2;
@@ -579,12 +768,45 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
       endif;
     endfor;
 
+    -- The lane queue's head reads its bytes from the entry
+    if lane_head_valid then
+      if lane_won[lane_head] then
+        if next_lane.valid then
+          error "two loads on one lane";
+        endif;
+        next_lane.valid := true;
+        next_lane.acc := entries[lane_head].acc;
+        next_lane.from_entry := true;
+        next_lane.entry := lane_head;
+        clear_image(next_lane.data);
+        for k: line_t do
+          next_lane.have[k] := false;
+        endfor;
+        entries[lane_head].lane_wait := false;
+        entries[lane_head].drain := 2;
+        pop(lane_queue);
+      endif;
+    endif;
+
+    -- Granted heads and heads that wait leave the head
+    for l: line_t do
+      if queue[l].count > 0 then
+        h := queue[l].slot[0];
+        if rotate[l] then
+          rotated[l] := h;
+          pop(queue[l]);
+        elsif replay_grant[h][l] then
+          pop(queue[l]);
+        endif;
+      endif;
+    endfor;
+
     -- New accesses take the banks left, physical M0 first
-    for s2: slot_t do
+    for s3: slot_t do
       for l: line_t do
-        new_grant[s2][l] := false;
-        if ex2_valid[s2] & touches(ex2[s2].shape, l) & !bank_busy[l] then
-          new_grant[s2][l] := true;
+        new_grant[s3][l] := false;
+        if ex2_valid[s3] & touches(ex2[s3].shape, l) & !bank_busy[l] then
+          new_grant[s3][l] := true;
           bank_busy[l] := true;
         endif;
       endfor;
@@ -597,8 +819,10 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
       first := 1;
       second := 0;
     endif;
-    for s: slot_t do
-      effective[s] := false;
+    for s3: slot_t do
+      effective[s3] := false;
+      placed[s3] := false;
+      undefine placed_entry[s3];
     endfor;
     for step: slot_t do
       if step = 0 then
@@ -609,50 +833,56 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
       if ex2_valid[s] then
         a := ex2[s];
         t := a.thread;
+        killed := kill1 & t = 1;
+        if !killed then
+          program_order(a);
+        endif;
         behind := false;
         forward := false;
         forward_store := false;
         clear_image(forward_data);
 
-        -- Same-bundle older access first, then the thread's active entries
+        -- Same-bundle older access first, then the thread's entries as they
+        -- stood at the start of the cycle, as the registered order search sees
+        -- them
         if step = 1 & ex2_valid[first] & ex2[first].thread = t
-           & hazard(ex2[first], a) then
-          if ex2[first].kind = STORE & a.kind = LOAD
-             & contains(ex2[first].shape, a.shape) then
-            forward := true;
-            for l: line_t do
-              for h: half_t do
-                forward_data[l][h] := ex2[first].op;
-              endfor;
+           & hazard(ex2[first], a) & ex2[first].kind = STORE & a.kind = LOAD
+           & contains(ex2[first].shape, a.shape) then
+          forward := true;
+          for l: line_t do
+            for hf: half_t do
+              forward_data[l][hf] := ex2[first].op;
             endfor;
-          elsif !effective[first] then
-            behind := true;
-          endif;
+          endfor;
+        elsif step = 1 & ex2_valid[first] & ex2[first].thread = t
+              & hazard(ex2[first], a) & !effective[first] then
+          behind := true;
         else
           found := false;
           youngest := 0;
           for g: global_t do
-            if owner(g) = t & active(g) & entries[g].acc.kind = STORE
-               & overlap(entries[g].acc.shape, a.shape) then
-              if !found | older[youngest][g] then
+            if owner(g) = t & start_active[g] & start_acc[g].kind = STORE
+               & overlap(start_acc[g].shape, a.shape) then
+              if !found | start_acc[youngest].op < start_acc[g].op then
                 youngest := g;
               endif;
               found := true;
             endif;
           endfor;
-          if a.kind = LOAD & found & contains(entries[youngest].acc.shape, a.shape) then
+          if a.kind = LOAD & found & contains(start_acc[youngest].shape, a.shape) then
             forward := true;
             forward_store := true;
           else
             for g: global_t do
-              if owner(g) = t & active(g) & hazard(entries[g].acc, a) then
+              if owner(g) = t & start_active[g] & hazard(start_acc[g], a) then
                 behind := true;
               endif;
             endfor;
           endif;
         endif;
 
-        -- A load that completes here also needs a lane
+        -- A load that completes or forwards here also needs a lane. A killed
+        -- load still counts against the lanes.
         complete := !behind;
         if !forward & !behind then
           for l: line_t do
@@ -664,11 +894,11 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
         if complete & a.kind = LOAD then
           if lanes_used = NumLanes then
             complete := false;
-            forward := false;
-            forward_store := false;
-            for l: line_t do
-              new_grant[s][l] := false;
-            endfor;
+            if !forward then
+              for l: line_t do
+                new_grant[s][l] := false;
+              endfor;
+            endif;
           else
             lanes_used := lanes_used + 1;
           endif;
@@ -678,16 +908,16 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
           done[l] := false;
         endfor;
         clear_image(d);
-        if !behind & !forward then
+        if !behind & !forward & !killed then
           for l: line_t do
             if new_grant[s][l] then
               done[l] := true;
-              for h: half_t do
-                if covers(a.shape, l, h) then
+              for hf: half_t do
+                if covers(a.shape, l, hf) then
                   if a.kind = STORE then
-                    mem[t][l][h] := a.op;
+                    mem[t][l][hf] := a.op;
                   else
-                    d[l][h] := mem[t][l][h];
+                    d[l][hf] := mem[t][l][hf];
                   endif;
                 endif;
               endfor;
@@ -695,9 +925,13 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
           endfor;
         endif;
 
-        if complete then
+        if killed then
+          -- No entry, no append and no lane; the credit comes back registered
+          returning[t] := returning[t] + 1;
+        elsif complete then
           effective[s] := true;
-          returned[t] := returned[t] + 1;
+          returning[t] := returning[t] + 1;
+          progress := true;
           if a.kind = LOAD then
             if next_lane.valid then
               error "two loads on one lane";
@@ -720,10 +954,11 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
             endfor;
           endif;
         else
-          -- Take a free entry, younger than every entry held
+          -- Take an entry that was free at the start of the cycle, younger
+          -- than every entry held
           found := false;
           for g: global_t do
-            if !found & owner(g) = t & !entries[g].valid then
+            if !found & owner(g) = t & !start_valid[g] & !entries[g].valid then
               found := true;
               free_slot := g;
             endif;
@@ -740,8 +975,9 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
           endif;
           entries[free_slot].drain := 0;
           clear_image(entries[free_slot].data);
+          entries[free_slot].lane_wait := forward;
           for l: line_t do
-            entries[free_slot].pending[l] := touches(a.shape, l) & !done[l];
+            entries[free_slot].pending[l] := !forward & touches(a.shape, l) & !done[l];
             if done[l] & a.kind = LOAD then
               next_part[l].valid := true;
               next_part[l].entry := free_slot;
@@ -749,11 +985,45 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
               next_part[l].data := d;
             endif;
           endfor;
+          if forward_store then
+            next_fill.valid := true;
+            next_fill.entry := free_slot;
+            next_fill.store := youngest;
+          elsif forward then
+            entries[free_slot].data := forward_data;
+          endif;
           for o: global_t do
             older[free_slot][o] := false;
             older[o][free_slot] := entries[o].valid & o != free_slot;
           endfor;
+          placed[s] := true;
+          placed_entry[s] := free_slot;
         endif;
+      endif;
+    endfor;
+
+    -- Appends at the end of EX2: the older new access, the younger one, then
+    -- the head that waits
+    for step: slot_t do
+      if step = 0 then
+        s := first;
+      else
+        s := second;
+      endif;
+      if placed[s] then
+        if entries[placed_entry[s]].lane_wait then
+          append(lane_queue, placed_entry[s]);
+        endif;
+        for l: line_t do
+          if entries[placed_entry[s]].pending[l] then
+            append(queue[l], placed_entry[s]);
+          endif;
+        endfor;
+      endif;
+    endfor;
+    for l: line_t do
+      if rotate[l] then
+        append(queue[l], rotated[l]);
       endif;
     endfor;
 
@@ -773,50 +1043,34 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
 
     ex3_lane := next_lane;
     ex3_part := next_part;
+    ex3_fill := next_fill;
 
     -- Store data is kept only while an entry or an EX3 read needs it
     for g2: global_t do
-      if !entries[g2].valid & !(ex3_lane.valid & ex3_lane.from_store & ex3_lane.store = g2) then
+      if !entries[g2].valid
+         & !(ex3_lane.valid & ex3_lane.from_store & ex3_lane.store = g2)
+         & !(ex3_fill.valid & ex3_fill.store = g2) then
         undefine payload[g2];
       endif;
     endfor;
 
-    -- Pick each bank's oldest ready entry for the next cycle
-    for l: line_t do
-      pick[l].valid := false;
-      undefine pick[l].entry;
-      for g2: global_t do
-        if active(g2) & entries[g2].pending[l] & !blocked(g2) then
-          found := false;
-          for o: global_t do
-            if o != g2 & active(o) & entries[o].pending[l] & !blocked(o) & older[o][g2] then
-              found := true;
-            endif;
-          endfor;
-          if !found then
-            pick[l].valid := true;
-            pick[l].entry := g2;
-          endif;
-        endif;
-      endfor;
+    -- Issue for the next cycle
+    for s3: slot_t do
+      ex2_valid[s3] := false;
+      undefine ex2[s3];
     endfor;
-
-    -- Issue for the next cycle; credits come back at the edge
-    for s2: slot_t do
-      ex2_valid[s2] := false;
-      undefine ex2[s2];
-    endfor;
-    if b1 >= 3 then
+    if b1 = 2 then
       k2 := STORE;
     else
       k2 := LOAD;
     endif;
-    if b1 % 2 = 1 then
-      s2 := L0;
-    else
-      s2 := U10;
-    endif;
-    if count0(b0) = 2 then
+    s2 := U10;
+    if count0(b0) = 2 & swap then
+      make_access(ex2[1], 0, false, kind0(b0, 0), shape0(b0, 0));
+      make_access(ex2[0], 0, true, kind0(b0, 1), shape0(b0, 1));
+      ex2_valid[0] := true;
+      ex2_valid[1] := true;
+    elsif count0(b0) = 2 then
       make_access(ex2[0], 0, false, kind0(b0, 0), shape0(b0, 0));
       make_access(ex2[1], 0, true, kind0(b0, 1), shape0(b0, 1));
       ex2_valid[0] := true;
@@ -842,14 +1096,15 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
       endif;
     endif;
 
-    -- Count cycles with entries held and none completing
+    -- Count cycles with entries held in which no entry is freed and no new
+    -- access completes
     found := false;
     for g: global_t do
       if entries[g].valid then
         found := true;
       endif;
     endfor;
-    if !found | returned[0] + returned[1] + freeing[0] + freeing[1] > 0 then
+    if !found | progress then
       stalled := 0;
     elsif stalled = StallBound then
       error "replay entries made no progress within the bound";
@@ -857,18 +1112,16 @@ ruleset b0: bundle_t; b1: single_t; swap: boolean; dma_in: dma_choice_t do
       stalled := stalled + 1;
     endif;
 
-    -- Credits of new accesses come back at the edge, those of freed entries a cycle later
+    -- Credits in the return register reach the scheduler at the edge, one
+    -- cycle after the access completed or the entry was freed
     for th: thread_t do
-      if credits[th] + returned[th] + freed[th] > size(th) then
+      if credits[th] + back[th] + drained[th] > size(th) then
         error "credit returned above the thread's total";
       endif;
-      credits[th] := credits[th] + returned[th] + freed[th];
-      freed[th] := freeing[th];
+      credits[th] := credits[th] + back[th] + drained[th];
+      back[th] := returning[th];
     endfor;
-    if dma_in = DMA_LINE0 then
-      dma_valid := true;
-      dma_line := 0;
-    elsif dma_in = DMA_LINE1 then
+    if dma_in then
       dma_valid := true;
       dma_line := 1;
     endif;
@@ -885,21 +1138,29 @@ rule "all done, restart"
   restart();
 end;
 
-invariant "credits match free entries, freed entries and accesses in flight"
+invariant "credits match free entries, returning credits and accesses in flight"
   forall t: thread_t do
-    credits[t] + freed[t]
+    credits[t] + back[t]
     + (ex2_valid[0] & ex2[0].thread = t ? 1 : 0)
     + (ex2_valid[1] & ex2[1].thread = t ? 1 : 0)
-    + (entries[0].valid & owner(0) = t ? 1 : 0)
-    + (entries[1].valid & owner(1) = t ? 1 : 0)
-    + (entries[2].valid & owner(2) = t ? 1 : 0)
+    + held(t)
     = size(t)
+  endforall;
+
+invariant "every queue holds exactly the entries that need its bank, once"
+  forall l: line_t do forall g: global_t do
+    occurs(queue[l], g) = (active(g) & entries[g].pending[l] ? 1 : 0)
+  endforall endforall;
+
+invariant "the lane queue holds exactly the entries that wait for a lane, once"
+  forall g: global_t do
+    occurs(lane_queue, g) = (entries[g].valid & entries[g].lane_wait ? 1 : 0)
   endforall;
 
 invariant "memory holds each thread's program-order image when idle"
   forall t: thread_t do
     (credits[t] = size(t))
-    -> forall l: line_t do forall h: half_t do
-         mem[t][l][h] = reference[t][l][h]
+    -> forall l: line_t do forall hf: half_t do
+         mem[t][l][hf] = reference[t][l][hf]
        endforall endforall
   endforall;
