@@ -8,26 +8,23 @@ module gj_lsu_perf
 #(
     parameter gj_cfg_t     Cfg      = GjLargeCfg,
     parameter type         span_t   = logic,
+    parameter type         record_t = logic,
     parameter int unsigned WaitBits = 16
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
-    input  logic                                                      perf_clear_i,
-    input  span_t        [Cfg.threads*MemCredits-1:0]                 entry_span_i,
-    input  span_t        [                       1:0]                 new_span_i,
-    input  gj_bank_req_t                                              dma_wr_req_i,
-    input  gj_bank_req_t                                              dma_rd_req_i,
-    input  gj_bank_req_t                                              host_req_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_valid_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_active_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_pend0_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 entry_pend1_i,
-    input  logic         [Cfg.threads*MemCredits-1:0][MemCredits-1:0] entry_deps_i,
-    input  logic         [                       1:0]                 new_req_i,
-    input  logic         [                       1:0]                 alloc_i,
-    input  logic         [Cfg.threads*MemCredits-1:0]                 replay_done_i,
-    input  logic         [Cfg.threads*MemCredits-1:0][  WaitBits-1:0] wait_i,
-    output gj_lsu_perf_t                                              perf_o
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  logic                                                              perf_clear_i,
+    input  span_t        [                       1:0]                         new_span_i,
+    input  gj_bank_req_t                                                      dma_wr_req_i,
+    input  gj_bank_req_t                                                      dma_rd_req_i,
+    input  gj_bank_req_t                                                      host_req_i,
+    input  record_t      [Cfg.threads*MemCredits-1:0]                         entry_i,
+    input  logic         [              NumBanks-1:0]                         head_valid_i,
+    input  logic         [              NumBanks-1:0][$clog2(Cfg.threads*MemCredits+1)-1:0] queue_count_i,
+    input  logic         [                       1:0]                         new_req_i,
+    input  logic         [                       1:0]                         alloc_i,
+    input  logic         [Cfg.threads*MemCredits-1:0]                         replay_done_i,
+    output gj_lsu_perf_t                                                      perf_o
 );
 
   assign perf_o = '0;

@@ -1,28 +1,40 @@
 [tasks]
 progress prove
+queues prove
 waits prove
 books prove
 order prove
 cover cover
+books_bmc bmc books_g
+queues_bmc bmc queues_g
+waits_bmc bmc waits_g
 
 [options]
 prove: mode prove
 cover: mode cover
 cover: depth 12
+bmc: mode bmc
+bmc: depth 16
 
 [engines]
 prove: abc pdr
 cover: smtbmc yices
+bmc: smtbmc yices
 
 [script]
-books: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
-waits: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
-order: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=2
-progress: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=5
-cover: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_oldest.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_pick.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=0
+books: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
+books_g: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
+queues: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=6
+queues_g: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=6
+waits: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
+waits_g: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
+order: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=2
+progress: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=5
+cover: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=0
 prep -top gj_lsu_props
 async2sync
 flatten
+cutpoint w:*u_entries.now_q
 memory_map -formal
 techmap
 opt -fast
@@ -35,10 +47,10 @@ dv/formal/gj_lsu_perf_cut.sv
 rtl/lsu/gj_lsu_return.sv
 rtl/lsu/gj_lsu_agents.sv
 rtl/lsu/gj_lsu_banks.sv
-rtl/lsu/gj_lsu_oldest.sv
+rtl/lsu/gj_lsu_queue.sv
+rtl/lsu/gj_lsu_queues.sv
 rtl/lsu/gj_lsu_order.sv
 rtl/lsu/gj_lsu_grant.sv
-rtl/lsu/gj_lsu_pick.sv
 rtl/lsu/gj_lsu_entries.sv
 rtl/lsu/gj_lsu.sv
 dv/formal/gj_lsu_props.sv
