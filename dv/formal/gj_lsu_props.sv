@@ -37,6 +37,7 @@ module gj_lsu_check
     input logic     [  NumBanks-1:0]                             use_bank_i,
     input logic     [  NumBanks-1:0]                             head_valid_i,
     input logic     [  NumBanks-1:0]                             head_blocked_i,
+    input logic     [  NumBanks-1:0]                             pop_i,
     input logic     [  NumBanks-1:0][             EntryBits-1:0] head_entry_i,
     input logic     [  NumBanks-1:0]                             head_line1_i,
     input logic     [  NumBanks-1:0][             CountBits-1:0] queue_count_i,
@@ -474,7 +475,7 @@ module gj_lsu_check
     heads_ok = 1'b1;
     for (int b = 0; b < NumBanks; b++) begin
       if (head_valid_i[b] && !forced_i[b] && !lanes_full_i
-          && !use_bank_i[b] && !head_blocked_i[b]) begin
+          && !(pop_i[b] && (use_bank_i[b] || head_blocked_i[b]))) begin
         heads_ok = 1'b0;
       end
     end
@@ -801,6 +802,7 @@ module gj_lsu_props
       .use_bank_i    (u_dut.use_bank),
       .head_valid_i  (u_dut.head_valid),
       .head_blocked_i(u_dut.head_blocked),
+      .pop_i         (u_dut.u_queues.pop),
       .head_entry_i  (u_dut.head_entry),
       .head_line1_i  (head_line1),
       .queue_count_i (u_dut.queue_count),

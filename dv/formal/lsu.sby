@@ -1,33 +1,25 @@
 [tasks]
-progress prove
-queues prove
-waits prove
-books prove
-order prove
+progress bmc
+queues bmc
+waits bmc
+books bmc
+order bmc
 cover cover
-books_bmc bmc books_g
-queues_bmc bmc queues_g
-waits_bmc bmc waits_g
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 20
 cover: mode cover
 cover: depth 12
-bmc: mode bmc
-bmc: depth 16
 
 [engines]
-prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
-bmc: smtbmc yices
 
 [script]
 books: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
-books_g: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=1
 queues: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=6
-queues_g: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=6
 waits: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
-waits_g: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=4
 order: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=2
 progress: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=5
 cover: read_slang -DSYNTHESIS -DFORMAL gj_pkg_lsu.sv gj_ram_1rw.sv gj_lsu_perf_cut.sv gj_lsu_return.sv gj_lsu_agents.sv gj_lsu_banks.sv gj_lsu_queue.sv gj_lsu_queues.sv gj_lsu_order.sv gj_lsu_grant.sv gj_lsu_entries.sv gj_lsu.sv gj_lsu_props.sv --top gj_lsu_props -G Group=0

@@ -23,6 +23,7 @@ bind gj_lsu gj_lsu_check #(
     .use_bank_i    (use_bank),
     .head_valid_i  (head_valid),
     .head_blocked_i(head_blocked),
+    .pop_i         (u_queues.pop),
     .head_entry_i  (head_entry),
     .head_line1_i  (u_grant.head_line1),
     .queue_count_i (queue_count),
