@@ -100,7 +100,7 @@ module gj_lsu_check
   // Decode the entries and the new accesses
   bytes_t [AllEntries-1:0] entry_bytes;
   logic   [AllEntries-1:0] valid;
-  logic   [AllEntries-1:0] store;
+  logic   [AllEntries-1:0] writes;
   bytes_t [           1:0] new_bytes;
   logic   [           1:0] new_live;
   logic                    pair;
@@ -111,7 +111,7 @@ module gj_lsu_check
       entry_bytes[e] = bytes_of(entry_i[e].span.line0, entry_i[e].span.off, entry_i[e].vector,
                                 entry_i[e].size);
       valid[e] = entry_i[e].valid;
-      store[e] = entry_i[e].store;
+      writes[e] = entry_i[e].store;
     end
     for (int s = 0; s < 2; s++) begin
       new_bytes[s] = bytes_of(mreq_i[s].addr[OffBits+:LineBits], mreq_i[s].addr[OffBits-1:0],
@@ -379,8 +379,8 @@ module gj_lsu_check
       if (use_bank_i[b]) begin
         for (int o = 0; o < AllEntries; o++) begin
           if (before_q[e][o] && live_q[o] && thread_of(o) == thread_of(e)
-              && blocks(entry_bytes[o], store[o], todo0_q[o], todo1_q[o], line, mask,
-                        store[e])) begin
+              && blocks(entry_bytes[o], writes[o], todo0_q[o], todo1_q[o], line, mask,
+                        writes[e])) begin
             order_ok = 1'b0;
           end
         end
@@ -399,7 +399,7 @@ module gj_lsu_check
         if (used) begin
           for (int o = 0; o < AllEntries; o++) begin
             if (live_q[o] && thread_of(o) == 32'(mreq_i[s].thread)
-                && blocks(entry_bytes[o], store[o], todo0_q[o], todo1_q[o], line, mask,
+                && blocks(entry_bytes[o], writes[o], todo0_q[o], todo1_q[o], line, mask,
                           mreq_i[s].store)) begin
               order_ok = 1'b0;
             end
@@ -445,7 +445,7 @@ module gj_lsu_check
         int unsigned o;
         o = thread_of(e) * Entries + i;
         if (live_q[e] && live_q[o] && before_q[e][o] && (todo0_q[e] || todo1_q[e])
-            && (todo0_q[o] || todo1_q[o]) && (store[e] || store[o])
+            && (todo0_q[o] || todo1_q[o]) && (writes[e] || writes[o])
             && spans_meet(entry_bytes[e], entry_bytes[o])) begin
           must_wait = 1'b1;
           if (!entry_i[e].deps[i]) deps_ok = 1'b0;
@@ -813,7 +813,7 @@ module gj_lsu_props
       .hold_ring_i   (u_dut.u_queues.u_hold.body_q),
       .hold_read_i   (u_dut.u_queues.u_hold.read_q),
       .hold_count_i  (u_dut.u_queues.u_hold.count_q),
-      .lanes_full_i  (u_dut.u_grant.replay_lanes == ReturnLanes),
+      .lanes_full_i  (32'(u_dut.u_grant.replay_lanes) == ReturnLanes),
       .new_use0_i    (u_dut.new_use0),
       .new_use1_i    (u_dut.new_use1),
       .new_done_i    (u_dut.new_done),

@@ -8,7 +8,7 @@ cover cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 8
 cover: mode cover
 cover: depth 12
 

@@ -40,7 +40,7 @@ bind gj_lsu gj_lsu_check #(
     .hold_ring_i   (u_queues.u_hold.body_q),
     .hold_read_i   (u_queues.u_hold.read_q),
     .hold_count_i  (u_queues.u_hold.count_q),
-    .lanes_full_i  (u_grant.replay_lanes == ReturnLanes),
+    .lanes_full_i  (32'(u_grant.replay_lanes) == ReturnLanes),
     .new_use0_i    (new_use0),
     .new_use1_i    (new_use1),
     .new_done_i    (new_done),
