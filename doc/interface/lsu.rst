@@ -322,16 +322,16 @@ Protocol models
 ---------------
 
 Two Murphi models in ``model/`` check the replay protocol: a message model
-(``lsu_msg.m``) and a cycle-by-cycle model of the pick, EX2 to EX4 pipeline
-and replay buffers (``lsu_pipe.m``). You run them with ``make model``, which
-generates each verifier with Rumur, compiles it with ``-O2 -mcx16``, checks
-both side by side with four threads each and fails when either model reports
-an error or the pair runs past the specification's limit of five minutes.
-Both models check ownership (a grant, pick or merge for a free entry or a
-line already done is an error), data (every load against its thread's
-program-order image, and memory against that image whenever the thread is
-idle), order (loads and stores of one thread that overlap complete in
-program order) and deadlock.
+(``lsu_msg.m``) and a cycle-by-cycle model of the replay queues, the EX2 to
+EX4 pipeline and the replay buffers (``lsu_pipe.m``). You run them with
+``make model``, which generates each verifier with Rumur, compiles it with
+``-O2 -mcx16``, checks both side by side with four threads each and fails
+when either model reports an error or the pair runs past the
+specification's limit of five minutes. Both models check ownership (a grant,
+queue head or merge for a free entry or a line already done is an error),
+data (every load against its thread's program-order image, and memory
+against that image whenever the thread is idle), order (loads and stores of
+one thread that overlap complete in program order) and deadlock.
 
 .. table:: Size of the models
 
@@ -339,12 +339,16 @@ program order) and deadlock.
    Item                 ``lsu_msg``              ``lsu_pipe``
    ==================== ======================== ========================
    Threads              2                        2
-   Replay entries       2 per thread             2 for thread 0, 1 for
+   Replay entries       2 per thread             3 for thread 0, 1 for
                                                  thread 1
    Banks and lines      2, one line each         2, one line each
+   Queues               not modeled              one per bank and the
+                                                 lane queue, 4 places
+                                                 each
    Accesses             3 on thread 0 (bundles   3 on thread 0 (bundles
-                        of one or two), 1 on     of one or two), 1 on
-                        thread 1                 thread 1
+                        of one or two), 1 on     of one or two, pairs in
+                        thread 1                 either slot order), 1 on
+                                                 thread 1
    Shapes               line 0, the top half of  the same
                         line 1 with the bottom
                         half of line 0 (an
@@ -352,6 +356,7 @@ program order) and deadlock.
                         wraps), the low half of
                         line 1, thread 1 only
                         the wrapping one
+   Kills                none                     thread 1's access
    Other agents         one DMA stream that      one DMA stream that
                         writes line 1, then      writes line 1, with its
                         reads it back            starvation bound (3)
@@ -361,78 +366,98 @@ program order) and deadlock.
 A line has two halves, and every half holds the number of the store that
 wrote it, so a value names its writer. Each thread has its own copy of
 memory, because order between threads is not defined. Two threads, two
-banks, two entries and two lines are the smallest size at which requests of
-two threads and of the DMA stream collide on a bank, an access waits behind
-an older entry of its own thread and a load is split over two lines.
+banks and two lines are the smallest size at which requests of two threads
+and of the DMA stream collide on a bank, an access waits behind an older
+entry of its own thread and a load is split over two lines. The third entry
+of thread 0 is the smallest size at which a head that waits for an older
+entry is appended again in the cycle in which two new accesses are
+appended to its queue, and at which another thread's entry stands behind
+such a head.
 
 The message model lets the banks answer requests with grants one at a time
-and in any order, and a grant that its requester does not expect is an
-error. Every rule other than the restart after all accesses drain uses up an
-issue, a bundle, a line or a DMA step, so a run that cannot finish stops in a
-state with no enabled rule, and the checker reports it as a deadlock.
+and in any order, so it holds every order in which the queues can grant,
+and a grant that its requester does not expect is an error. Every rule
+other than the restart after all accesses drain uses up an issue, a bundle,
+a line or a DMA step, so a run that cannot finish stops in a state with no
+enabled rule, and the checker reports it as a deadlock.
 
 The pipeline model follows the stage tables of the load-store pipeline in
-the architecture chapter. At the end of every cycle it picks each bank's
-oldest ready entry from the updated entries, and in the next EX2 it grants
-the pick unless the starving DMA stream takes the bank. A pick that no
-longer names a ready entry at its grant is an error. A load forwarded from a
-store entry reads the store's data in EX3, after the entry may have been
-freed at its grant, and a split load's first line reaches its entry in EX4.
-The model also holds the lane claim, the same-bundle order and forwarding,
-and the entry release times. The scheduler's credit count gets a new
-access's credit back at the end of its EX2 cycle and a freed entry's credit
-one cycle after the entry is freed, as ``credit_ret_o`` returns them, and a
-credit returned above the thread's total is an error. Progress is a bound,
-and entries held for six cycles with none finishing is an error.
+the architecture chapter and the queue rules of this chapter. Each queue is
+a list whose first place is the head register. In EX2 a head that must wait
+for an older entry of its thread leaves the head, and any other head is
+granted unless the starving DMA stream takes the bank. At the end of EX2
+the older new access is appended, then the younger one, then the head that
+waits, as in the RTL. A killed access takes no entry and no place in a
+queue, and a forwarded load that gets no lane waits in the lane queue,
+which competes with the granted heads for the lane by age. In every state
+each queue must hold exactly the entries that still need its bank, each
+once, and the lane queue exactly the entries that wait for a lane. With
+every place of a queue counted once per entry, this also shows that no queue
+holds more than every entry, which is its depth. A head that does not name
+such an entry, or an append to a full queue, is an error.
 
-The pipeline model holds the one-step pick described in this chapter, which
-is the pick of the RTL.
+A new access is checked against the entries of its thread as they stood at
+the start of the cycle and takes an entry that was free then, as the
+registered order search and allocation do, so only the same-bundle rule
+orders the two accesses of a bundle. A load forwarded from a store entry
+reads the store's data in EX3, for the lane or for its lane-only entry,
+after the store entry may have been freed at its grant, and a split load's
+first line reaches its entry in EX4. The
+scheduler's credit count gets every credit back from a register one cycle
+after the access left EX2 or the entry was freed, as ``credit_ret_o``
+returns them, and a credit returned above the thread's total is an error.
+Progress is a bound: entries held for four cycles in which no entry is
+freed and no new access completes is an error. A bound of three cycles
+fails at this size.
 
 The models leave out the following, each to stay inside the five-minute
 limit unless another reason is given:
 
-* Faults and ``kill_i``. The pick of a new entry whose bundle is killed,
-  which the unit drops in the next cycle, is therefore not checked.
+* Faults in both models, kills in the message model and kills of thread 0
+  in the pipeline model, so a killed bundle of two accesses is not checked.
 * The host port, the DMA read stream in the pipeline model and three of the
   four return lanes. With one lane, lanes collide at this size.
+* Allocation stamps. The pipeline model ranks lane claims by true age. The
+  unit's stamps give the same rank only while every live entry is younger
+  than half the stamp range, which the replay bound ensures. The simulation
+  checks the stamp order (see Proofs).
+* The holding entries between IS and EX2. An access reaches EX2 in the cycle
+  after it is issued, and a thread has as many credits as entries, so the
+  split of 18 credits into 8 replay and 10 holding entries is not checked.
+  The model checks that an access that loses always finds a free entry.
+* The queue's ring and the refill of the head register. The ``queues``
+  task of the formal job checks them in the RTL.
 * The credit timing in the message model, where an access's credit comes
   back when it completes. This returns credits earlier than the unit does,
   so the model explores every allocation that the unit can make and more.
 * The register in front of the banks in the pipeline model. Every bank
   access moves by the same cycle in the unit, so the order of the accesses
   to one bank is the same, and the model applies them at the grant.
-* A forwarded load that gets no lane replays its lines in the pipeline model
-  instead of waiting in an entry that holds its data.
 * The second entry of thread 1 in the pipeline model, which its one access
   never uses.
 * Every shape but the wrapping one on thread 1 (both models), and DMA writes
   to line 0 (pipeline model). The wrapping access needs both banks, so
   thread 1 still meets thread 0 on either bank and the DMA stream on line 1.
-  The models were cut to this after a run at the earlier size (thread 1
-  with every shape in the message model and two in the pipeline model, and
-  DMA writes to either line) took 1,059,927 and 238,716 states and failed
-  the limit under load.
-* Three entries per thread and four shapes, which are needed to reach the
-  case where the same-bundle rule matters (M0 held behind an older entry). A
-  run of that size did not finish within the limit.
+* A wait bound per entry. The pipeline model bounds the cycles without
+  progress of all entries together.
 
 .. table:: ``make model`` run
 
    ============== ========== ============ ============ ============ =============
    Model          States     Rules fired  Compile      Check        Done after
    ============== ========== ============ ============ ============ =============
-   ``lsu_msg``    601,997    2,320,956    38 s         93 s         131 s
-   ``lsu_pipe``   88,334     226,642      93 s         71 s         164 s
+   ``lsu_msg``    601,997    2,320,956    119 s        166 s        285 s
+   ``lsu_pipe``   219,201    566,251      294 s        132 s        failed
    ============== ========== ============ ============ ============ =============
 
-The run passed after 164 s, with no error in either model, while other jobs
-kept the load average of the machine's eight cores at 33 to 39. Most of
-each time is spent waiting for a core. Run alone, the message model's
-verifier takes 10 s of CPU time to compile and 43 s to check, and the
-pipeline model's 13 s and 31 s, so on an idle machine each model takes about
-20 seconds. An earlier ``make model`` at this size, under a load average of
-34 to 48, failed after 301 s, because the two C compiles alone took 153 s
-and 294 s, so the pair can still pass the limit on a busier machine.
+The last ``make model`` ran while other jobs kept the load average of the
+machine's eight cores at 46 to 61, and it failed. The message model passed
+after 285 s, but the pipeline model's compile alone took 294 s, so its check
+was stopped at the limit. The pipeline verifier of that run, started again on
+its own under a load average near 50, found no error in 132 s. Its check
+takes 61 s of CPU time and its compile 31 s, and the message
+model's 43 s and 10 s, so on an idle machine the pair would take about two
+minutes. That was not measured, and under load the pair runs past the limit.
 
 .. table:: What the models found
 
@@ -443,11 +468,84 @@ and 294 s, so the pair can still pass the limit on a busier machine.
    had been taken received a second grant for one    the next only after the grant. The RTL
    line (message model)                              asserts that every requester holds its
                                                      request until granted.
-   With physical M0 served first on every line, M1   The same-bundle rule stays, because it
-   loses every line it shares with M0, so removing   matters once M0 waits behind an older
-   the same-bundle ordering rule went undetected at  entry, which needs a third entry and
-   two entries (pipeline model)                      more shapes than the models hold.
+   With physical M0 served first on every line, M1   The same-bundle rule stays. With pairs in
+   loses every line it shares with M0, so removing   both slot orders and the search against
+   the same-bundle ordering rule went undetected at  the entries of the start of the cycle, a
+   two entries (pipeline model)                      copy without the rule fails: the younger
+                                                     store of a swapped pair wins the bank on
+                                                     physical M0 and writes before the older.
+   A copy of the pipeline model in which a killed    The kill gates the appends as it gates the
+   access that would have waited still took its      allocation.
+   place in the queues broke the queue invariant
+   The pipeline model passes with either order of    The RTL appends the older new access, the
+   the appends in a cycle (physical M0 first and     younger one and then the waiting head.
+   the waiting head before the new accesses, or
+   the RTL's order)
    ================================================ ==========================================
+
+Proofs
+------
+
+The formal job ``lsu`` (``dv/formal/lsu.sby``) checks the unit at two threads
+of two credits (one replay and one holding entry each), two banks of two
+lines and two return lanes. Each task checks one group of properties and
+assumes the groups before it. The checks are bounded: every property holds
+from every input sequence in the first 8 cycles after reset (7 for
+``books`` and ``queues``, whose eighth cycle did not finish in 15 minutes
+under load). Unbounded
+proofs of the same groups on the queues ran out of the 1,800 seconds of
+``make formal`` under a load average of about 50, and a bound of 20 cycles
+had checked only 5 to 7 cycles of each group after five minutes. The same
+checker runs in every LSU simulation of ``dv/tests/formal_lsu.list``, where
+its properties are concurrent SVA at the build's full size.
+
+.. table:: Tasks of the ``lsu`` job
+
+   ========= ================================================================
+   Task      What it checks
+   ========= ================================================================
+   books     the credits (free credits, valid entries and credits in the
+             return register add up to the thread's credits), that an entry
+             is taken only when free and freed once after its lines, that
+             each line reaches its bank once and that the entry state
+             follows the allocation and grant history
+   queues    that the head and the ring window of every bank queue hold each
+             live entry's line left on that bank exactly once and nothing
+             else, that the lane queue holds exactly the entries that wait
+             for a lane, and so that no queue holds more than every entry
+   waits     that an entry waits for exactly its older conflicting entries of
+             its thread with lines left, and that a head goes to the tail
+             exactly then
+   order     that no line is performed while an older access of its thread
+             has a conflicting line left
+   progress  that every queue head is granted or goes to the tail in each
+             cycle in which no agent takes its bank by force and the lanes
+             are not all claimed by replays, that the oldest open entry
+             finishes in such a cycle once it heads all its queues, and the
+             spacing of the agents' forced grants
+   cover     that the proof reaches a full replay buffer, a forced grant over
+             a queue head, a head sent to the tail beside a bank grant, three
+             entries in one queue and a wait of 5 cycles (depth 12)
+   ========= ================================================================
+
+The proofs leave out the following:
+
+* Unbounded proofs. A fault that needs more than 7 or 8 cycles after reset
+  at this size is found only by the simulation tests.
+* The replay bound itself. The job ``lsu_open`` states it for this size,
+  but ``make formal`` does not run it, because the prover did not finish it
+  on the earlier unit either. The bound follows from the steps above by the
+  argument of Replay bound, and its assertion runs in every simulation.
+* The stamp order. That every live entry's stamp is older than those of the
+  entries allocated after it rests on the replay bound, which no task
+  proves, so only the simulation checks it (``stamp_order``). The proofs
+  make the stamp counter a free value in every cycle, so they hold
+  whatever stamps the entries get.
+* Data, which the LSU testbench's program-order memory model and the
+  pipeline model check, and the performance counters, which need more
+  entries than this size has and are cut out of the proof.
+* Sizes above two threads, two credits and two banks. The queue depth is
+  four places at this size.
 
 Results
 -------

@@ -1,14 +1,15 @@
 [tasks]
-progress bmc
-queues bmc
-waits bmc
-books bmc
-order bmc
+progress bmc deep
+queues bmc shallow
+waits bmc deep
+books bmc shallow
+order bmc deep
 cover cover
 
 [options]
 bmc: mode bmc
-bmc: depth 8
+deep: depth 8
+shallow: depth 7
 cover: mode cover
 cover: depth 12
 
