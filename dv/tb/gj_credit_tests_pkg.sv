@@ -374,7 +374,6 @@ package gj_credit_tests_pkg;
     gj_cfg_t         cfg = env.cfg;
     bit              loaded  [];
     bit              written [];
-    byte unsigned    image   [];
     byte unsigned    expected[];
     logic     [31:0] value;
     bit              dma_on = rc.dma_in || rc.dma_out;
@@ -384,45 +383,7 @@ package gj_credit_tests_pkg;
     longint unsigned started;
 
     $display("credit: round %s, %0d threads", rc.name, $countones(rc.run.mask));
-    loaded = new[cfg.dmem_bytes];
-    written = new[cfg.dmem_bytes];
-    image = new[cfg.dmem_bytes];
-    expected = new[cfg.dmem_bytes];
-    foreach (rc.run.image.addr[i])
-      foreach (rc.run.image.bytes[i][k]) begin
-        int unsigned at = (rc.run.image.addr[i] + k) % cfg.dmem_bytes;
-        loaded[at]   = 1'b1;
-        image[at]    = rc.run.image.bytes[i][k];
-        expected[at] = image[at];
-      end
-
-    // Model every thread alone
-    foreach (rc.run.progs[t]) begin
-      gj_ref_thread model;
-      if (rc.run.progs[t] == null) continue;
-      model = new(cfg, t);
-      if (rc.own_regions[t]) foreach (model.regions[r]) model.regions[r] = rc.regions[t][r];
-      model.mem = image;
-      model.mem_known = loaded;
-      model.load_program(rc.run.progs[t].base, rc.run.progs[t].words);
-      model.pc = 16'(rc.run.progs[t].base);
-      void'(model.run(rc.max_bundles));
-      $display("credit: model thread %0d ran %0d bundles, state %0d, fault %0d at %h", t,
-               model.bundles, model.state, model.fault, model.fault_pc);
-      if (model.state inside {RunLimit, RunWaiting, RunActive})
-        env.fail($sformatf("model thread %0d did not stop", t));
-      if (model.unknown_reads != 0)
-        env.fail($sformatf("model thread %0d loads %0d bytes the round never wrote, the first at %h",
-                           t, model.unknown_reads, model.first_unknown));
-      for (int unsigned a = 0; a < cfg.dmem_bytes; a++)
-      if (model.mem_written[a]) begin
-        if (written[a])
-          env.fail($sformatf("two threads store to byte %h, so the round is not comparable", a));
-        written[a]  = 1'b1;
-        expected[a] = model.mem[a];
-      end
-      rc.run.models[t] = model;
-    end
+    model_case(env, rc, "credit", "round", loaded, written, expected);
 
     // Thread 0 stops at an unknown point of a soft reset round, so its lines are not compared
     if (reset_round)
@@ -471,19 +432,7 @@ package gj_credit_tests_pkg;
     if (rc.host_traffic && bursts == 0) env.fail($sformatf("%s: no host burst ran", rc.name));
 
     // Stop the DMA and say whether it ran throughout
-    for (int unsigned c = 0; c < 2; c++) begin
-      logic [31:0] dma_status;
-      if (c == 0 && !rc.dma_in || c == 1 && !rc.dma_out) continue;
-      reg_rd(env, dreg(c, DmaStatus), dma_status);
-      if (!dma_status[0])
-        env.fail($sformatf("DMA channel %0d ended before the threads, status %h", c, dma_status));
-      reg_wr(env, dreg(c, DmaCtrl), 32'h2);
-      for (int unsigned poll = 0; poll < 200 && dma_status[0]; poll++) begin
-        env.clocks(10);
-        reg_rd(env, dreg(c, DmaStatus), dma_status);
-      end
-      if (dma_status[0]) env.fail($sformatf("DMA channel %0d did not stop after abort", c));
-    end
+    stop_dma(env, rc);
 
     // Halt reasons and commit traces
     foreach (rc.run.models[t]) begin
@@ -573,14 +522,7 @@ package gj_credit_tests_pkg;
       end
 
     // Leave the regions and semaphores as reset left them
-    foreach (rc.own_regions[t])
-      if (rc.own_regions[t] && t < cfg.threads) begin
-        gj_region_t open[NumRegions];
-        foreach (open[r]) open[r] = '0;
-        open[0] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b1, base: 32'h0,
-                    limit: 32'hffff_ffff};
-        write_regions(env, t, open);
-      end
+    open_regions(env, rc);
     if (rc.kind == KillDebug) reg_wr(env, RegSemBase + 16'(4 * HostSem), 32'h0);
     $display("credit: round %s done, %0d errors so far", rc.name, env.errors);
   endtask

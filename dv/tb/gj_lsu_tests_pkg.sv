@@ -1027,22 +1027,12 @@ package gj_lsu_tests_pkg;
     return lc;
   endfunction
 
-  // Run one case and compare every thread with its model
-  task automatic run_lsu_case(gj_sys_env env, gj_lsu_probe probe, gj_lsu_case lc,
-                              gj_window_stats stats);
-    gj_cfg_t         cfg = env.cfg;
-    bit              loaded      [];
-    bit              written     [];
-    byte unsigned    image       [];
-    byte unsigned    expected    [];
-    logic     [31:0] replays;
-    logic     [31:0] wait_max;
-    logic     [31:0] status;
-    logic     [31:0] dma_status;
-    bit              dma_on = lc.dma_in || lc.dma_out;
-    longint unsigned started;
-
-    $display("lsu: case %s, %0d threads", lc.name, $countones(lc.run.mask));
+  // Model every thread of a case alone, reading only loaded or stored bytes
+  function automatic void model_case(gj_sys_env env, gj_lsu_case lc, string tag, string noun,
+                                     output bit loaded[], output bit written[],
+                                     output byte unsigned expected[]);
+    gj_cfg_t      cfg = env.cfg;
+    byte unsigned image[];
     loaded = new[cfg.dmem_bytes];
     written = new[cfg.dmem_bytes];
     image = new[cfg.dmem_bytes];
@@ -1055,7 +1045,6 @@ package gj_lsu_tests_pkg;
         expected[at] = image[at];
       end
 
-    // Model every thread alone, reading only loaded or stored bytes
     foreach (lc.run.progs[t]) begin
       gj_ref_thread model;
       if (lc.run.progs[t] == null) continue;
@@ -1066,22 +1055,74 @@ package gj_lsu_tests_pkg;
       model.load_program(lc.run.progs[t].base, lc.run.progs[t].words);
       model.pc = 16'(lc.run.progs[t].base);
       void'(model.run(lc.max_bundles));
-      $display("lsu: model thread %0d ran %0d bundles, state %0d, fault %0d at %h", t,
+      $display("%s: model thread %0d ran %0d bundles, state %0d, fault %0d at %h", tag, t,
                model.bundles, model.state, model.fault, model.fault_pc);
       if (model.state inside {RunLimit, RunWaiting, RunActive})
         env.fail($sformatf("model thread %0d did not stop", t));
       if (model.unknown_reads != 0)
-        env.fail($sformatf("model thread %0d loads %0d bytes the case never wrote, the first at %h",
-                           t, model.unknown_reads, model.first_unknown));
+        env.fail($sformatf("model thread %0d loads %0d bytes the %s never wrote, the first at %h",
+                           t, model.unknown_reads, noun, model.first_unknown));
       for (int unsigned a = 0; a < cfg.dmem_bytes; a++)
       if (model.mem_written[a]) begin
         if (written[a])
-          env.fail($sformatf("two threads store to byte %h, so the case is not comparable", a));
-        written[a] = 1'b1;
+          env.fail($sformatf("two threads store to byte %h, so the %s is not comparable", a, noun));
+        written[a]  = 1'b1;
         expected[a] = model.mem[a];
       end
       lc.run.models[t] = model;
     end
+  endfunction
+
+  // Abort the case's DMA channels and check that they ran until the threads ended
+  task automatic stop_dma(gj_sys_env env, gj_lsu_case lc);
+    for (int unsigned c = 0; c < 2; c++) begin
+      logic [31:0] dma_status;
+      if (c == 0 && !lc.dma_in || c == 1 && !lc.dma_out) continue;
+      reg_rd(env, dreg(c, DmaStatus), dma_status);
+      if (!dma_status[0])
+        env.fail($sformatf("DMA channel %0d ended before the threads, status %h", c, dma_status));
+      reg_wr(env, dreg(c, DmaCtrl), 32'h2);
+      for (int unsigned poll = 0; poll < 200 && dma_status[0]; poll++) begin
+        env.clocks(10);
+        reg_rd(env, dreg(c, DmaStatus), dma_status);
+      end
+      if (dma_status[0]) env.fail($sformatf("DMA channel %0d did not stop after abort", c));
+    end
+  endtask
+
+  // Give the case's threads back the open region that reset leaves
+  task automatic open_regions(gj_sys_env env, gj_lsu_case lc);
+    foreach (lc.own_regions[t])
+      if (lc.own_regions[t] && t < env.cfg.threads) begin
+        gj_region_t open[NumRegions];
+        foreach (open[r]) open[r] = '0;
+        open[0] = '{
+            enable: 1'b1,
+            read: 1'b1,
+            write: 1'b1,
+            exec: 1'b1,
+            base: 32'h0,
+            limit: 32'hffff_ffff
+        };
+        write_regions(env, t, open);
+      end
+  endtask
+
+  // Run one case and compare every thread with its model
+  task automatic run_lsu_case(gj_sys_env env, gj_lsu_probe probe, gj_lsu_case lc,
+                              gj_window_stats stats);
+    gj_cfg_t         cfg = env.cfg;
+    bit              loaded      [];
+    bit              written     [];
+    byte unsigned    expected    [];
+    logic     [31:0] replays;
+    logic     [31:0] wait_max;
+    logic     [31:0] status;
+    bit              dma_on = lc.dma_in || lc.dma_out;
+    longint unsigned started;
+
+    $display("lsu: case %s, %0d threads", lc.name, $countones(lc.run.mask));
+    model_case(env, lc, "lsu", "case", loaded, written, expected);
 
     // Load, set regions and counters, start the DMA
     load_run(env, lc.run);
@@ -1107,20 +1148,7 @@ package gj_lsu_tests_pkg;
     $display("lsu: threads halted after %0d cycles", env.now() - started);
 
     // Stop the DMA and say whether it ran throughout
-    if (dma_on) begin
-      for (int unsigned c = 0; c < 2; c++) begin
-        if (c == 0 && !lc.dma_in || c == 1 && !lc.dma_out) continue;
-        reg_rd(env, dreg(c, DmaStatus), dma_status);
-        if (!dma_status[0])
-          env.fail($sformatf("DMA channel %0d ended before the threads, status %h", c, dma_status));
-        reg_wr(env, dreg(c, DmaCtrl), 32'h2);
-        for (int unsigned poll = 0; poll < 200 && dma_status[0]; poll++) begin
-          env.clocks(10);
-          reg_rd(env, dreg(c, DmaStatus), dma_status);
-        end
-        if (dma_status[0]) env.fail($sformatf("DMA channel %0d did not stop after abort", c));
-      end
-    end
+    stop_dma(env, lc);
 
     // Halt causes and commit traces
     foreach (lc.run.models[t]) begin
@@ -1156,20 +1184,7 @@ package gj_lsu_tests_pkg;
     // Leave the regions and issue shares as reset left them
     foreach (lc.issue_share[t])
       if (lc.issue_share[t] != 0 && t < cfg.threads) reg_wr(env, treg(t, RegIssueShare), 32'h0);
-    foreach (lc.own_regions[t])
-      if (lc.own_regions[t] && t < cfg.threads) begin
-        gj_region_t open[NumRegions];
-        foreach (open[r]) open[r] = '0;
-        open[0] = '{
-            enable: 1'b1,
-            read: 1'b1,
-            write: 1'b1,
-            exec: 1'b1,
-            base: 32'h0,
-            limit: 32'hffff_ffff
-        };
-        write_regions(env, t, open);
-      end
+    open_regions(env, lc);
     $display("lsu: case %s done, %0d errors so far", lc.name, env.errors);
   endtask
 
