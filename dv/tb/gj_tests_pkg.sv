@@ -295,6 +295,16 @@ package gj_tests_pkg;
     return prog;
   endfunction
 
+  // Dump and halt thread 0, with thread 1 hammering its line so that its accesses replay
+  function automatic void hammered_case(gj_test_case tc, gj_cfg_t cfg, gj_program prog,
+                                        logic [31:0] line);
+    int unsigned vb = cfg.vec_bits / 8;
+    dump_and_halt(prog, 32'h4000, 1'b1, vb);
+    tc.expect_replays = cfg.threads > 1;
+    tc.progs[0] = prog;
+    if (cfg.threads > 1) tc.progs[1] = hammer(1, line, 64, vb);
+  endfunction
+
   // M0 and M1 order with M0's first line lost, both slot orders
   function automatic gj_test_case slot_order_case(gj_cfg_t cfg);
     gj_test_case tc = new("dr1_slot_order");
@@ -318,10 +328,7 @@ package gj_tests_pkg;
       void'(prog.bundle('{m_mem(MemStv, 13, 1, 64 + int'(i) * 2, SlotM0)}));
     end
     void'(prog.bundle('{c_nop()}));
-    dump_and_halt(prog, 32'h4000, 1'b1, vb);
-    tc.expect_replays = cfg.threads > 1;
-    tc.progs[0] = prog;
-    if (cfg.threads > 1) tc.progs[1] = hammer(1, line, 64, vb);
+    hammered_case(tc, cfg, prog, line);
     return tc;
   endfunction
 
@@ -346,10 +353,7 @@ package gj_tests_pkg;
       void'(prog.bundle('{s_alu(SopAdd, 21, 20, 20)}));
     end
     void'(prog.bundle('{m_amov(6, 0)}));
-    dump_and_halt(prog, 32'h4000, 1'b1, vb);
-    tc.expect_replays = cfg.threads > 1;
-    tc.progs[0] = prog;
-    if (cfg.threads > 1) tc.progs[1] = hammer(1, line, 64, vb);
+    hammered_case(tc, cfg, prog, line);
     return tc;
   endfunction
 
@@ -369,10 +373,7 @@ package gj_tests_pkg;
       void'(prog.bundle('{m_mem(MemStv, i, 0, int'(vb / 2 * (i % 2)), SlotM1)}));
     end
     nops(prog, 3);
-    dump_and_halt(prog, 32'h4000, 1'b1, vb);
-    tc.expect_replays = cfg.threads > 1;
-    tc.progs[0] = prog;
-    if (cfg.threads > 1) tc.progs[1] = hammer(1, line, 64, vb);
+    hammered_case(tc, cfg, prog, line);
     return tc;
   endfunction
 
