@@ -326,33 +326,6 @@ package gj_cover_tests_pkg;
     void'(compare_thread(env, 0, run.models[0]));
   endtask
 
-  // Vector loads on both M slots into one bank, every bundle of the loop
-  function automatic gj_program bank_program(gj_cfg_t cfg, int unsigned thread,
-                                             logic [31:0] line_addr, logic [31:0] out_addr,
-                                             int unsigned rounds);
-    gj_program   prog = new(code_base(thread));
-    int unsigned vb = cfg.vec_bits / 8;
-    int unsigned at;
-    set_areg(prog, 0, line_addr);
-    set_areg(prog, 1, line_addr + 8 * vb);
-    set_areg(prog, 3, out_addr);
-    void'(prog.bundle('{s_movi(1, 0)}));
-    void'(prog.bundle('{v_alu(ValSplat, 15, 1)}));
-    prog.load_const(2, rounds);
-    at = prog.bundle('{c_loop(0, 2, 0)});
-    for (int unsigned k = 0; k < 8; k += 2)
-      void'(prog.bundle('{m_mem(MemLdv, k, 0, 0, SlotM0), m_mem(MemLdv, k + 1, 1, 0, SlotM1)}));
-    nops(prog, 3);
-    for (int unsigned k = 0; k < 8; k += 2) begin
-      void'(prog.bundle('{v_alu(ValAdd, 15, 15, k)}));
-      void'(prog.bundle('{v_alu(ValXor, 15, 15, k + 1)}));
-    end
-    close_loop(prog, at, 0, 2);
-    void'(prog.bundle('{m_mem(MemStv, 15, 3, 0)}));
-    void'(prog.bundle('{c_halt()}));
-    return prog;
-  endfunction
-
   // Host halt and soft reset of a thread whose loads are replaying
   task automatic case_stop_replays(gj_sys_env env);
     int unsigned        vb = env.cfg.vec_bits / 8;
@@ -361,7 +334,7 @@ package gj_cover_tests_pkg;
     bit                 reached;
 
     for (int unsigned t = 0; t < 2; t++)
-      run.add(t, bank_program(env.cfg, t, lines + 32'(t * 16 * vb), data_base(t), 150));
+      run.add(t, replay_program(env.cfg, t, lines + 32'(t * 16 * vb), data_base(t), 150, 4, 15));
     run.image.add_random(lines, 40 * vb, 71);
     run.model_all(env.cfg);
     load_run(env, run);
@@ -424,7 +397,7 @@ package gj_cover_tests_pkg;
     void'(prog.bundle('{m_mem(MemStv, 3, 2, 2)}));
     void'(prog.bundle('{c_halt()}));
     run.add(0, prog);
-    run.add(1, bank_program(env.cfg, 1, lines, data_base(1), 150));
+    run.add(1, replay_program(env.cfg, 1, lines, data_base(1), 150, 4, 15));
     run.image.add_random(lines, 40 * vb, 73);
     run.model_all(env.cfg);
     load_run(env, run);

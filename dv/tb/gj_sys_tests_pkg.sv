@@ -503,10 +503,11 @@ package gj_sys_tests_pkg;
     return prog;
   endfunction
 
-  // Loads that keep one bank busy, summed and stored at the end
+  // Loads on both M slots that keep one bank busy, summed and stored at the end
   function automatic gj_program replay_program(gj_cfg_t cfg, int unsigned thread,
                                                logic [31:0] line_addr, logic [31:0] out_addr,
-                                               int unsigned rounds);
+                                               int unsigned rounds, int unsigned pairs = 1,
+                                               int unsigned sum = 7);
     gj_program   prog = new(code_base(thread));
     int unsigned vb = cfg.vec_bits / 8;
     int unsigned at;
@@ -514,15 +515,18 @@ package gj_sys_tests_pkg;
     set_areg(prog, 1, line_addr + 8 * vb);
     set_areg(prog, 3, out_addr);
     void'(prog.bundle('{s_movi(1, 0)}));
-    void'(prog.bundle('{v_alu(ValSplat, 7, 1)}));
+    void'(prog.bundle('{v_alu(ValSplat, sum, 1)}));
     prog.load_const(2, rounds);
     at = prog.bundle('{c_loop(0, 2, 0)});
-    void'(prog.bundle('{m_mem(MemLdv, 0, 0, 0, SlotM0), m_mem(MemLdv, 1, 1, 0, SlotM1)}));
+    for (int unsigned k = 0; k < 2 * pairs; k += 2)
+      void'(prog.bundle('{m_mem(MemLdv, k, 0, 0, SlotM0), m_mem(MemLdv, k + 1, 1, 0, SlotM1)}));
     nops(prog, 3);
-    void'(prog.bundle('{v_alu(ValAdd, 7, 7, 0)}));
-    void'(prog.bundle('{v_alu(ValXor, 7, 7, 1)}));
+    for (int unsigned k = 0; k < 2 * pairs; k += 2) begin
+      void'(prog.bundle('{v_alu(ValAdd, sum, sum, k)}));
+      void'(prog.bundle('{v_alu(ValXor, sum, sum, k + 1)}));
+    end
     close_loop(prog, at, 0, 2);
-    void'(prog.bundle('{m_mem(MemStv, 7, 3, 0)}));
+    void'(prog.bundle('{m_mem(MemStv, sum, 3, 0)}));
     void'(prog.bundle('{c_halt()}));
     return prog;
   endfunction
