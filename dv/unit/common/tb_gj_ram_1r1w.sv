@@ -37,19 +37,7 @@ module tb_gj_ram_1r1w #(
       .wdata_i(wdata_i)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+`include "dv/unit/common/gj_unit_clock.svh"
 
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;

@@ -27,19 +27,7 @@ module tb_gj_rr_arb;
       .advance_i(advance_i)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+`include "dv/unit/common/gj_unit_clock.svh"
 
   // Reference: first requester at or after the pointer, cyclically
   function automatic logic [N-1:0] expected_grant(logic [N-1:0] requests, int unsigned start);

@@ -18,19 +18,7 @@ module tb_gj_rst_sync;
       .rst_no(rst_no)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  // Stop a hung run
-  always @(posedge clk_i) begin
-    cycles++;
-    if (cycles > WatchdogCycles) begin
-      $error("watchdog: %0d cycles", cycles);
-      $fatal(1, "TEST FAILED");
-    end
-  end
+`include "dv/unit/common/gj_unit_clock.svh"
 
   task automatic check(input bit condition, input string what);
     if (!condition) begin
