@@ -14,8 +14,6 @@ package gj_regs_tests_pkg;
   localparam logic [15:0] RegDbgCtrl = 16'h068;
   localparam logic [31:0] DbgRead = 32'h1;
   localparam logic [31:0] DbgWrite = 32'h2;
-  localparam logic [31:0] DbgDone = 32'h4;
-  localparam int unsigned DbgPolls = 50;
 
   typedef enum int unsigned {
     ClassScalar = 0,
@@ -45,15 +43,6 @@ package gj_regs_tests_pkg;
     env.apb(treg(thread, RegDbgCtrl), 1'b1, command, 4'hf, unused, error);
   endtask
 
-  task automatic dbg_wait(gj_sys_env env, int unsigned thread);
-    logic [31:0] value;
-    for (int unsigned poll = 0; poll < DbgPolls; poll++) begin
-      reg_rd(env, treg(thread, RegDbgCtrl), value);
-      if (value & DbgDone) return;
-    end
-    env.fail($sformatf("thread %0d debug access not done after %0d polls", thread, DbgPolls));
-  endtask
-
   task automatic dbg_read(input gj_sys_env env, input int unsigned thread,
                           input gj_dbg_class_e class_id, input int unsigned index,
                           input int unsigned word, output logic [31:0] value);
@@ -62,7 +51,7 @@ package gj_regs_tests_pkg;
     dbg_start(env, thread, DbgRead, error);
     if (error) env.fail($sformatf("thread %0d debug read of class %0d index %0d answered PSLVERR",
                                   thread, class_id, index));
-    dbg_wait(env, thread);
+    gj_debug_tests_pkg::debug_wait(env, thread);
     reg_rd(env, treg(thread, RegDbgData), value);
   endtask
 
@@ -74,7 +63,7 @@ package gj_regs_tests_pkg;
     dbg_start(env, thread, DbgWrite, error);
     if (error) env.fail($sformatf("thread %0d debug write of class %0d index %0d answered PSLVERR",
                                   thread, class_id, index));
-    dbg_wait(env, thread);
+    gj_debug_tests_pkg::debug_wait(env, thread);
   endtask
 
   // Expected value of one register word from the model
