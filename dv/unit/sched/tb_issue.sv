@@ -735,7 +735,7 @@ module tb_issue_core
           else ctl_events.push_back('{cycle + 4, t, 1'b0});
         end
       end
-      if (credits[t] > MemCredits) fail($sformatf("reference credits of thread %0d above 16", t));
+      if (credits[t] > MemCredits) fail($sformatf("reference credits of thread %0d above %0d", t, MemCredits));
       if (ctl_release[t]) blocked[t] = 1'b0;
       if (redirect[t].valid) begin
         count_redirect++;
@@ -1215,6 +1215,7 @@ module tb_issue_core
     int     others_before;
     int     others_during;
     int     waits;
+    int     funded;
     tb_op_t store_zero;
     tb_op_t store_one;
     tb_op_t ops           [$];
@@ -1262,11 +1263,13 @@ module tb_issue_core
     others_during = -others_before;
     for (int t = 1; t < Threads; t++) others_during += bundles_issued[t];
     waits = count_credit_wait;
+    // Each bundle takes two of the thread's credits
+    funded = MemCredits / 2;
     $display(
-        "[DR-7] 24 bundles of two stores: first issued %0d, ninth %0d, last %0d, %0d credit wait cycles, other threads issued %0d",
-        at[0], at[8], at[23], waits, others_during);
-    if (at[7] >= at[0] + 3 + 60) fail("the first eight bundles waited for credits");
-    if (at[8] < at[0] + 3 + 60) fail("the ninth bundle issued without credits");
+        "[DR-7] 24 bundles of two stores: first issued %0d, bundle %0d %0d, last %0d, %0d credit wait cycles, other threads issued %0d",
+        at[0], funded + 1, at[funded], at[23], waits, others_during);
+    if (at[funded-1] >= at[0] + 3 + 60) fail("a bundle within the credits waited for credits");
+    if (at[funded] < at[0] + 3 + 60) fail("the first bundle past the credits issued without credits");
     if (waits == 0) fail("no credit wait seen");
     if (Threads > 1 && others_during == 0)
       fail("other threads stopped while one waited for credits");
