@@ -212,6 +212,7 @@ and run under ``make test``. Timing runs name their own make target.
      - Medium
      - Each queue holds every entry of the block (72 in the large build, 36
        in the small one).
-     - Overflow assertion in ``gj_lsu_queue``, checked in every test;
+     - Overflow assertion in ``gj_lsu_queue``, checked in every test; the
+       ``queues`` task of the LSU proof (bounded at 7 cycles);
        ``queue_one_bank``, ``queue_small_one_bank`` (every thread's accesses
        on one bank)
