@@ -74,8 +74,12 @@ module gj_credit_mon
   // Check every thread's credits in every cycle
   // The scheduler's count, the thread's memory operations in RD, EX1 and EX2, its valid replay
   // entries and the credits on their way back add up to the thread's credit count.
+  // Start checking at the first reset, because the registers hold no count before it
+  bit reset_seen = 1'b0;
+
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+    if (rst_ni && reset_seen) begin
       for (int t = 0; t < Threads; t++) begin
         automatic int unsigned sched = u_dut.u_sched.credits_q[t];
         automatic int unsigned flight = u_dut.u_sched.rd_mem_q[t] + u_dut.u_sched.ex1_mem_q[t];
