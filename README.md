@@ -131,7 +131,7 @@ requirements' figures.
 | Formal proofs | proved, or bounded with the depth stated | 31 tasks passed in 2,675 s with two jobs beside `make test`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles, two threads unbounded), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived, in 841 s |  `make mutants` |
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not measured in full on the present code. A clean-clone run on `d907798` took 64 s for lint, 2,524 s for `make test`, 2,675 s for `make formal` and 841 s for `make mutants` beside it, while `make synth`, the load-store unit's unit run and a layout shared the eight cores, and it stopped after `make test` on the two issue-stage failures, so `make elab` and `make coverage` did not run in it. On such a machine `make test` alone runs past the half-hour aim; on an idle one the run has not been measured. Two cores were not measured | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | COVERAGE_PENDING | `make coverage` |
+| Line and branch coverage | at least 90% each, every cover point hit | not measured on the present code: a run on `c83b462` was stopped when every top-level test failed at its first cycle in Verilator, because the new per-cycle credit check ran before the first reset, which the check now waits for; on an earlier commit, before the replay queues, line 98.1%, branch 99.1% and 308 of 308 cover points | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `dv/run_seeds.sh` |
 | Longest replay | at most 12 cycles | 7 (large, seed 1) and 10 (small, seed 2) under the full conditions; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `top_lsu_overload` |
