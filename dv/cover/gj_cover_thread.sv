@@ -26,6 +26,7 @@ module gj_cover_thread
 
   localparam logic [1:0] StHalted = 2'd0;
   localparam logic [1:0] StRunning = 2'd1;
+  localparam logic [1:0] StStopping = 2'd2;
   localparam logic [1:0] StSleeping = 2'd3;
   localparam logic [2:0] HaltHost = 3'd1;
   localparam logic [2:0] HaltFault = 3'd2;
@@ -145,6 +146,8 @@ module gj_cover_thread
   always_comb begin
     if (state_i == StHalted)
       sleep_exit = halt_reason_i == HaltSoftReset ? ExitReset : ExitHalt;
+    // A held soft reset leaves the sleep for a drain, the only way from sleep to stopping
+    else if (state_i == StStopping) sleep_exit = ExitReset;
     else if (ie_q && !ie_i) sleep_exit = ExitIrq;
     else sleep_exit = ExitWake;
   end

@@ -563,9 +563,14 @@ package gj_runctl_tests_pkg;
                      (ev == EventHalt) ? ReasonHaltOp : ReasonBreak;
             check_bound(env, log, w, 1'b0, what);
             expect_halt(env, 0, want, (reached && ev == EventFault) ? FaultMisalign : 0, what);
-            if (!reached && pc[15:0] != model.pc_trace[pcs.size()])
-              env.fail($sformatf("%s: PC %h after the host halt, expected %h", what, pc,
-                                 model.pc_trace[pcs.size()]));
+            // The model's trace ends before a faulting bundle, whose PC is then the next one
+            if (!reached) begin
+              logic [15:0] next_pc;
+              next_pc = (pcs.size() < model.pc_trace.size()) ? model.pc_trace[pcs.size()] : 16'(at);
+              if (pc[15:0] != next_pc)
+                env.fail($sformatf("%s: PC %h after the host halt, expected %h", what, pc,
+                                   next_pc));
+            end
             if (reached && ev != EventHalt && pc != at)
               env.fail($sformatf("%s: PC %h at the event, expected %h", what, pc, at));
             expect_reg(env, 0, RegFaultPc, (reached && ev != EventHalt) ? at : fault_pc,
