@@ -172,4 +172,11 @@
     virtual function longint unsigned write_beats();
       return stream_writes;
     endfunction
+
+    virtual function int unsigned wait_causes(string what, int unsigned short_count,
+                                              int unsigned mid_count, int unsigned long_count,
+                                              output int unsigned long_loads);
+      long_loads = u_wait_mon.long_loads;
+      return u_wait_mon.report(what, short_count, mid_count, long_count);
+    endfunction
   endclass

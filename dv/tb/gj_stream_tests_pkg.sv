@@ -35,6 +35,9 @@ package gj_stream_tests_pkg;
     pure virtual function int unsigned unmatched();
     pure virtual function longint unsigned read_beats();
     pure virtual function longint unsigned write_beats();
+    pure virtual function int unsigned wait_causes(string what, int unsigned short_count,
+                                                   int unsigned mid_count, int unsigned long_count,
+                                                   output int unsigned long_loads);
   endclass
 
   function automatic logic [31:0] stream_local(gj_cfg_t cfg, bit outbound);
@@ -196,6 +199,8 @@ package gj_stream_tests_pkg;
     int unsigned     load_p99 = 0;
     int unsigned     load_max = 0;
     int unsigned     rank;
+    int unsigned     monitor_long;
+    int unsigned     report_long = 0;
     longint unsigned ran;
     longint unsigned reads;
     longint unsigned writes;
@@ -269,6 +274,14 @@ package gj_stream_tests_pkg;
       env.fail("the replay wait bins do not add up to the replay count");
     if (probe.unmatched() != 0)
       env.fail($sformatf("%s: %0d landing reports matched no loss", what, probe.unmatched()));
+    // Check the wait monitor's cause table against the reports and the counters
+    if (probe.wait_causes(what, wait_short, wait_mid, wait_long, monitor_long) != 0)
+      env.fail($sformatf("%s: the wait monitor's table does not match its waits or the counters",
+                         what));
+    foreach (waits[i]) if (waits[i] > ShortBinTop) report_long++;
+    if (monitor_long != report_long)
+      env.fail($sformatf("%s: the wait monitor saw %0d loads wait over %0d cycles, the reports %0d",
+                         what, monitor_long, ShortBinTop, report_long));
     if (load_max > wait_max)
       env.fail($sformatf("%s: a load waited %0d cycles, WAIT_MAX reads %0d", what, load_max,
                          wait_max));

@@ -126,6 +126,13 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  gj_wait_mon #(
+      .Threads(Threads)
+  ) u_wait_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   function automatic void fail(string what);
     errors++;
     $error("%s", what);
@@ -1032,6 +1039,8 @@ module tb_top;
     if (stall != 0) fail($sformatf("%0d issue-stall cycles, the specification allows none", stall));
     if (wait_max > 12)
       fail($sformatf("a replay waited %0d cycles, the specification allows 12", wait_max));
+    if (u_wait_mon.report("kern_replay", wait_short, wait_mid, wait_long) != 0)
+      fail("the wait monitor's table does not match the waits it saw or the replay counters");
     if (real'(wait_short) < 0.99 * real'(replays))
       fail($sformatf(
            "%.2f%% of replays in the short bin, the 99th percentile must be within 3 cycles",
