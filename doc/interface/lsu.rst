@@ -614,6 +614,91 @@ At the top level, ``kern_replay`` with seed 1 reports 0 issue-stall cycles
 and a longest wait of 5 cycles, and 1,079 of its 1,086 replays wait 3 cycles
 or less (99.4%), so it meets the targets.
 
+Causes of long replay waits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench carries a wait monitor (``dv/tb/gj_wait_mon.sv``)
+that follows every replay entry from its EX2 to the grant of its last line,
+or to its lane claim for a load, and gives every cycle of the wait one cause.
+It reads the unit's grant, queue, entry and agent signals and changes no RTL.
+An entry with two lines left takes the cause of the first line that was not
+granted in that cycle. Its window starts at the clear of the performance
+counters.
+
+.. table:: Causes of one waiting cycle
+
+   ================================== ==============================================================
+   Cause                              The cycle counts here when
+   ================================== ==============================================================
+   forced DMA grant                   a DMA stream at its starvation bound took the bank
+   forced host grant                  the host at its bound took the bank
+   unforced DMA or host grant         an agent took the bank without force, which can happen only
+                                      while the head ahead goes to the tail
+   older replay of the bank           the bank served the head of its queue, an entry older than
+                                      the waiting one
+   younger replay ahead in the queue  the same, with a younger head, which is ahead because the
+                                      waiting entry went to the tail earlier
+   new access                         a new access took the bank (in EX2 the access of physical M0)
+   missing lane                       the entry, or the head ahead of it, had its banks but no lane,
+                                      or a forwarded load waits for a lane
+   order wait                         the entry waits for an older entry of its thread (in EX2, it
+                                      is placed behind one), or the head ahead does and the bank
+                                      stays idle
+   other                              none of the above
+   ================================== ==============================================================
+
+At the end of ``kern_replay_full`` the monitor prints the cycles of every
+wait over 3 cycles by cause, loads and stores apart. The test fails when the
+causes do not add up to those waits, when a wait differs from the entry's own
+wait count, when the number of loads that waited over 3 cycles differs from
+the one that the loss and landing reports give, or when the monitor's counts
+of waits of 1 to 3, 4 to 12 and over 12 cycles differ from the replay
+counters. ``kern_replay`` makes the same checks against the counters. A copy
+of the monitor that drops the order-wait cycles after EX2 failed
+``kern_replay_full_small`` with seed 2 on the sum.
+
+The table below gives the waiting cycles of the replayed loads that waited
+over 3 cycles, with the replay queues and before the DMA streams' line
+buffers, for seeds 1 to 4 of each build (``dv/run_seeds.sh BUILD
+kern_replay_full 1 2 3 4`` and the same for ``kern_replay_full_small``).
+Forced host grants, unforced agent grants, missing lanes and other causes
+took no cycle of these loads in any run.
+
+.. table:: Waiting cycles of the loads over 3 cycles in ``kern_replay_full``, by cause
+
+   ================================== ====== ====== ====== ====== ====== ====== ====== ======
+   Cause                              L1     L2     L3     L4     S1     S2     S3     S4
+   ================================== ====== ====== ====== ====== ====== ====== ====== ======
+   older replay of the bank           702    888    262    1,247  375    1,465  461    692
+   forced DMA grant                   186    234    119    297    121    390    171    213
+   new access                         16     25     11     38     9      52     7      14
+   order wait                         12     4      8      34     0      23     0      0
+   younger replay ahead in the queue  1      0      1      0      0      2      0      0
+   all causes                         917    1,151  401    1,616  505    1,932  639    919
+   loads over 3 cycles                217    264    98     364    123    436    150    217
+   of all replayed loads              2.57%  3.11%  1.08%  3.97%  1.47%  4.80%  1.49%  2.13%
+   over 3 without own forced cycles   1.18%  1.45%  0.21%  2.04%  0.46%  2.29%  0.43%  0.72%
+   ================================== ====== ====== ====== ====== ====== ====== ====== ======
+
+L is the large build and S the small one, and the number is the seed. Over
+the eight runs, older replays of the bank take 75.4% of the loads' waiting
+cycles, forced DMA grants 21.4%, new accesses 2.1% and order waits 1.0%. The
+stores that waited over 3 cycles share out alike (75.2%, 19.1%, 2.1% and
+3.4% of 8,381 cycles).
+
+Older replays lead in every run. In such a cycle the bank serves the head of
+its queue, so the bank does useful work and the wait comes from the load
+that the traffic and the DMA put on the banks. Forced DMA grants are second.
+Under the order of Bank arbitration, the bank grant itself decides only the
+cycles lost to new accesses and lanes, about 2% of the loads' waiting
+cycles. No change to the grant can therefore bring the share of loads over
+3 cycles under 1%, and the grant is kept as built. The last row removes
+each load's own forced cycles from its wait and still leaves more than 1% of
+the loads over 3 cycles in four of the eight runs. It does not count the
+forced grants that delayed the entries ahead of a load, so fewer forced
+grants would gain more than the row shows. Whether the DMA line buffers
+meet the target must be measured with them in place.
+
 Directed tests
 --------------
 
