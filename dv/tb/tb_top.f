@@ -18,6 +18,7 @@ dv/tb/gj_credit_tests_pkg.sv
 dv/tb/gj_runctl_random_pkg.sv
 dv/tb/gj_runctl_tests_pkg.sv
 dv/tb/gj_queue_tests_pkg.sv
+dv/tb/gj_dmabuf_tests_pkg.sv
 dv/bfm/gj_axi_mem_bfm.sv
 dv/bfm/gj_axi_host_bfm.sv
 dv/bfm/gj_apb_bfm.sv

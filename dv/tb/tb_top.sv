@@ -747,6 +747,7 @@ module tb_top;
   endclass
 
 `include "dv/tb/gj_prot_stream_hooks.svh"
+`include "dv/tb/gj_dmabuf_hooks.svh"
 
   // Replay buffer state for the random run-control bounds
   class tb_randctl_probe extends gj_runctl_random_pkg::gj_runctl_probe;
@@ -799,6 +800,7 @@ module tb_top;
     tb_randctl_probe randctl_probe = new();
     tb_runctl_probe runctl_probe = new();
     tb_queue_probe queue_probe = new();
+    tb_dmabuf_probe dmabuf_probe = new();
     bit            known;
     taken = 1'b1;
     case (name_prefix(name))
@@ -820,6 +822,7 @@ module tb_top;
       "queue_":
       gj_queue_tests_pkg::run_queue_case(name, env, lsu_probe, stream_probe, queue_probe, seed,
                                          known);
+      "dmabuf_": gj_dmabuf_tests_pkg::run_dmabuf_case(name, env, dmabuf_probe, seed, known);
       default: taken = 1'b0;
     endcase
     if (!taken) return;

@@ -1,0 +1,1392 @@
+// DMA stream and line buffer cases
+
+package gj_dmabuf_tests_pkg;
+  import gj_pkg::*;
+  import gj_asm_pkg::*;
+  import gj_ref_pkg::*;
+  import gj_tests_pkg::*;
+  import gj_sys_tests_pkg::*;
+  import gj_lsu_tests_pkg::*;
+
+  localparam logic [31:0] DmaAbortBit = 32'h2;
+  localparam logic [15:0] RegErrBase = 16'h0100;
+  localparam int unsigned MaxBus = 64;
+  localparam int unsigned HotBank = 0;
+  localparam logic [31:0] HotSpan = 32'h8000;
+  localparam int unsigned WaitReportLimit = 200000;
+  localparam int unsigned SoftResetSem = 3;
+
+  // A line waits behind at most the 8 lines a stream holds, and the oldest line that needs a bank
+  // is given it after 5 lost cycles, so 6 cycles a line. The rest is the stream's own pipeline.
+  localparam int unsigned StreamLines = 8;
+  localparam int unsigned LineGrantCycles = 6;
+  localparam int unsigned PipelineSlack = 16;
+  localparam int unsigned LineWaitBound = StreamLines * LineGrantCycles + PipelineSlack;
+  localparam real BusyTarget = 0.90;
+  localparam real HotShareFloor = 0.80;
+
+  typedef enum int {
+    EndDone,
+    EndError,
+    EndProt,
+    EndAbort
+  } gj_end_e;
+
+  typedef logic [8*MaxBus-1:0] bus_data_t;
+  typedef logic [MaxBus-1:0] bus_strb_t;
+
+  typedef struct {
+    int unsigned id;
+    logic [39:0] addr;
+    int unsigned len;
+    int unsigned beat;
+    bit          written;
+  } burst_t;
+
+  // One watched transfer and what each byte of it has seen
+  class gj_dmabuf_job;
+    string       name;
+    int unsigned channel;
+    bit          outbound;
+    logic [39:0] sys_addr;
+    logic [31:0] local_addr;
+    int unsigned row_bytes;
+    int unsigned rows;
+    int unsigned sys_stride;
+    int unsigned local_stride;
+    int unsigned max_len = 15;
+    int          evt_thread = -1;
+    int          by_thread = -1;
+    gj_end_e     ending = EndDone;
+    int          stop_line = -1;
+    logic [39:0] error_lo = '1;
+    logic [39:0] error_hi = '0;
+    int unsigned line_bytes;
+
+    // Expected bytes by far-side address, and the far side's bytes before the start
+    byte unsigned    source   [longint];
+    byte unsigned    prior    [longint];
+    longint unsigned arrival  [longint];
+    bit              bad_beat [longint];
+    bit              strobed  [longint];
+    bit              written  [longint];
+    int              row_last [int];
+
+    // Progress
+    bit              armed = 1'b0;
+    bit              started = 1'b0;
+    bit              reported = 1'b0;
+    string           report_how;
+    longint unsigned start_stamp;
+    longint unsigned report_stamp;
+    longint unsigned event_stamp = 0;
+    longint unsigned last_write = 0;
+    longint unsigned first_w = 0;
+    longint unsigned last_w = 0;
+    int unsigned     w_beats = 0;
+    int unsigned     r_beats = 0;
+    int unsigned     line_writes = 0;
+    int unsigned     out_of_order = 0;
+    int unsigned     max_wait = 0;
+    int unsigned     faults = 0;
+
+    function new(string name, gj_cfg_t cfg, int unsigned channel, bit outbound,
+                 logic [39:0] sys_addr, logic [31:0] local_addr, int unsigned row_bytes,
+                 int unsigned rows, int unsigned sys_stride, int unsigned local_stride);
+      this.name         = name;
+      this.channel      = channel;
+      this.outbound     = outbound;
+      this.sys_addr     = sys_addr;
+      this.local_addr   = local_addr;
+      this.row_bytes    = row_bytes;
+      this.rows         = rows;
+      this.sys_stride   = sys_stride;
+      this.local_stride = local_stride;
+      line_bytes        = cfg.vec_bits / 8;
+    endfunction
+
+    // Row and offset of a row byte, on either side
+    function bit local_row(longint addr, output int unsigned row, output int unsigned offset);
+      longint delta = addr - longint'(local_addr);
+      if (delta < 0) return 1'b0;
+      row    = int'(delta / local_stride);
+      offset = int'(delta % local_stride);
+      return row < rows && offset < row_bytes;
+    endfunction
+
+    function bit sys_row(longint addr, output int unsigned row, output int unsigned offset);
+      longint delta = addr - longint'(sys_addr);
+      if (delta < 0) return 1'b0;
+      row    = int'(delta / sys_stride);
+      offset = int'(delta % sys_stride);
+      return row < rows && offset < row_bytes;
+    endfunction
+
+    function longint local_of(int unsigned row, int unsigned offset);
+      return longint'(local_addr) + longint'(row) * local_stride + offset;
+    endfunction
+
+    function longint sys_of(int unsigned row, int unsigned offset);
+      return longint'(sys_addr) + longint'(row) * sys_stride + offset;
+    endfunction
+
+    // Line of a local byte counted from the transfer's first line
+    function int line_index(longint local_byte);
+      return int'(local_byte / line_bytes) - int'(local_addr / line_bytes);
+    endfunction
+
+    // Extents: every line the rows touch on the local side, with one line each side
+    function longint local_lo();
+      return longint'(local_addr / line_bytes) * line_bytes - line_bytes;
+    endfunction
+
+    function longint local_hi();
+      longint last = local_of(rows - 1, row_bytes - 1);
+      return (last / line_bytes + 2) * line_bytes;
+    endfunction
+
+    function longint sys_lo();
+      return longint'(sys_addr) - MaxBus;
+    endfunction
+
+    function longint sys_hi();
+      return sys_of(rows - 1, row_bytes - 1) + MaxBus + 1;
+    endfunction
+
+    function int unsigned row_lines(int unsigned row);
+      longint first = local_of(row, 0);
+      return int'((first + row_bytes - 1) / line_bytes - first / line_bytes + 1);
+    endfunction
+
+    function int unsigned total_lines();
+      int unsigned count = 0;
+      for (int unsigned r = 0; r < rows; r++) count += row_lines(r);
+      return count;
+    endfunction
+
+    function logic [31:0] ctrl(bit event_enable);
+      int unsigned thread = evt_thread < 0 ? 0 : evt_thread;
+      return {16'h0, 8'(max_len), 2'b0, 2'(thread), event_enable, outbound, 2'b00};
+    endfunction
+
+    function string describe();
+      return $sformatf("%s (channel %0d %s, %0d rows of %0d bytes, system %h stride %0d, local %h stride %0d, bursts of %0d)",
+                       name, channel, outbound ? "outbound" : "inbound", rows, row_bytes,
+                       sys_addr, sys_stride, local_addr, local_stride, max_len + 1);
+    endfunction
+  endclass
+
+  // Cycle by cycle checker of the watched transfers, fed at each falling clock edge
+  class gj_dmabuf_watch;
+    gj_cfg_t         cfg;
+    gj_sys_env       env;
+    int unsigned     line_bytes;
+    int unsigned     bus;
+    longint unsigned stamp = 0;
+    int unsigned     errors = 0;
+    int unsigned     messages = 0;
+    byte unsigned    shadow [];
+    bit              known  [];
+    gj_dmabuf_job    jobs   [$];
+    burst_t          reads  [int unsigned] [$];
+    burst_t          writes [$];
+    logic [MaxThreads-1:0] events_before = '0;
+
+    // Hot bank record
+    bit              hot_count = 1'b0;
+    longint unsigned hot_cycles = 0;
+    longint unsigned hot_taken = 0;
+    int unsigned     stray = 0;
+    int unsigned     foreign = 0;
+
+    function new(gj_cfg_t cfg, gj_sys_env env);
+      this.cfg   = cfg;
+      this.env   = env;
+      line_bytes = cfg.vec_bits / 8;
+      bus        = cfg.axi_data_bits / 8;
+      shadow     = new[cfg.dmem_bytes];
+      known      = new[cfg.dmem_bytes];
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      messages++;
+      if (messages <= 40) $error("dmabuf: cycle %0d: %s", stamp, what);
+    endfunction
+
+    // Report the first few faults of a transfer and count the rest
+    function void job_fail(gj_dmabuf_job job, string what);
+      job.faults++;
+      if (job.faults <= 4) fail(what);
+      else errors++;
+    endfunction
+
+    function void add(gj_dmabuf_job job);
+      jobs.push_back(job);
+    endfunction
+
+    // Forget every transfer, for a block reset or the end of a round
+    function void drop_all();
+      jobs.delete();
+    endfunction
+
+    function void drop(gj_dmabuf_job job);
+      foreach (jobs[i])
+        if (jobs[i] == job) begin
+          jobs.delete(i);
+          return;
+        end
+    endfunction
+
+    function void in_reset();
+      reads.delete();
+      writes.delete();
+      events_before = '0;
+    endfunction
+
+    // Lines with bytes that arrived and are not yet written
+    function int unsigned held_lines(gj_dmabuf_job job);
+      bit lines[int];
+      foreach (job.arrival[a]) if (!job.written.exists(a)) lines[int'(a / line_bytes)] = 1'b1;
+      return lines.size();
+    endfunction
+
+    function gj_dmabuf_job local_job(longint addr);
+      foreach (jobs[i])
+        if (addr >= jobs[i].local_lo() && addr < jobs[i].local_hi()) return jobs[i];
+      return null;
+    endfunction
+
+    function gj_dmabuf_job sys_job(longint addr);
+      foreach (jobs[i])
+        if (addr >= jobs[i].sys_lo() && addr < jobs[i].sys_hi()) return jobs[i];
+      return null;
+    endfunction
+
+    // Bank writes of every source keep the shadow. Job extents are whole lines, so a line
+    // belongs to one transfer at most.
+    function void bank_write(int unsigned source, int unsigned line, logic [63:0] mask,
+                             logic [511:0] data);
+      longint       base = longint'(line) * line_bytes;
+      gj_dmabuf_job job = local_job(base);
+      if (hot_count && line % NumBanks == HotBank && source == SrcThread) hot_taken++;
+      if (source == SrcDma) begin
+        dma_line(line, mask);
+        for (int unsigned i = 0; i < line_bytes; i++)
+          if (mask[i]) dma_byte(job, line, base + i, data[8*i+:8]);
+      end else if (job != null && source == SrcThread) begin
+        foreign++;
+        if (foreign <= 4)
+          fail($sformatf("%s write to data memory line %0d inside %s", source == SrcHost ?
+                         "host" : "thread", line, job.name));
+      end
+      for (int unsigned i = 0; i < line_bytes; i++)
+        if (mask[i]) begin
+          shadow[base+i] = data[8*i+:8];
+          known[base+i]  = 1'b1;
+        end
+    endfunction
+
+    function void dma_byte(gj_dmabuf_job job, int unsigned line, longint addr,
+                           byte unsigned value);
+      int unsigned row;
+      int unsigned offset;
+      longint      sys;
+      if (job == null) begin
+        stray++;
+        if (stray <= 4) fail($sformatf("DMA wrote data memory %h outside every transfer", addr));
+        return;
+      end
+      if (job.outbound || !job.local_row(addr, row, offset)) begin
+        job_fail(job, $sformatf("DMA wrote data memory %h of %s, not a byte it may write", addr, job.name));
+        return;
+      end
+      if (job.reported)
+        job_fail(job, $sformatf("DMA wrote data memory %h of %s after its end was reported (%s, cycle %0d)",
+                       addr, job.name, job.report_how, job.report_stamp));
+      if (job.stop_line >= 0 && job.line_index(addr) >= job.stop_line)
+        job_fail(job, $sformatf("DMA wrote data memory %h of %s at or past the protection stop", addr,
+                       job.name));
+      if (job.bad_beat.exists(addr))
+        job_fail(job, $sformatf("DMA wrote data memory %h of %s from an R beat with an error response",
+                       addr, job.name));
+      else if (!job.arrival.exists(addr))
+        job_fail(job, $sformatf("DMA wrote data memory %h of %s before its R beat arrived", addr, job.name));
+      if (value !== job.source[addr])
+        job_fail(job, $sformatf("DMA wrote data memory %h of %s: %h, expected %h", addr, job.name, value,
+                       job.source[addr]));
+      if (job.arrival.exists(addr)) begin
+        int unsigned wait_cycles = int'(stamp - job.arrival[addr]);
+        if (wait_cycles > job.max_wait) job.max_wait = wait_cycles;
+      end
+      job.written[addr] = 1'b1;
+      job.last_write    = stamp;
+    endfunction
+
+    // Count a DMA line write once, and whether it came after a later line of its row
+    function void dma_line(int unsigned line, logic [63:0] mask);
+      gj_dmabuf_job job;
+      int unsigned  row;
+      int unsigned  offset;
+      longint       first = -1;
+      for (int unsigned i = 0; i < line_bytes; i++)
+        if (mask[i]) begin
+          first = longint'(line) * line_bytes + i;
+          break;
+        end
+      if (first < 0) return;
+      job = local_job(first);
+      if (job == null || !job.local_row(first, row, offset)) return;
+      job.line_writes++;
+      if (job.row_last.exists(int'(row)) && int'(line) < job.row_last[int'(row)])
+        job.out_of_order++;
+      if (!job.row_last.exists(int'(row)) || int'(line) > job.row_last[int'(row)])
+        job.row_last[int'(row)] = int'(line);
+    endfunction
+
+    // AXI handshakes at the block's manager port
+    function void ar_taken(int unsigned id, logic [39:0] addr, int unsigned len);
+      reads[id].push_back('{id: id, addr: addr, len: len, beat: 0, written: 1'b0});
+    endfunction
+
+    function longint beat_addr(burst_t burst);
+      longint aligned = longint'(burst.addr / bus) * bus;
+      return burst.beat == 0 ? longint'(burst.addr) : aligned + longint'(burst.beat) * bus;
+    endfunction
+
+    function void r_taken(int unsigned id, logic [1:0] resp, bit last);
+      burst_t       burst;
+      longint       first;
+      longint       lane_base;
+      gj_dmabuf_job job;
+      if (!reads.exists(id) || reads[id].size() == 0) begin
+        fail($sformatf("R beat of ID %0d with no read burst open", id));
+        return;
+      end
+      burst = reads[id][0];
+      first = beat_addr(burst);
+      lane_base = (first / bus) * bus;
+      job = sys_job(first);
+      if (job == null || job.outbound || job.channel != id) begin
+        fail($sformatf("R beat at %h of ID %0d belongs to no inbound transfer of that channel",
+                       first, id));
+      end else begin
+        job.r_beats++;
+        for (longint x = first; x < lane_base + bus; x++) begin
+          int unsigned row;
+          int unsigned offset;
+          if (!job.sys_row(x, row, offset)) continue;
+          if (resp == AxiOkay) job.arrival[job.local_of(row, offset)] = stamp;
+          else job.bad_beat[job.local_of(row, offset)] = 1'b1;
+        end
+      end
+      if (last != (burst.beat == burst.len))
+        fail($sformatf("RLAST %0d on beat %0d of %0d", last, burst.beat, burst.len + 1));
+      if (burst.beat == burst.len) void'(reads[id].pop_front());
+      else reads[id][0].beat++;
+    endfunction
+
+    function void aw_taken(int unsigned id, logic [39:0] addr, int unsigned len);
+      writes.push_back('{id: id, addr: addr, len: len, beat: 0, written: 1'b0});
+    endfunction
+
+    function void w_taken(bus_data_t data, bus_strb_t strb, bit last);
+      int           open = -1;
+      longint       first;
+      longint       lane_base;
+      gj_dmabuf_job job;
+      bit           stopped_line = 1'b0;
+      foreach (writes[i])
+        if (!writes[i].written) begin
+          open = i;
+          break;
+        end
+      if (open < 0) begin
+        fail("W beat with no write burst open");
+        return;
+      end
+      first = beat_addr(writes[open]);
+      lane_base = (first / bus) * bus;
+      job = sys_job(first);
+      if (job == null || !job.outbound) begin
+        fail($sformatf("W beat at %h belongs to no outbound transfer", first));
+      end else begin
+        job.w_beats++;
+        if (job.first_w == 0) job.first_w = stamp;
+        job.last_w = stamp;
+        if (job.reported)
+          job_fail(job, $sformatf("W beat at %h of %s after its end was reported (%s, cycle %0d)", first,
+                         job.name, job.report_how, job.report_stamp));
+        for (longint x = first; x < lane_base + bus; x++) begin
+          int unsigned row;
+          int unsigned offset;
+          if (job.stop_line >= 0 && job.sys_row(x, row, offset) &&
+              job.line_index(job.local_of(row, offset)) >= job.stop_line)
+            stopped_line = 1'b1;
+        end
+        for (int unsigned i = 0; i < bus; i++) begin
+          longint      x = lane_base + i;
+          int unsigned row;
+          int unsigned offset;
+          if (!strb[i]) continue;
+          if (!job.sys_row(x, row, offset)) begin
+            job_fail(job, $sformatf("WSTRB set on system byte %h of %s, outside its rows", x, job.name));
+            continue;
+          end
+          if (stopped_line)
+            job_fail(job, $sformatf("WSTRB set on system byte %h of %s, in a beat of a line at or past the protection stop",
+                           x, job.name));
+          if (data[8*i+:8] !== job.source[x])
+            job_fail(job, $sformatf("W byte %h of %s: %h, expected %h", x, job.name, data[8*i+:8],
+                           job.source[x]));
+          job.strobed[x] = 1'b1;
+        end
+      end
+      if (last != (writes[open].beat == writes[open].len))
+        fail($sformatf("WLAST %0d on beat %0d of %0d", last, writes[open].beat,
+                       writes[open].len + 1));
+      if (writes[open].beat == writes[open].len) writes[open].written = 1'b1;
+      else writes[open].beat++;
+    endfunction
+
+    function void b_taken(int unsigned id);
+      foreach (writes[i])
+        if (writes[i].id == id && writes[i].written) begin
+          writes.delete(i);
+          return;
+        end
+      fail($sformatf("B response of ID %0d with no written burst of that ID", id));
+    endfunction
+
+    function int unsigned open_writes(gj_dmabuf_job job);
+      int unsigned count = 0;
+      foreach (writes[i])
+        if (writes[i].addr >= job.sys_lo() && writes[i].addr < job.sys_hi()) count++;
+      return count;
+    endfunction
+
+    // Register accesses seen on APB
+    function void apb_access(logic [15:0] addr, bit write, logic [31:0] wdata,
+                             logic [31:0] rdata);
+      int unsigned channel = (addr - RegDmaBase) / 32;
+      int unsigned index = (addr - RegDmaBase) % 32 / 4;
+      if (addr < RegDmaBase || addr >= RegDmaBase + 16'(32 * DmaChannels)) return;
+      foreach (jobs[i]) begin
+        gj_dmabuf_job job = jobs[i];
+        if (!job.armed || job.channel != channel) continue;
+        if (write && index == DmaCtrl && wdata[0] && !job.started) begin
+          job.started     = 1'b1;
+          job.start_stamp = stamp;
+        end
+        if (!write && index == DmaStatus && rdata[0] && !job.started) begin
+          job.started     = 1'b1;
+          job.start_stamp = stamp;
+        end
+        if (!write && index == DmaStatus && !rdata[0] && job.started && !job.reported)
+          report(job, "STATUS read with BUSY low");
+      end
+    endfunction
+
+    // End of the cycle: event rises report their transfers
+    function void end_cycle(logic [MaxThreads-1:0] events);
+      for (int unsigned t = 0; t < cfg.threads; t++) begin
+        if (!events[t] || events_before[t]) continue;
+        foreach (jobs[i]) begin
+          gj_dmabuf_job job = jobs[i];
+          if (!job.armed || job.evt_thread != int'(t)) continue;
+          if (job.event_stamp == 0) job.event_stamp = stamp;
+          if (!job.reported) report(job, $sformatf("event_o[%0d] rise", t));
+        end
+      end
+      events_before = events;
+      if (hot_count) hot_cycles++;
+      stamp++;
+    endfunction
+
+    function bit aligned(gj_dmabuf_job job);
+      return job.local_addr % line_bytes == job.sys_addr % bus;
+    endfunction
+
+    // Everything the transfer moved is at the far side when its end is reported
+    function void report(gj_dmabuf_job job, string how);
+      int unsigned missing = 0;
+      int unsigned wrong = 0;
+      int unsigned lines[$];
+      longint      first_bad = -1;
+      job.reported     = 1'b1;
+      job.report_how   = how;
+      job.report_stamp = stamp;
+      if (job.outbound) begin
+        int unsigned open = open_writes(job);
+        for (longint x = job.sys_lo(); x < job.sys_hi(); x++) begin
+          int unsigned  row;
+          int unsigned  offset;
+          bit           in_row = job.sys_row(x, row, offset);
+          bit           moved = in_row && job.strobed.exists(x);
+          bit           in_error = x >= job.error_lo && x <= job.error_hi;
+          byte unsigned expected = moved && !in_error ? job.source[x] : job.prior[x];
+          if (in_row && !moved && job.ending == EndDone) missing++;
+          // With lines and bus words aligned alike, every line before a protection stop is sent
+          if (in_row && !moved && job.ending == EndProt && aligned(job) &&
+              job.line_index(job.local_of(row, offset)) < job.stop_line)
+            missing++;
+          if (env.sys_peek(40'(x)) !== expected) begin
+            wrong++;
+            if (first_bad < 0) first_bad = x;
+          end
+        end
+        if (open != 0)
+          fail($sformatf("%s: end reported by %s with %0d write bursts still waiting for B",
+                         job.name, how, open));
+        if (missing != 0)
+          fail($sformatf("%s: end reported by %s before %0d row bytes were sent on W", job.name,
+                         how, missing));
+        if (wrong != 0)
+          fail($sformatf("%s: end reported by %s with %0d system bytes not as moved, the first at %h: %h, expected %h",
+                         job.name, how, wrong, first_bad, env.sys_peek(40'(first_bad)),
+                         job.strobed.exists(first_bad) ? job.source[first_bad] :
+                         job.prior[first_bad]));
+      end else begin
+        if (reads.exists(job.channel) && reads[job.channel].size() != 0)
+          fail($sformatf("%s: end reported by %s with %0d read bursts still open", job.name, how,
+                         reads[job.channel].size()));
+        for (longint a = job.local_lo(); a < job.local_hi(); a++) begin
+          int unsigned  row;
+          int unsigned  offset;
+          bit           in_row = job.local_row(a, row, offset);
+          bit           moved = in_row && job.arrival.exists(a) &&
+              (job.stop_line < 0 || job.line_index(a) < job.stop_line);
+          byte unsigned expected = moved ? job.source[a] : job.prior[a];
+          if (in_row && !job.arrival.exists(a) && job.ending == EndDone) missing++;
+          if (in_row && !job.arrival.exists(a) && job.ending == EndProt &&
+              job.line_index(a) < job.stop_line)
+            missing++;
+          if (!known[a] || shadow[a] !== expected) begin
+            wrong++;
+            if (first_bad < 0) first_bad = a;
+            if (lines.size() == 0 || lines[$] != int'(a / line_bytes)) lines.push_back(a / line_bytes);
+          end
+        end
+        if (missing != 0)
+          fail($sformatf("%s: end reported by %s before %0d row bytes arrived on R", job.name, how,
+                         missing));
+        if (wrong != 0)
+          fail($sformatf("%s: end reported by %s with %0d bytes of %0d lines not in data memory, the first at %h (line %0d): %h, expected %h",
+                         job.name, how, wrong, lines.size(), first_bad, first_bad / line_bytes,
+                         shadow[first_bad], job.arrival.exists(first_bad) ?
+                         job.source[first_bad] : job.prior[first_bad]));
+      end
+      $display("dmabuf: %s ended, reported by %s at cycle %0d, %0d cycles after its last %s",
+               job.name, how, stamp, stamp - (job.outbound ? job.last_w : job.last_write),
+               job.outbound ? "W beat" : "line write");
+    endfunction
+  endclass
+
+  // Testbench hooks for the watch
+  virtual class gj_dmabuf_probe;
+    pure virtual function void attach(gj_dmabuf_watch watch);
+    pure virtual function void mem_errors(bit enable, bit reads, bit writes, logic [1:0] resp,
+                                          logic [39:0] lo, logic [39:0] hi);
+    pure virtual function void memory_pace(int unsigned latency_min, int unsigned latency_max,
+                                           int unsigned ready_pct);
+  endclass
+
+  // Case helpers ------------------------------------------------------------
+
+  function automatic int unsigned line_size(gj_cfg_t cfg);
+    return cfg.vec_bits / 8;
+  endfunction
+
+  function automatic logic [31:0] upper_half(gj_cfg_t cfg);
+    return cfg.dmem_bytes / 2;
+  endfunction
+
+  function automatic logic [15:0] err_reg(int unsigned channel, int unsigned index);
+    return RegDmaBase + RegErrBase + 16'(16 * channel + 4 * index);
+  endfunction
+
+  // Fill both sides and record the far side's bytes before the start
+  task automatic prepare(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job,
+                         int unsigned seed);
+    logic [31:0]  x = 32'h2545_f491 ^ (seed * 32'd2654435761);
+    byte unsigned fill[$];
+    longint       lo = job.local_lo();
+    longint       hi = job.local_hi();
+    for (longint a = lo; a < hi; a++) begin
+      x = x * 32'd1664525 + 32'd1013904223;
+      fill.push_back(x[31:24]);
+    end
+    env.load_data(32'(lo), fill);
+    for (longint s = job.sys_lo(); s < job.sys_hi(); s++) begin
+      x = x * 32'd1664525 + 32'd1013904223;
+      env.sys_poke(40'(s), x[23:16]);
+    end
+    job.source.delete();
+    job.prior.delete();
+    if (job.outbound) begin
+      for (longint s = job.sys_lo(); s < job.sys_hi(); s++) job.prior[s] = env.sys_peek(40'(s));
+      for (int unsigned r = 0; r < job.rows; r++)
+        for (int unsigned k = 0; k < job.row_bytes; k++)
+          job.source[job.sys_of(r, k)] = fill[job.local_of(r, k)-lo];
+    end else begin
+      for (longint a = lo; a < hi; a++) job.prior[a] = fill[a-lo];
+      for (int unsigned r = 0; r < job.rows; r++)
+        for (int unsigned k = 0; k < job.row_bytes; k++)
+          job.source[job.local_of(r, k)] = env.sys_peek(40'(job.sys_of(r, k)));
+    end
+    // The shadow must hold what the host wrote before the transfer starts
+    for (longint a = lo; a < hi; a++)
+      if (!watch.known[a] || watch.shadow[a] !== fill[a-lo]) begin
+        watch.fail($sformatf("%s: data memory %h was not seen written by the host load", job.name,
+                             a));
+        break;
+      end
+  endtask
+
+  task automatic program_job(gj_sys_env env, gj_dmabuf_job job);
+    int unsigned c = job.channel;
+    reg_wr(env, dreg(c, DmaSysLo), job.sys_addr[31:0]);
+    reg_wr(env, dreg(c, DmaSysHi), 32'(job.sys_addr[39:32]));
+    reg_wr(env, dreg(c, DmaLocal), job.local_addr);
+    reg_wr(env, dreg(c, DmaSize), {16'(job.rows), 16'(job.row_bytes)});
+    reg_wr(env, dreg(c, DmaSysStride), job.sys_stride);
+    reg_wr(env, dreg(c, DmaLocalStride), job.local_stride);
+  endtask
+
+  // Arm the watch, enable the event and start over APB
+  task automatic start_job(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job);
+    bit event_enable = job.evt_thread >= 0;
+    if (event_enable) begin
+      reg_wr(env, treg(job.evt_thread, RegSysCause), 32'hffff_ff00);
+      reg_wr(env, treg(job.evt_thread, RegSysEnable), 32'(1) << (8 + job.channel));
+    end
+    program_job(env, job);
+    job.armed = 1'b1;
+    watch.add(job);
+    reg_wr(env, dreg(job.channel, DmaCtrl), job.ctrl(event_enable) | DmaStart);
+    $display("dmabuf: start %s", job.describe());
+  endtask
+
+  // Poll STATUS until BUSY falls, then check the outcome and the event
+  task automatic finish_job(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job,
+                            output logic [31:0] status);
+    longint unsigned start = env.now();
+    logic [31:0]     expected;
+    logic [31:0]     cause;
+    do begin
+      env.clocks(8);
+      reg_rd(env, dreg(job.channel, DmaStatus), status);
+    end while (status[0] && env.now() - start < WaitReportLimit);
+    if (status[0]) begin
+      env.fail($sformatf("%s: still busy after %0d cycles", job.name, WaitReportLimit));
+      return;
+    end
+    case (job.ending)
+      EndDone: expected = 32'h2;
+      EndAbort: expected = 32'h10;
+      default: expected = 32'h4;
+    endcase
+    if (status != expected)
+      env.fail($sformatf("%s: STATUS %h, expected %h", job.name, status, expected));
+    if (!job.reported)
+      env.fail($sformatf("%s: BUSY fell and the watch saw no report", job.name));
+    if (job.evt_thread >= 0) begin
+      env.clocks(2);
+      reg_rd(env, treg(job.evt_thread, RegSysCause), cause);
+      if (!cause[8+job.channel])
+        env.fail($sformatf("%s: SYS_CAUSE of thread %0d is %h, the channel's event is missing",
+                           job.name, job.evt_thread, cause));
+      if (job.event_stamp == 0)
+        env.fail($sformatf("%s: event_o[%0d] never rose", job.name, job.evt_thread));
+      reg_wr(env, treg(job.evt_thread, RegSysCause), 32'(1) << (8 + job.channel));
+    end
+    $display("dmabuf: %s, STATUS %h, %0d lines, %0d R beats, %0d W beats, longest line wait %0d cycles, %0d line writes out of order",
+             job.name, status, job.total_lines(), job.r_beats, job.w_beats, job.max_wait,
+             job.out_of_order);
+  endtask
+
+  // Host read-back of the local extent against the shadow, which checks the shadow itself
+  task automatic check_shadow(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job);
+    byte unsigned back[$];
+    int unsigned  bad = 0;
+    longint       lo = job.local_lo();
+    env.read_data(32'(lo), int'(job.local_hi() - lo), back);
+    foreach (back[k])
+      if (!watch.known[lo+k] || back[k] !== watch.shadow[lo+k]) begin
+        bad++;
+        if (bad <= 4)
+          env.fail($sformatf("%s: data memory %h reads %h, the bank writes left %h", job.name,
+                             lo + k, back[k], watch.shadow[lo+k]));
+      end
+  endtask
+
+  // The whole outcome at the end of a transfer
+  task automatic close_job(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job);
+    logic [31:0] status;
+    finish_job(env, watch, job, status);
+    check_shadow(env, watch, job);
+  endtask
+
+  task automatic expect_error_regs(gj_sys_env env, gj_dmabuf_job job, int unsigned cause,
+                                   logic [39:0] addr);
+    logic [31:0] seen_cause;
+    logic [31:0] seen_lo;
+    logic [31:0] seen_hi;
+    reg_rd(env, err_reg(job.channel, 0), seen_cause);
+    reg_rd(env, err_reg(job.channel, 1), seen_lo);
+    reg_rd(env, err_reg(job.channel, 2), seen_hi);
+    $display("dmabuf: %s, ERR_CAUSE %0d, ERR_ADDR %h_%h", job.name, seen_cause, seen_hi[7:0],
+             seen_lo);
+    if (seen_cause != cause || {seen_hi[7:0], seen_lo} !== addr)
+      env.fail($sformatf("%s: ERR_CAUSE %0d ERR_ADDR %h, expected %0d and %h", job.name,
+                         seen_cause, {seen_hi[7:0], seen_lo}, cause, addr));
+  endtask
+
+  // Threads --------------------------------------------------------------------
+
+  // Vector stores on both memory slots to the hot bank's lines of the thread's own area
+  function automatic gj_program hot_program(gj_cfg_t cfg, int unsigned thread,
+                                            int unsigned rounds);
+    gj_program   prog = new(code_base(thread));
+    int unsigned vb = line_size(cfg);
+    logic [31:0] base = thread * HotSpan;
+    int unsigned at;
+    zero_scalars(prog);
+    for (int unsigned v = 1; v <= 8; v++) begin
+      void'(prog.bundle('{s_movi(1, int'(97 * v + 13 * thread))}));
+      void'(prog.bundle('{v_alu(ValSplat, v, 1)}));
+    end
+    prog.load_const(30, {16'(128 * vb / 4), 16'(8 * vb)});
+    void'(prog.bundle('{m_mmov(0, 30)}));
+    void'(prog.bundle('{m_mmov(1, 30)}));
+    set_areg(prog, 0, base + HotBank * vb);
+    set_areg(prog, 1, base + (64 + HotBank) * vb);
+    prog.load_const(2, rounds);
+    at = prog.bundle('{c_loop(0, 2, 0)});
+    for (int unsigned b = 0; b < 4; b++)
+    void'(prog.bundle(
+        '{m_post(MemStvp, 1 + 2 * b, 0, AmodCircular, SlotM0),
+          m_post(MemStvp, 2 + 2 * b, 1, AmodCircular, SlotM1)}
+    ));
+    close_loop(prog, at, 0, 2);
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  // Hot threads keep the hot bank taken in every cycle until halted by the host
+  task automatic hot_start(gj_sys_env env, logic [MaxThreads-1:0] mask);
+    gj_run run = new();
+    for (int unsigned t = 0; t < env.cfg.threads; t++)
+      if (mask[t]) run.add(t, hot_program(env.cfg, t, 60000));
+    load_run(env, run);
+    start_run(env, run);
+    env.clocks(100);
+  endtask
+
+  task automatic hot_stop(gj_sys_env env, logic [MaxThreads-1:0] mask, string what);
+    bit reached;
+    for (int unsigned t = 0; t < env.cfg.threads; t++) begin
+      int unsigned state;
+      int unsigned reason;
+      int unsigned cause;
+      if (!mask[t]) continue;
+      thread_status(env, t, state, reason, cause);
+      if (state != StateRunning)
+        env.fail($sformatf("%s: hot thread %0d in state %0d reason %0d before its halt, so the bank was not held",
+                           what, t, state, reason));
+      run_cmd(env, t, RunHalt);
+    end
+    for (int unsigned t = 0; t < env.cfg.threads; t++)
+      if (mask[t]) wait_state(env, t, StateHalted, 4000, reached);
+  endtask
+
+  function automatic logic [MaxThreads-1:0] all_threads(gj_cfg_t cfg);
+    return MaxThreads'((1 << cfg.threads) - 1);
+  endfunction
+
+  task automatic hot_window(gj_dmabuf_watch watch, bit on);
+    if (on) begin
+      watch.hot_cycles = 0;
+      watch.hot_taken  = 0;
+    end
+    watch.hot_count = on;
+  endtask
+
+  // Share of cycles in which thread stores took the hot bank
+  function automatic real hot_share(gj_dmabuf_watch watch);
+    return watch.hot_cycles == 0 ? 0.0 : real'(watch.hot_taken) / real'(watch.hot_cycles);
+  endfunction
+
+  task automatic check_hot(gj_sys_env env, gj_dmabuf_watch watch, string what);
+    real share = hot_share(watch);
+    $display("dmabuf: %s, thread stores took bank %0d in %0d of %0d cycles (%.1f%%)", what,
+             HotBank, watch.hot_taken, watch.hot_cycles, 100.0 * share);
+    if (share < HotShareFloor)
+      env.fail($sformatf("%s: thread stores took bank %0d in %.1f%% of cycles, under %.0f%%, so the bank was not kept busy",
+                         what, HotBank, 100.0 * share, 100.0 * HotShareFloor));
+  endtask
+
+  // Layout: local rows in the upper half, system rows 1 MiB apart per slot
+  function automatic logic [39:0] sys_slot(int unsigned slot, int unsigned offset = 0);
+    return 40'h00_0100_0000 + 40'(32'h10_0000 * slot + offset);
+  endfunction
+
+  function automatic logic [31:0] local_slot(gj_cfg_t cfg, int unsigned slot,
+                                             int unsigned offset = 0);
+    return upper_half(cfg) + 32'(cfg.dmem_bytes / 16 * slot) + offset;
+  endfunction
+
+  // RC-6: the first line held behind the hot bank ---------------------------
+
+  function automatic gj_dmabuf_job held_job(gj_cfg_t cfg, string name, int unsigned channel,
+                                            bit outbound, int unsigned slot, int unsigned rows,
+                                            int unsigned local_offset, int unsigned sys_offset,
+                                            int unsigned lines);
+    int unsigned   vb = line_size(cfg);
+    gj_dmabuf_job job = new(name, cfg, channel, outbound, sys_slot(slot, sys_offset),
+                            local_slot(cfg, slot, local_offset), lines * vb, rows, 32'h1000,
+                            16 * vb);
+    return job;
+  endfunction
+
+  task automatic first_line_cases(gj_sys_env env, gj_dmabuf_watch watch, int unsigned seed);
+    gj_cfg_t      cfg = env.cfg;
+    int unsigned  threads = cfg.threads;
+    gj_dmabuf_job cases[$];
+    cases.push_back(held_job(cfg, "inbound row of 8 lines, first line on the hot bank", 1, 1'b0,
+                             0, 1, 0, 0, 8));
+    cases.push_back(held_job(cfg, "inbound rows of 8 lines, each first line on the hot bank", 2,
+                             1'b0, 1, 4, 0, 0, 8));
+    cases.push_back(held_job(cfg, "inbound unaligned row, partial first line on the hot bank", 3,
+                             1'b0, 2, 2, 4, 36, 8));
+    cases.push_back(held_job(cfg, "outbound row of 8 lines, first line on the hot bank", 4, 1'b1,
+                             3, 1, 0, 0, 8));
+    cases.push_back(held_job(cfg, "outbound unaligned rows, partial first line on the hot bank",
+                             5, 1'b1, 4, 2, 8, 52, 8));
+    hot_start(env, all_threads(cfg));
+    foreach (cases[i]) begin
+      gj_dmabuf_job job = cases[i];
+      job.evt_thread = i % threads;
+      prepare(env, watch, job, seed + i);
+      hot_window(watch, 1'b1);
+      start_job(env, watch, job);
+      close_job(env, watch, job);
+      hot_window(watch, 1'b0);
+      check_hot(env, watch, job.name);
+    end
+    hot_stop(env, all_threads(cfg), "first line cases");
+    watch.drop_all();
+  endtask
+
+  // RC-6 with a stop: an error response or a protection miss, with traffic behind ---
+
+  task automatic error_stop_cases(gj_sys_env env, gj_dmabuf_probe probe, gj_dmabuf_watch watch,
+                                  int unsigned seed);
+    gj_cfg_t      cfg = env.cfg;
+    gj_dmabuf_job job;
+    gj_dmabuf_job other;
+    logic [39:0]  error_word;
+    hot_start(env, all_threads(cfg));
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit outbound = round == 1;
+      job = held_job(cfg, outbound ? "outbound rows with a write error response" :
+                     "inbound rows with a read error response", 1 + round, outbound, round, 2,
+                     0, 0, 8);
+      job.max_len    = 3;
+      job.ending     = EndError;
+      job.evt_thread = 0;
+      // Error on the sixth bus word of row 0, in the second burst
+      error_word     = job.sys_addr + 40'(5 * (cfg.axi_data_bits / 8));
+      if (outbound) begin
+        job.error_lo = error_word;
+        job.error_hi = error_word + 40'(cfg.axi_data_bits / 8 - 1);
+      end
+      other = held_job(cfg, "transfer beside the error", 6, !outbound, 5 + round, 3, 4, 12, 12);
+      other.evt_thread = cfg.threads - 1;
+      prepare(env, watch, job, seed + 10 * round);
+      prepare(env, watch, other, seed + 10 * round + 1);
+      probe.mem_errors(1'b1, !outbound, outbound, AxiSlvErr, error_word,
+                       error_word + 40'(cfg.axi_data_bits / 8 - 1));
+      start_job(env, watch, other);
+      env.clocks(20);
+      start_job(env, watch, job);
+      close_job(env, watch, job);
+      expect_error_regs(env, job, outbound ? 3 : 1, job.sys_addr + 40'(4 * cfg.axi_data_bits / 8));
+      close_job(env, watch, other);
+      probe.mem_errors(1'b0, 1'b1, 1'b1, AxiSlvErr, 0, 0);
+      watch.drop_all();
+    end
+    hot_stop(env, all_threads(cfg), "error cases");
+  endtask
+
+  // Thread programs that start channels by MTCR
+  function automatic void add_mtcr(gj_program prog, gj_dmabuf_job job);
+    int unsigned base = CrDmaBase + 8 * job.channel;
+    mtcr_const(prog, base + DmaSysLo, job.sys_addr[31:0]);
+    mtcr_const(prog, base + DmaSysHi, 32'(job.sys_addr[39:32]));
+    mtcr_const(prog, base + DmaLocal, job.local_addr);
+    mtcr_const(prog, base + DmaSize, {16'(job.rows), 16'(job.row_bytes)});
+    mtcr_const(prog, base + DmaSysStride, job.sys_stride);
+    mtcr_const(prog, base + DmaLocalStride, job.local_stride);
+    mtcr_const(prog, base + DmaCtrl, job.ctrl(job.evt_thread >= 0) | DmaStart);
+  endfunction
+
+  function automatic void spin_halt(gj_program prog, int unsigned spin);
+    if (spin != 0) begin
+      int unsigned at;
+      prog.load_const(2, spin);
+      at = prog.bundle('{c_loop(0, 2, 0)});
+      nops(prog, 3);
+      close_loop(prog, at, 0, 2);
+    end
+    nops(prog, 2);
+    void'(prog.bundle('{c_halt()}));
+  endfunction
+
+  function automatic gj_program mtcr_program(gj_cfg_t cfg, int unsigned thread, gj_dmabuf_job job,
+                                             int unsigned spin = 0);
+    gj_program prog = new(code_base(thread));
+    add_mtcr(prog, job);
+    spin_halt(prog, spin);
+    return prog;
+  endfunction
+
+  // Start a job by MTCR from its thread, armed in the watch before the thread runs
+  task automatic start_by_thread(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job,
+                                 gj_program prog);
+    gj_run run = new();
+    bit    reached;
+    logic [31:0] status;
+    if (job.evt_thread >= 0) begin
+      reg_wr(env, treg(job.evt_thread, RegSysCause), 32'hffff_ff00);
+      reg_wr(env, treg(job.evt_thread, RegSysEnable), 32'(1) << (8 + job.channel));
+    end
+    run.add(job.by_thread, prog);
+    load_run(env, run);
+    job.armed = 1'b1;
+    watch.add(job);
+    start_run(env, run);
+    $display("dmabuf: thread %0d starts %s", job.by_thread, job.describe());
+    // The first STATUS read with BUSY high marks the start for the watch
+    for (int unsigned poll = 0; poll < 400; poll++) begin
+      reg_rd(env, dreg(job.channel, DmaStatus), status);
+      if (status[0] || job.reported) break;
+    end
+    if (!job.started) env.fail($sformatf("%s: never seen busy after the thread's MTCR", job.name));
+  endtask
+
+  task automatic prot_stop_cases(gj_sys_env env, gj_dmabuf_watch watch, int unsigned seed);
+    gj_cfg_t      cfg = env.cfg;
+    int unsigned  vb = line_size(cfg);
+    int unsigned  guard = cfg.threads - 1;
+    logic [MaxThreads-1:0] hot = all_threads(cfg) & ~(MaxThreads'(1) << guard);
+    int unsigned  stop_line = 5;
+    gj_dmabuf_job job;
+    gj_dmabuf_job other;
+    gj_region_t   regions[NumRegions];
+    gj_region_t   open_set[NumRegions];
+    hot_start(env, hot);
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit outbound = round == 1;
+      job = held_job(cfg, outbound ? "outbound rows stopped by protection" :
+                     "inbound rows stopped by protection", 3 + round, outbound, round, 2, 0, 0,
+                     8);
+      job.ending     = EndProt;
+      job.stop_line  = stop_line;
+      job.evt_thread = guard;
+      job.by_thread  = guard;
+      other = held_job(cfg, "transfer beside the protection stop", 7, !outbound, 5 + round, 3,
+                       8, 28, 12);
+      prepare(env, watch, job, seed + 20 * round);
+      prepare(env, watch, other, seed + 20 * round + 1);
+
+      // The guard thread may write or read the transfer's first lines only
+      foreach (regions[r]) regions[r] = '0;
+      regions[0] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b0, base: job.local_addr,
+                     limit: job.local_addr + stop_line * vb - 1};
+      regions[1] = '{enable: 1'b1, read: 1'b0, write: 1'b0, exec: 1'b1, base: code_base(guard),
+                     limit: code_base(guard) + 32'h3fff};
+      write_regions(env, guard, regions);
+      start_job(env, watch, other);
+      env.clocks(20);
+      start_by_thread(env, watch, job, mtcr_program(cfg, guard, job));
+      close_job(env, watch, job);
+      expect_error_regs(env, job, outbound ? 5 : 6, 40'(job.local_addr + stop_line * vb));
+      close_job(env, watch, other);
+      foreach (open_set[r]) open_set[r] = '0;
+      open_set[0] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b1, base: 32'h0,
+                      limit: 32'hffff_ffff};
+      write_regions(env, guard, open_set);
+      watch.drop_all();
+    end
+    hot_stop(env, hot, "protection cases");
+  endtask
+
+  // RC-7: one bank taken every cycle -------------------------------------------
+
+  // Channel A's rows fill banks 1 to 7 only, channel B's rows need the hot bank once a row
+  task automatic starve_inbound(gj_sys_env env, gj_dmabuf_watch watch, int unsigned seed);
+    gj_cfg_t      cfg = env.cfg;
+    int unsigned  vb = line_size(cfg);
+    gj_dmabuf_job avoid = new("channel A, rows on banks 1 to 7", cfg, 2, 1'b0, sys_slot(0),
+                              local_slot(cfg, 0, vb), 7 * vb, 64, 32'h1000, 8 * vb);
+    gj_dmabuf_job needs = new("channel B, a line of each row on the hot bank", cfg, 5, 1'b0,
+                              sys_slot(2), local_slot(cfg, 6), 8 * vb, 8, 32'h1000, 16 * vb);
+    logic [31:0]  status;
+    avoid.max_len    = 6;
+    avoid.evt_thread = 0;
+    needs.evt_thread = cfg.threads - 1;
+    prepare(env, watch, avoid, seed);
+    prepare(env, watch, needs, seed + 1);
+    hot_start(env, all_threads(cfg));
+    hot_window(watch, 1'b1);
+    start_job(env, watch, avoid);
+    env.clocks(150);
+    start_job(env, watch, needs);
+    finish_job(env, watch, needs, status);
+    reg_rd(env, dreg(avoid.channel, DmaStatus), status);
+    if (!status[0])
+      env.fail($sformatf("%s ended before %s, so the contention missed its overlap", avoid.name,
+                         needs.name));
+    finish_job(env, watch, avoid, status);
+    hot_window(watch, 1'b0);
+    check_hot(env, watch, "starved inbound line");
+    hot_stop(env, all_threads(cfg), "starved inbound line");
+    check_shadow(env, watch, avoid);
+    check_shadow(env, watch, needs);
+    $display("dmabuf: %s waited at most %0d cycles from its R beat to its bank write, bound %0d",
+             needs.name, needs.max_wait, LineWaitBound);
+    if (needs.max_wait > LineWaitBound)
+      env.fail($sformatf("%s: a line waited %0d cycles for its bank, the one-in-four guarantee bounds it at %0d",
+                         needs.name, needs.max_wait, LineWaitBound));
+    if (avoid.max_wait > LineWaitBound)
+      env.fail($sformatf("%s: a line waited %0d cycles for its bank, the bound is %0d",
+                         avoid.name, avoid.max_wait, LineWaitBound));
+    watch.drop_all();
+  endtask
+
+  // W beats busy on an outbound transfer of long bursts, alone and with the hot bank taken
+  task automatic starve_outbound(gj_sys_env env, gj_dmabuf_probe probe, gj_dmabuf_watch watch,
+                                 int unsigned seed);
+    gj_cfg_t     cfg = env.cfg;
+    int unsigned bus = cfg.axi_data_bits / 8;
+    logic [31:0] status;
+    real         busy[2];
+    probe.memory_pace(20, 200, 100);
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit           hot = round == 1;
+      gj_dmabuf_job job = new(hot ? "outbound rows with the hot bank taken" :
+                              "outbound rows alone", cfg, 3 + round, 1'b1, sys_slot(round),
+                              local_slot(cfg, 0), 64 * bus, 8, 128 * bus, 64 * bus);
+      job.max_len    = 63;
+      job.evt_thread = 0;
+      prepare(env, watch, job, seed + round);
+      if (hot) hot_start(env, all_threads(cfg));
+      hot_window(watch, 1'b1);
+      start_job(env, watch, job);
+      finish_job(env, watch, job, status);
+      hot_window(watch, 1'b0);
+      if (hot) begin
+        check_hot(env, watch, job.name);
+        hot_stop(env, all_threads(cfg), job.name);
+      end
+      busy[round] = job.last_w > job.first_w ?
+          real'(job.w_beats) / real'(job.last_w - job.first_w + 1) : 0.0;
+      $display("dmabuf: %s, %0d W beats over %0d cycles, %.1f%% busy", job.name, job.w_beats,
+               job.last_w - job.first_w + 1, 100.0 * busy[round]);
+      if (busy[round] < BusyTarget)
+        env.fail($sformatf("%s: W beats %.1f%% busy, the target is %.0f%%", job.name,
+                           100.0 * busy[round], 100.0 * BusyTarget));
+      watch.drop_all();
+    end
+  endtask
+
+  // Random traffic: both directions at once with partial row edges ----------
+
+  function automatic gj_dmabuf_job random_job(gj_cfg_t cfg, string name, int unsigned channel,
+                                              bit outbound, int unsigned slot,
+                                              ref logic [31:0] state);
+    int unsigned  vb = line_size(cfg);
+    int unsigned  row_bytes;
+    int unsigned  rows;
+    int unsigned  local_offset;
+    int unsigned  sys_offset;
+    int unsigned  local_stride;
+    int unsigned  sys_stride;
+    int unsigned  lens[4] = '{1, 3, 7, 15};
+    gj_dmabuf_job job;
+    state        = state * 32'd1664525 + 32'd1013904223;
+    row_bytes    = 4 * (1 + state[31:16] % (6 * vb / 4));
+    state        = state * 32'd1664525 + 32'd1013904223;
+    rows         = 1 + state[31:16] % 6;
+    local_offset = 4 * (state[15:8] % (vb / 4));
+    sys_offset   = 4 * (state[7:0] % 64);
+    state        = state * 32'd1664525 + 32'd1013904223;
+    local_stride = ((row_bytes + 2 * vb) / 4 + state[31:24] % 16) * 4;
+    sys_stride   = state[8] ? 32'h1000 : ((row_bytes + 64) / 4 + state[23:16] % 64) * 4;
+    job = new(name, cfg, channel, outbound, sys_slot(slot, sys_offset),
+              local_slot(cfg, slot, local_offset), row_bytes, rows, sys_stride, local_stride);
+    job.max_len = lens[state[5:4]];
+    return job;
+  endfunction
+
+  task automatic random_traffic(gj_sys_env env, gj_dmabuf_watch watch, int unsigned seed,
+                                int unsigned rounds);
+    gj_cfg_t         cfg = env.cfg;
+    int unsigned     threads = cfg.threads;
+    int unsigned     repeats = 10000 / (32 * cfg.threads);
+    logic [31:0]     state = 32'h6a09_e667 ^ (seed * 32'd2246822519);
+    gj_run           run = new();
+    gj_dmabuf_job    jobs[$];
+    int unsigned     out_of_order = 0;
+    int unsigned     longest = 0;
+    logic [31:0]     conflicts;
+
+    // Transfers of every round on their own slots, filled before the threads start
+    for (int unsigned round = 0; round < rounds; round++)
+      for (int unsigned k = 0; k < 4; k++) begin
+        bit           outbound = k >= 2;
+        gj_dmabuf_job job = random_job(cfg, $sformatf("round %0d %s transfer %0d", round,
+                                                       outbound ? "outbound" : "inbound", k % 2),
+                                       (2 * round + k) % DmaChannels, outbound,
+                                       (4 * round + k) % 8, state);
+        job.evt_thread = k < threads ? int'(k) : -1;
+        prepare(env, watch, job, seed + 4 * round + k);
+        jobs.push_back(job);
+      end
+
+    // Random vector loads and stores of every thread in the lower half
+    for (int unsigned t = 0; t < threads; t++) begin
+      run.add(t, gj_kernels_pkg::replay_program(t, seed, repeats));
+      run.image.add_random(t * 32'h8000, 32'h4000 + 4 * line_size(cfg), seed * 16 + t);
+    end
+    run.model_all(cfg);
+    load_run(env, run);
+    reg_wr(env, RegPerfCtrl, 32'h1);
+    start_run(env, run);
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      $display("dmabuf: random round %0d", round);
+      for (int unsigned k = 0; k < 4; k++) start_job(env, watch, jobs[4*round+k]);
+      for (int unsigned k = 0; k < 4; k++) begin
+        gj_dmabuf_job job = jobs[4*round+k];
+        close_job(env, watch, job);
+        out_of_order += job.out_of_order;
+        if (job.max_wait > longest) longest = job.max_wait;
+        watch.drop(job);
+      end
+    end
+    for (int unsigned t = 0; t < threads; t++) begin
+      int unsigned state_now;
+      int unsigned reason;
+      int unsigned cause;
+      thread_status(env, t, state_now, reason, cause);
+      if (state_now == StateHalted)
+        env.fail($sformatf("thread %0d halted before the transfers ended, so their traffic did not cover them",
+                           t));
+    end
+    wait_halted(env, run.mask, 400000);
+    reg_rd(env, RegBankConflicts, conflicts);
+    $display("dmabuf: random traffic, %0d bank conflicts, longest line wait %0d cycles, %0d line writes out of row order",
+             conflicts, longest, out_of_order);
+    if (conflicts == 0) env.fail("no bank conflict, so the threads made no contention");
+    foreach (run.models[t]) begin
+      if (run.models[t] == null) continue;
+      expect_halt(env, t, ReasonHaltOp, 0, $sformatf("thread %0d", t));
+      void'(compare_thread(env, t, run.models[t]));
+      compare_memory(env, run.models[t], t * 32'h8000, t * 32'h8000 + 32'h4100, run.image);
+    end
+  endtask
+
+  // Resets and abort with lines held ------------------------------------------
+
+  // Wait until the watch sees arrived lines not yet written, within a limit
+  task automatic wait_held(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job,
+                           int unsigned limit, output int unsigned held);
+    held = 0;
+    for (int unsigned k = 0; k < limit; k++) begin
+      held = watch.held_lines(job);
+      if (held != 0 && job.r_beats > 4) return;
+      env.clocks(1);
+    end
+  endtask
+
+  task automatic wait_w(gj_sys_env env, gj_dmabuf_job job, int unsigned beats,
+                        int unsigned limit);
+    for (int unsigned k = 0; k < limit && job.w_beats < beats; k++) env.clocks(1);
+  endtask
+
+  // A fresh transfer after the stop must complete exactly
+  task automatic fresh_pair(gj_sys_env env, gj_dmabuf_watch watch, string what, int unsigned seed);
+    gj_cfg_t      cfg = env.cfg;
+    gj_dmabuf_job in_job = held_job(cfg, {"inbound after ", what}, 0, 1'b0, 6, 3, 4, 20, 10);
+    gj_dmabuf_job out_job = held_job(cfg, {"outbound after ", what}, 1, 1'b1, 7, 3, 12, 44, 10);
+    in_job.evt_thread  = 0;
+    out_job.evt_thread = cfg.threads - 1;
+    prepare(env, watch, in_job, seed);
+    prepare(env, watch, out_job, seed + 1);
+    start_job(env, watch, in_job);
+    start_job(env, watch, out_job);
+    close_job(env, watch, in_job);
+    close_job(env, watch, out_job);
+    watch.drop_all();
+  endtask
+
+  task automatic abort_cases(gj_sys_env env, gj_dmabuf_probe probe, gj_dmabuf_watch watch,
+                             int unsigned seed);
+    gj_cfg_t cfg = env.cfg;
+    hot_start(env, all_threads(cfg));
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit           outbound = round == 1;
+      gj_dmabuf_job job = held_job(cfg, outbound ? "outbound channel aborted" :
+                                   "inbound channel aborted", 2 + round, outbound, round, 12, 4,
+                                   24, 9);
+      gj_dmabuf_job again;
+      int unsigned  held;
+      job.ending     = EndAbort;
+      job.evt_thread = 0;
+      prepare(env, watch, job, seed + round);
+      start_job(env, watch, job);
+      if (outbound) begin
+        // Lines read ahead of W are not seen at the ports, so abort after the first W beats
+        held = 0;
+        wait_w(env, job, 4, 4000);
+      end else begin
+        wait_held(env, watch, job, 4000, held);
+      end
+      reg_wr(env, dreg(job.channel, DmaCtrl), DmaAbortBit);
+      $display("dmabuf: %s with %0d lines held at the abort, %0d R and %0d W beats so far",
+               job.name, held, job.r_beats, job.w_beats);
+      close_job(env, watch, job);
+      watch.drop(job);
+
+      // The same channel again, to its end
+      again = held_job(cfg, {job.name, ", restarted"}, job.channel, outbound, 2 + round, 3, 8, 8,
+                       9);
+      again.evt_thread = 0;
+      prepare(env, watch, again, seed + round + 5);
+      start_job(env, watch, again);
+      close_job(env, watch, again);
+      watch.drop_all();
+    end
+    fresh_pair(env, watch, "the aborts", seed + 9);
+    hot_stop(env, all_threads(cfg), "abort cases");
+  endtask
+
+  // Soft reset of the thread that started both channels, while lines are held
+  task automatic soft_reset_case(gj_sys_env env, gj_dmabuf_watch watch, int unsigned seed);
+    gj_cfg_t      cfg = env.cfg;
+    int unsigned  owner = cfg.threads - 1;
+    logic [MaxThreads-1:0] hot = all_threads(cfg) & ~(MaxThreads'(1) << owner);
+    gj_dmabuf_job in_job = held_job(cfg, "inbound started by the reset thread", 4, 1'b0, 0, 12,
+                                    8, 40, 9);
+    gj_dmabuf_job out_job = held_job(cfg, "outbound started by the reset thread", 6, 1'b1, 1, 24,
+                                     16, 4, 9);
+    gj_program    prog;
+    int unsigned  held;
+    bit           reached;
+    logic [31:0]  status;
+    in_job.evt_thread  = owner;
+    in_job.by_thread   = owner;
+    out_job.by_thread  = owner;
+    prepare(env, watch, in_job, seed);
+    prepare(env, watch, out_job, seed + 1);
+    hot_start(env, hot);
+
+    // The thread starts the inbound channel, waits on a semaphore the host holds, starts the
+    // outbound channel and spins until the reset
+    reg_expect(env, RegSemBase + 4 * SoftResetSem, 0, "semaphore taken by the host");
+    prog = new(code_base(owner));
+    add_mtcr(prog, in_job);
+    void'(prog.bundle('{c_imm(CopSemtake, SoftResetSem)}));
+    add_mtcr(prog, out_job);
+    spin_halt(prog, 30000);
+    out_job.armed = 1'b1;
+    watch.add(out_job);
+    start_by_thread(env, watch, in_job, prog);
+    wait_held(env, watch, in_job, 4000, held);
+    reg_wr(env, RegSemBase + 4 * SoftResetSem, 0);
+    for (int unsigned poll = 0; poll < 100 && !out_job.started; poll++)
+      reg_rd(env, dreg(out_job.channel, DmaStatus), status);
+    if (!out_job.started) env.fail($sformatf("%s: never seen busy", out_job.name));
+    wait_w(env, out_job, 8, 4000);
+    held = watch.held_lines(in_job);
+    run_cmd(env, owner, RunSoftReset);
+    $display("dmabuf: soft reset of thread %0d with %0d lines held, %0d R and %0d W beats so far",
+             owner, held, in_job.r_beats, out_job.w_beats);
+    wait_state(env, owner, StateHalted, 2000, reached);
+    expect_halt(env, owner, ReasonSoftReset, 0, "soft reset beside the DMA");
+    reg_rd(env, dreg(in_job.channel, DmaStatus), status);
+    if (!status[0]) env.fail("the inbound channel ended before the soft reset took effect");
+    close_job(env, watch, in_job);
+    close_job(env, watch, out_job);
+    watch.drop_all();
+    fresh_pair(env, watch, "the soft reset", seed + 3);
+    hot_stop(env, hot, "soft reset case");
+  endtask
+
+  // Block reset with both directions running and lines held
+  task automatic block_reset_case(gj_sys_env env, gj_dmabuf_watch watch, int unsigned seed);
+    gj_cfg_t      cfg = env.cfg;
+    gj_dmabuf_job in_job = held_job(cfg, "inbound cut by block reset", 2, 1'b0, 0, 12, 4, 16, 9);
+    gj_dmabuf_job out_job = held_job(cfg, "outbound cut by block reset", 3, 1'b1, 1, 24, 0, 0, 9);
+    int unsigned  held;
+    prepare(env, watch, in_job, seed);
+    prepare(env, watch, out_job, seed + 1);
+    hot_start(env, all_threads(cfg));
+    start_job(env, watch, in_job);
+    wait_held(env, watch, in_job, 4000, held);
+    start_job(env, watch, out_job);
+    wait_w(env, out_job, 8, 4000);
+    held = watch.held_lines(in_job);
+    $display("dmabuf: block reset with %0d lines held, %0d R and %0d W beats so far", held,
+             in_job.r_beats, out_job.w_beats);
+    env.set_reset(1'b1);
+    env.abandon();
+    watch.drop_all();
+    env.clocks(8);
+    env.set_reset(1'b0);
+    env.clocks(40);
+    if (watch.stray != 0) env.fail("the DMA wrote the data memory after the block reset");
+    if (env.events() != 0) env.fail($sformatf("event_o %b after the block reset", env.events()));
+    for (int unsigned c = 0; c < DmaChannels; c++)
+      reg_expect(env, dreg(c, DmaStatus), 0, "DMA STATUS after the block reset");
+    hot_start(env, all_threads(cfg));
+    fresh_pair(env, watch, "the block reset", seed + 3);
+    hot_stop(env, all_threads(cfg), "block reset case");
+  endtask
+
+  // Dispatch ---------------------------------------------------------------------
+
+  class gj_dmabuf_cases;
+    static task run(string name, gj_sys_env env, gj_dmabuf_probe probe, int unsigned seed,
+                    output bit known);
+      gj_dmabuf_watch watch = new(env.cfg, env);
+      known = 1'b1;
+      probe.attach(watch);
+      probe.memory_pace(20, 200, 90);
+      case (name)
+        "dmabuf_first_line": first_line_cases(env, watch, seed);
+        "dmabuf_error_stop": error_stop_cases(env, probe, watch, seed);
+        "dmabuf_prot_stop": prot_stop_cases(env, watch, seed);
+        "dmabuf_starve_in": starve_inbound(env, watch, seed);
+        "dmabuf_starve_out": starve_outbound(env, probe, watch, seed);
+        "dmabuf_random": random_traffic(env, watch, seed, 2);
+        "dmabuf_abort": abort_cases(env, probe, watch, seed);
+        "dmabuf_soft_reset": soft_reset_case(env, watch, seed);
+        "dmabuf_block_reset": block_reset_case(env, watch, seed);
+        default: known = 1'b0;
+      endcase
+      $display("dmabuf: %s, %0d watch errors, %0d stray DMA writes", name, watch.errors,
+               watch.stray);
+      env.errors += watch.errors;
+      probe.attach(null);
+    endtask
+  endclass
+
+  task automatic run_dmabuf_case(input string name, input gj_sys_env env,
+                                 input gj_dmabuf_probe probe, input int seed, output bit known);
+    gj_dmabuf_cases::run(name, env, probe, seed, known);
+  endtask
+
+endpackage
