@@ -1158,7 +1158,8 @@ package gj_dmabuf_tests_pkg;
     // Random vector loads and stores of every thread in the lower half
     for (int unsigned t = 0; t < threads; t++) begin
       run.add(t, gj_kernels_pkg::replay_program(t, seed, repeats));
-      run.image.add_random(t * 32'h8000, 32'h4000 + 4 * line_size(cfg), seed * 16 + t);
+      // Cover every byte a load can reach, so that no load reads memory the model never saw
+      run.image.add_random(t * 32'h8000, 32'h4100, seed * 16 + t);
     end
     run.model_all(cfg);
     load_run(env, run);
