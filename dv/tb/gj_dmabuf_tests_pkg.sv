@@ -24,6 +24,7 @@ package gj_dmabuf_tests_pkg;
   localparam int unsigned LineWaitBound = StreamLines * LineGrantCycles + PipelineSlack;
   localparam real BusyTarget = 0.90;
   localparam real HotShareFloor = 0.80;
+  localparam int unsigned HeldFloor = 3;
 
   typedef enum int {
     EndDone,
@@ -88,6 +89,7 @@ package gj_dmabuf_tests_pkg;
     int unsigned     line_writes = 0;
     int unsigned     out_of_order = 0;
     int unsigned     max_wait = 0;
+    int unsigned     first_wait = 0;
     int unsigned     faults = 0;
 
     function new(string name, gj_cfg_t cfg, int unsigned channel, bit outbound,
@@ -318,6 +320,7 @@ package gj_dmabuf_tests_pkg;
       if (job.arrival.exists(addr)) begin
         int unsigned wait_cycles = int'(stamp - job.arrival[addr]);
         if (wait_cycles > job.max_wait) job.max_wait = wait_cycles;
+        if (job.line_index(addr) == 0 && wait_cycles > job.first_wait) job.first_wait = wait_cycles;
       end
       job.written[addr] = 1'b1;
       job.last_write    = stamp;
@@ -873,6 +876,15 @@ package gj_dmabuf_tests_pkg;
       close_job(env, watch, job);
       hot_window(watch, 1'b0);
       check_hot(env, watch, job.name);
+
+      // The busy bank must have held the first line for at least its lost cycles
+      if (!job.outbound) begin
+        $display("dmabuf: %s, first line written %0d cycles after its data arrived",
+                 job.name, job.first_wait);
+        if (job.first_wait < HeldFloor)
+          env.fail($sformatf("%s: first line written %0d cycles after its data, under %0d, so it was not held",
+                             job.name, job.first_wait, HeldFloor));
+      end
     end
     hot_stop(env, all_threads(cfg), "first line cases");
     watch.drop_all();
