@@ -111,6 +111,13 @@ halted, as the control unit's section describes. The three register files
 are instances of one module, ``gj_regfile``, with a single write block that
 takes every port and a registered read of one entry for debug.
 
+The scalar and predicate files take the ports of S0, S1 and the C slot
+before the commit decision and apply ``kill_i`` themselves. The kill gates
+each such port's thread line ahead of the register decode, so it passes only
+the decode on its way to the write enables. The write data are chosen
+without the kill, and a port that cannot be killed wins over a killed write
+to the same register.
+
 The commit-trace points ``trace_swb`` (11 elements) and ``trace_pwb``
 (4 elements) carry the ports in the index order above, after the commit
 decision. A lane with ``vector`` high and a predicate write to P0 never

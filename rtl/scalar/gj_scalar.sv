@@ -169,19 +169,26 @@ module gj_scalar
   logic [       31:0]                       dbg_sreg_rdata;
   logic                                     dbg_preg_rdata;
 
+  // Hand the ports to the files before the kill, which the files apply to each killable port's
+  // thread line ahead of the register decode, because the kill arrives late
+  localparam logic [NumSwb-1:0] SwbKilled =
+      NumSwb'((1 << SwbS0Alu) | (1 << SwbS1Alu) | (1 << SwbCtl));
+  localparam logic [NumPwb-1:0] PwbKilled =
+      NumPwb'((1 << PwbS0) | (1 << PwbS1) | (1 << PwbCtl));
+
   always_comb begin
     for (int p = 0; p < NumSwb; p++) begin
-      swb_we[p]     = swb_write[p].valid;
-      swb_thread[p] = swb_write[p].thread;
-      swb_index[p]  = swb_write[p].idx;
-      swb_data[p]   = swb_write[p].data;
+      swb_we[p]     = swb_port[p].valid;
+      swb_thread[p] = swb_port[p].thread;
+      swb_index[p]  = swb_port[p].idx;
+      swb_data[p]   = swb_port[p].data;
     end
 
     for (int p = 0; p < NumPwb; p++) begin
-      pwb_we[p]     = pwb_write[p].valid;
-      pwb_thread[p] = pwb_write[p].thread;
-      pwb_index[p]  = pwb_write[p].idx;
-      pwb_data[p]   = pwb_write[p].data;
+      pwb_we[p]     = pwb_port[p].valid && pwb_port[p].idx != '0;
+      pwb_thread[p] = pwb_port[p].thread;
+      pwb_index[p]  = pwb_port[p].idx;
+      pwb_data[p]   = pwb_port[p].data;
     end
   end
 
@@ -191,7 +198,8 @@ module gj_scalar
       .Width     (32),
       .Ports     (NumSwb),
       .IndexBits (5),
-      .ThreadBits(ThreadBits)
+      .ThreadBits(ThreadBits),
+      .KillPorts (SwbKilled)
   ) u_sregs (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -199,6 +207,7 @@ module gj_scalar
       .thread_i     (swb_thread),
       .index_i      (swb_index),
       .data_i       (swb_data),
+      .kill_i       (kill_i),
       .regs_o       (sreg_q),
       .read_thread_i(dbg_thread_i),
       .read_index_i (dbg_index_i),
@@ -213,7 +222,8 @@ module gj_scalar
       .Width     (1),
       .Ports     (NumPwb),
       .IndexBits (3),
-      .ThreadBits(ThreadBits)
+      .ThreadBits(ThreadBits),
+      .KillPorts (PwbKilled)
   ) u_pregs (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -221,6 +231,7 @@ module gj_scalar
       .thread_i     (pwb_thread),
       .index_i      (pwb_index),
       .data_i       (pwb_data),
+      .kill_i       (kill_i),
       .regs_o       (preg_q),
       .read_thread_i(dbg_thread_i),
       .read_index_i (dbg_index_i[2:0]),
