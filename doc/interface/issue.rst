@@ -285,15 +285,18 @@ readiness, placement and the issue decision before they reach the IS
 register enables and the RD registers. Each stage of that path is built to
 keep the reports last. Decode splits a report's register into its group of
 eight and its place in the group, and the scoreboard forms every check of the
-IS bundle from its registers before a report decides it. The scheduler works
+IS bundle from its registers before a report decides it. A register in
+replay waits only for its landing report, and a register out of replay only
+for a loss, so each report passes one gate per register ahead of the AND of
+all registers. The scheduler works
 out the placement for every pattern of eligible threads in advance, as
 described above. Decode merges the operations of a slot and the writes of a
 register with OR reductions, which synthesis builds as trees, where a running
 assignment over a loop stays a chain that the late issue decision can enter.
 
-The last run (``UNIT=issue``) misses 2.5 ns by 30.9 ps, on the path from
-``mland_i`` through readiness and placement into ``rd_valid_q``. Decode's
-own group meets with 125.9 ps to spare.
+The last run (``UNIT=issue``) meets 2.5 ns with 7.6 ps to spare, on the
+path from ``mland_i`` through readiness and placement into ``rd_valid_q``.
+Decode's own group meets with 161.0 ps to spare.
 
 Throughput with four threads
 ----------------------------

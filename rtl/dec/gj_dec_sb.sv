@@ -28,9 +28,8 @@ module gj_dec_sb #(
   logic [SbRegs-1:0]      replay_q;
 
   logic [SbRegs-1:0]      held;
-  logic [SbRegs-1:0]      waits;
-  logic [SbRegs-1:0]      land_ok;
-  logic [SbRegs-1:0]      land_wait;
+  logic [SbRegs-1:0]      wait_land;
+  logic [SbRegs-1:0]      wait_loss;
   logic [SbRegs-1:0]      reg_ok;
 
   // Update entries
@@ -62,21 +61,23 @@ module gj_dec_sb #(
     end
 
     // Check operands of the IS bundle from registers first, and let the reports of this cycle
-    // decide last, since they arrive later than the state. A landing report stands for a
-    // count of LandAfterGrant, which every read accepts and every write of latency 1 or more
-    // follows. A loss holds back every use of the register.
+    // decide last, since they arrive later than the state. A register in replay holds back
+    // every use until its landing report, which every read accepts and every write of latency
+    // 1 or more follows. A register out of replay has no landing, and a loss holds back every
+    // use of it. Each report then passes one gate before the AND of all registers.
+    logic used;
     logic dst_due;
 
+    assign used    = src_i[r] || src_late_i[r] || dst_i[r];
     assign dst_due = remain_q[r] <= dst_lat_i[r] + 3'd1 &&
         !(load_q[r] && remain_q[r] > LoadResolved);
-    assign held[r] = (src_i[r] && remain_q[r] > ReadEx1) ||
-        (src_late_i[r] && remain_q[r] > ReadEx3) || (dst_i[r] && !dst_due);
-    assign waits[r] = (src_i[r] || src_late_i[r] || dst_i[r]) && replay_q[r];
-    assign land_ok[r] = !dst_i[r] || dst_lat_i[r] != '0;
-    assign land_wait[r] = !dst_due || replay_q[r];
+    assign held[r] = replay_q[r] ? dst_i[r] && dst_lat_i[r] == '0 :
+        (src_i[r] && remain_q[r] > ReadEx1) || (src_late_i[r] && remain_q[r] > ReadEx3) ||
+        (dst_i[r] && !dst_due);
+    assign wait_land[r] = replay_q[r] && used;
+    assign wait_loss[r] = !replay_q[r] && used;
 
-    assign reg_ok[r] = land_i[r] ? land_ok[r] || (!land_wait[r] && !loss_i[r]) :
-        !held[r] && !waits[r] && !((src_i[r] || src_late_i[r] || dst_i[r]) && loss_i[r]);
+    assign reg_ok[r] = !held[r] && !(wait_land[r] && !land_i[r]) && !(wait_loss[r] && loss_i[r]);
   end
 
   assign ready_o = &reg_ok;
