@@ -42,17 +42,19 @@ module gj_vmac
 
   typedef logic [Lanes-1:0][AccBits-1:0] acc_vec_t;
 
-  acc_vec_t [ Threads-1:0][   NumAccs-1:0] acc_q;
-  logic     [MacSlots-1:0][ThreadBits-1:0] rd_thread;
-  logic     [MacSlots-1:0][           2:0] rd_acc;
-  logic     [MacSlots-1:0][ThreadBits-1:0] wr_thread;
-  logic     [MacSlots-1:0][           2:0] wr_acc;
-  acc_vec_t [MacSlots-1:0]                 rd_data;
-  logic     [MacSlots-1:0]                 we;
-  logic     [MacSlots-1:0][     Lanes-1:0] lane_we;
-  acc_vec_t [MacSlots-1:0]                 wr_data;
-  logic     [MacSlots-1:0]                 slot_sat;
-  logic     [ Threads-1:0]                 sat_q;
+  acc_vec_t [ Threads-1:0][   NumAccs-1:0]            acc_q;
+  logic     [MacSlots-1:0][ThreadBits-1:0]            rd_thread;
+  logic     [MacSlots-1:0][           2:0]            rd_acc;
+  logic     [MacSlots-1:0][ThreadBits-1:0]            wr_thread;
+  logic     [MacSlots-1:0][           2:0]            wr_acc;
+  acc_vec_t [MacSlots-1:0]                            rd_data;
+  logic     [MacSlots-1:0][  MacSlots-1:0][Lanes-1:0] forward;
+  acc_vec_t [MacSlots-1:0]                            last_data_q;
+  logic     [MacSlots-1:0]                            we;
+  logic     [MacSlots-1:0][     Lanes-1:0]            lane_we;
+  acc_vec_t [MacSlots-1:0]                            wr_data;
+  logic     [MacSlots-1:0]                            slot_sat;
+  logic     [ Threads-1:0]                            sat_q;
 
   for (genvar s = 0; s < MacSlots; s++) begin : g_slot
     gj_vmac_slot #(
@@ -70,6 +72,8 @@ module gj_vmac
         .ex2_thread_o (rd_thread[s]),
         .ex2_acc_o    (rd_acc[s]),
         .ex2_acc_i    (rd_data[s]),
+        .ex2_forward_i(forward[s]),
+        .ex3_last_i   (last_data_q),
         .ex3_thread_o (wr_thread[s]),
         .ex3_acc_o    (wr_acc[s]),
         .acc_we_o     (we[s]),
@@ -81,21 +85,27 @@ module gj_vmac
         .wdata_o      (wdata_o[s])
     );
 
-    // Read in EX2 with a bypass of this cycle's EX3 writes, slot 0 last as it wins the write
+    // Read in EX2, and mark the lanes that this cycle's EX3 writes, slot 0 first as it wins the
+    // write. EX3 takes those lanes from the registered write data instead, so the EX3 sum ends
+    // in registers and never passes a bypass select.
     always_comb begin
       logic [MacSlots-1:0] bypass;
+      logic [   Lanes-1:0] taken;
       for (int w = 0; w < MacSlots; w++) begin
         bypass[w] = we[w] && wr_thread[w] == rd_thread[s] && wr_acc[w] == rd_acc[s];
       end
       rd_data[s] = acc_q[TidBits'(rd_thread[s])][rd_acc[s]];
-      for (int w = MacSlots - 1; w >= 0; w--) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (bypass[w] && lane_we[w][lane]) begin
-            rd_data[s][lane] = wr_data[w][lane];
-          end
-        end
+      taken = '0;
+      for (int w = 0; w < MacSlots; w++) begin
+        forward[s][w] = bypass[w] ? lane_we[w] & ~taken : '0;
+        taken = taken | forward[s][w];
       end
     end
+  end
+
+  // Keep the EX3 write data for the forward of the next cycle
+  always_ff @(posedge clk_i) begin
+    last_data_q <= wr_data;
   end
 
   // Write accumulator entries at the end of EX3
@@ -141,6 +151,19 @@ module gj_vmac
 `endif
     end
   end
+
+`ifndef SYNTHESIS
+  // The accumulator that EX3 takes equals the entry as written by every older operation
+  for (genvar s = 0; s < MacSlots; s++) begin : g_forward_sva
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      a_forward_value :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) g_slot[s].u_slot.ex3_valid_q
+          && g_slot[s].u_slot.ex3_reads |->
+          g_slot[s].u_slot.ex3_acc[lane] == acc_q[TidBits'(wr_thread[s])][wr_acc[s]][lane])
+      else $error("EX3 of MAC slot %0d takes a stale accumulator lane %0d", s, lane);
+    end
+  end
+`endif
 
   // Debug read of one lane, registered, then its half
   logic [AccBits-1:0] dbg_lane_q;

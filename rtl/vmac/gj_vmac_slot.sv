@@ -9,29 +9,31 @@ module gj_vmac_slot
     localparam int unsigned VecBits = Cfg.vec_bits,
     localparam int unsigned Lanes = VecBits / 16
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Decode fields that only other units read
-    input  gj_op_t                                rd_op_i,
+    input  gj_op_t                                             rd_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [   Threads-1:0]              kill_i,
-    input  logic                                  ex1_guard_i,
-    input  logic    [          15:0]              ex1_sb_i,
-    input  logic    [   VecBits-1:0]              ex1_va_i,
-    input  logic    [   VecBits-1:0]              ex1_vb_i,
-    output logic    [ThreadBits-1:0]              ex2_thread_o,
-    output logic    [           2:0]              ex2_acc_o,
-    input  logic    [     Lanes-1:0][AccBits-1:0] ex2_acc_i,
-    output logic    [ThreadBits-1:0]              ex3_thread_o,
-    output logic    [           2:0]              ex3_acc_o,
-    output logic                                  acc_we_o,
-    output logic    [     Lanes-1:0]              acc_lane_we_o,
-    output logic    [     Lanes-1:0][AccBits-1:0] acc_wdata_o,
-    output logic                                  sat_o,
-    output gj_vwb_t                               wb_o,
-    output gj_vwb_t                               wb_next_o,
-    output logic    [   VecBits-1:0]              wdata_o
+    input  logic    [   Threads-1:0]                           kill_i,
+    input  logic                                               ex1_guard_i,
+    input  logic    [          15:0]                           ex1_sb_i,
+    input  logic    [   VecBits-1:0]                           ex1_va_i,
+    input  logic    [   VecBits-1:0]                           ex1_vb_i,
+    output logic    [ThreadBits-1:0]                           ex2_thread_o,
+    output logic    [           2:0]                           ex2_acc_o,
+    input  logic    [     Lanes-1:0][AccBits-1:0]              ex2_acc_i,
+    input  logic    [           1:0][  Lanes-1:0]              ex2_forward_i,
+    input  logic    [           1:0][  Lanes-1:0][AccBits-1:0] ex3_last_i,
+    output logic    [ThreadBits-1:0]                           ex3_thread_o,
+    output logic    [           2:0]                           ex3_acc_o,
+    output logic                                               acc_we_o,
+    output logic    [     Lanes-1:0]                           acc_lane_we_o,
+    output logic    [     Lanes-1:0][AccBits-1:0]              acc_wdata_o,
+    output logic                                               sat_o,
+    output gj_vwb_t                                            wb_o,
+    output gj_vwb_t                                            wb_next_o,
+    output logic    [   VecBits-1:0]                           wdata_o
 );
 
   localparam int unsigned TidBits = (Threads > 1) ? $clog2(Threads) : 1;
@@ -138,6 +140,11 @@ module gj_vmac_slot
   /* verilator lint_on UNUSEDSIGNAL */
   acc_rows_t  [     Lanes-1:0] ex3_pair_q;
   acc_t       [     Lanes-1:0] ex3_acc_q;
+  logic       [     Lanes-1:0] ex3_take_read_q;
+  logic       [     Lanes-1:0] ex3_take_first_q;
+  logic       [     Lanes-1:0] ex3_take_second_q;
+  logic                        ex3_reads;
+  acc_t       [     Lanes-1:0] ex3_acc;
   logic       [     Lanes-1:0] lane_sat;
   lane_t      [     Lanes-1:0] read_lanes;
 
@@ -414,10 +421,30 @@ module gj_vmac_slot
     end
   end
 
+  // Choose the accumulator source of every lane in EX2, where a lane that the EX3 write of this
+  // cycle covers comes from that write's register in EX3. A MAC that does not accumulate takes
+  // none, so its zero costs no gate after the registers.
+  logic ex2_reads;
+
+  assign ex2_reads = ex2_q.accumulate || ex2_q.kind == KindRead;
+
   always_ff @(posedge clk_i) begin
-    ex3_q      <= ex2_q;
-    ex3_acc_q  <= ex2_acc_i;
-    ex3_pair_q <= ex2_pair;
+    ex3_q             <= ex2_q;
+    ex3_acc_q         <= ex2_acc_i;
+    ex3_pair_q        <= ex2_pair;
+    ex3_take_read_q   <= {Lanes{ex2_reads}} & ~(ex2_forward_i[0] | ex2_forward_i[1]);
+    ex3_take_first_q  <= {Lanes{ex2_reads}} & ex2_forward_i[0];
+    ex3_take_second_q <= {Lanes{ex2_reads}} & ex2_forward_i[1];
+  end
+
+  assign ex3_reads = ex3_q.accumulate || ex3_q.kind == KindRead;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      ex3_acc[lane] = ({AccBits{ex3_take_read_q[lane]}} & ex3_acc_q[lane])
+          | ({AccBits{ex3_take_first_q[lane]}} & ex3_last_i[0][lane])
+          | ({AccBits{ex3_take_second_q[lane]}} & ex3_last_i[1][lane]);
+    end
   end
 
   assign ex3_thread_o = ex3_q.thread;
@@ -430,7 +457,7 @@ module gj_vmac_slot
       acc_t rows  [AccRows];
       acc_t sum;
       acc_t carry;
-      rows[0] = ex3_q.accumulate ? ex3_acc_q[lane] : '0;
+      rows[0] = ex3_acc[lane];
       rows[1] = ex3_pair_q[lane].sum;
       rows[2] = ex3_pair_q[lane].carry;
       if (ex3_q.kind == KindComplex) begin
@@ -449,15 +476,15 @@ module gj_vmac_slot
   // rounding add, so that only the 16-bit result waits for the carry.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic signed [AccBits:0] wide;
+      logic signed [  AccBits:0] wide;
       logic        [AccBits-1:0] shifted;
-      logic                    round_bit;
-      logic                    sign;
-      logic                    high_zero;
-      logic                    high_ones;
-      logic                    low_ones;
-      logic                    below_min;
-      wide = $signed({ex3_acc_q[lane], 1'b0}) >>> ex3_q.shift;
+      logic                      round_bit;
+      logic                      sign;
+      logic                      high_zero;
+      logic                      high_ones;
+      logic                      low_ones;
+      logic                      below_min;
+      wide = $signed({ex3_acc[lane], 1'b0}) >>> ex3_q.shift;
       round_bit = wide[0];
       shifted = wide[AccBits:1];
       sign = shifted[AccBits-1];
@@ -512,6 +539,17 @@ module gj_vmac_slot
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex1_valid_q |-> int'(ex1_q.thread) < Threads)
   else $error("MAC operation of an absent thread on slot %0d", Slot);
+
+  a_take_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex3_valid_q |-> ((ex3_take_read_q & ex3_take_first_q) | (ex3_take_read_q & ex3_take_second_q)
+      | (ex3_take_first_q & ex3_take_second_q)) == '0)
+  else $error("two accumulator sources in EX3 of MAC slot %0d", Slot);
+
+  a_take_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex3_valid_q && !ex3_reads |-> (ex3_take_read_q | ex3_take_first_q | ex3_take_second_q) == '0)
+  else $error("EX3 of MAC slot %0d takes an accumulator it does not read", Slot);
 
   a_mac_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
