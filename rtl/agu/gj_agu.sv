@@ -35,6 +35,7 @@ module gj_agu
   localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1;
   localparam int unsigned NumAwb = 3;
   localparam int unsigned AwbDebug = 2;
+  localparam int unsigned RevBits = 18;
 
   logic    [MaxThreads-1:0]                 kill;
   gj_swb_t [    NumAwb-1:0]                 awb_port;
@@ -42,6 +43,7 @@ module gj_agu
   logic    [           1:0][ThreadBits-1:0] awb_next_thread;
   gj_swb_t [    NumAwb-1:0]                 awb_write;
   gj_swb_t                                  debug_awb;
+  logic    [           1:0][   RevBits-1:0] awb_window;
 
   // Commit-trace point
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,27 +115,30 @@ module gj_agu
 
     /* verilator lint_off UNUSEDSIGNAL */
     // The address stage takes the ISA fields, not the decoded sources
-    gj_op_t                       op;
-    gj_op_t                       ex1_op_q;
+    gj_op_t                              op;
+    gj_op_t                              ex1_op_q;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic   [ThreadSel-1:0]       thread;
-    logic   [          4:0]       a_idx;
-    logic   [          4:0]       m_idx;
-    logic   [         31:0]       rd_areg;
-    logic   [         31:0]       rd_mreg;
-    logic                         ex1_valid_q;
-    logic   [         31:0]       ex1_areg_q;
-    logic   [         31:0]       ex1_mreg_q;
-    logic   [          4:0]       ex1_a_idx;
-    logic   [          4:0]       ex1_m_idx;
-    logic   [         31:0]       ex1_areg;
-    logic   [         31:0]       ex1_mreg;
-    logic   [ AwbDebug-1:0]       ex1_a_hit_q;
-    logic   [ AwbDebug-1:0]       ex1_m_hit_q;
-    logic   [   AwbDebug:0]       a_pick;
-    logic   [   AwbDebug:0][31:0] a_source;
-    logic   [   AwbDebug:0]       m_pick;
-    logic   [   AwbDebug:0][31:0] m_source;
+    logic   [ThreadSel-1:0]              thread;
+    logic   [          4:0]              a_idx;
+    logic   [          4:0]              m_idx;
+    logic   [         31:0]              rd_areg;
+    logic   [         31:0]              rd_mreg;
+    logic                                ex1_valid_q;
+    logic   [         31:0]              ex1_areg_q;
+    logic   [         31:0]              ex1_mreg_q;
+    logic   [          4:0]              ex1_a_idx;
+    logic   [          4:0]              ex1_m_idx;
+    logic   [         31:0]              ex1_areg;
+    logic   [         31:0]              ex1_mreg;
+    logic   [ AwbDebug-1:0]              ex1_a_hit_q;
+    logic   [ AwbDebug-1:0]              ex1_m_hit_q;
+    logic   [   AwbDebug:0]              a_pick;
+    logic   [   AwbDebug:0][       31:0] a_source;
+    logic   [   AwbDebug:0]              m_pick;
+    logic   [   AwbDebug:0][       31:0] m_source;
+    logic   [  RevBits-1:0]              rd_window;
+    logic   [  RevBits-1:0]              ex1_window_q;
+    logic   [   AwbDebug:0][RevBits-1:0] m_window;
 
     assign op     = rd_op_i[Slot];
     assign thread = op.thread[ThreadSel-1:0];
@@ -160,10 +165,19 @@ module gj_agu
       end
     end
 
+    // Form the circular window of the modifier in RD, so that EX1 starts from registers
+    gj_agu_window #(
+        .RevBits(RevBits)
+    ) u_read_window (
+        .length_i(rd_mreg[31:16]),
+        .window_o(rd_window)
+    );
+
     always_ff @(posedge clk_i) begin
-      ex1_op_q   <= op;
-      ex1_areg_q <= rd_areg;
-      ex1_mreg_q <= rd_mreg;
+      ex1_op_q     <= op;
+      ex1_areg_q   <= rd_areg;
+      ex1_mreg_q   <= rd_mreg;
+      ex1_window_q <= rd_window;
     end
 
     // Match the writes now in EX1 against this operation's registers a cycle ahead
@@ -193,11 +207,13 @@ module gj_agu
     always_comb begin
       a_source[0] = ex1_areg_q;
       m_source[0] = ex1_mreg_q;
+      m_window[0] = ex1_window_q;
       a_pick[0]   = 1'b1;
       m_pick[0]   = 1'b1;
       for (int p = 0; p < AwbDebug; p++) begin
         a_source[p+1] = awb_port[p].data;
         m_source[p+1] = awb_port[p].data;
+        m_window[p+1] = awb_window[p];
         a_pick[p+1]   = awb_port[p].valid && ex1_a_hit_q[p];
         m_pick[p+1]   = awb_port[p].valid && ex1_m_hit_q[p];
         for (int q = 0; q < p + 1; q++) begin
@@ -212,35 +228,37 @@ module gj_agu
     gj_agu_addr #(
         .Cfg(Cfg)
     ) u_addr (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .valid_i    (ex1_valid_q),
-        .thread_i   (ex1_op_q.thread),
-        .enc_slot_i (ex1_op_q.enc_slot),
-        .opc_i      (ex1_op_q.opc),
-        .d_i        (ex1_op_q.d),
-        .a_i        (ex1_op_q.a[2:0]),
-        .imm_i      ({ex1_op_q.b, ex1_op_q.c}),
-        .pc_i       (ex1_op_q.pc),
-        .rd_opc_i   (op.opc),
-        .rd_imm_i   ({op.b, op.c}),
-        .guard_i    (ex1_guard_i[Slot]),
-        .areg_i     (ex1_areg),
-        .a_source_i (a_source),
-        .a_pick_i   (a_pick),
-        .m_source_i (m_source),
-        .m_pick_i   (m_pick),
-        .mreg_i     (ex1_mreg),
-        .sa_i       (ex1_sa_i[Slot]),
-        .sb_i       (ex1_sb_i[Slot]),
-        .va_i       (ex1_va_i[Slot]),
-        .kill_i     (kill_i),
-        .regions_i  (regions_i),
-        .awb_idx_o  (awb_next_idx[m]),
-        .awb_o      (awb_port[m]),
-        .mreq_o     (mreq_o[m]),
-        .mfault_o   (mfault_o[m]),
-        .mreq_data_o(mreq_data_o[m])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .valid_i     (ex1_valid_q),
+        .thread_i    (ex1_op_q.thread),
+        .enc_slot_i  (ex1_op_q.enc_slot),
+        .opc_i       (ex1_op_q.opc),
+        .d_i         (ex1_op_q.d),
+        .a_i         (ex1_op_q.a[2:0]),
+        .imm_i       ({ex1_op_q.b, ex1_op_q.c}),
+        .pc_i        (ex1_op_q.pc),
+        .rd_opc_i    (op.opc),
+        .rd_imm_i    ({op.b, op.c}),
+        .guard_i     (ex1_guard_i[Slot]),
+        .areg_i      (ex1_areg),
+        .a_source_i  (a_source),
+        .a_pick_i    (a_pick),
+        .m_source_i  (m_source),
+        .m_pick_i    (m_pick),
+        .m_window_i  (m_window),
+        .mreg_i      (ex1_mreg),
+        .sa_i        (ex1_sa_i[Slot]),
+        .sb_i        (ex1_sb_i[Slot]),
+        .va_i        (ex1_va_i[Slot]),
+        .kill_i      (kill_i),
+        .regions_i   (regions_i),
+        .awb_idx_o   (awb_next_idx[m]),
+        .awb_o       (awb_port[m]),
+        .awb_window_o(awb_window[m]),
+        .mreq_o      (mreq_o[m]),
+        .mfault_o    (mfault_o[m]),
+        .mreq_data_o (mreq_data_o[m])
     );
   end
 

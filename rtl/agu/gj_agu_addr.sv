@@ -4,7 +4,8 @@ module gj_agu_addr
   import gj_pkg::*;
 #(
     parameter gj_cfg_t     Cfg     = GjLargeCfg,
-    parameter int unsigned Sources = 3
+    parameter int unsigned Sources = 3,
+    localparam int unsigned RevBits = 18
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -25,6 +26,7 @@ module gj_agu_addr
     input  logic       [            31:0]                 mreg_i,
     input  logic       [     Sources-1:0][          31:0] m_source_i,
     input  logic       [     Sources-1:0]                 m_pick_i,
+    input  logic       [     Sources-1:0][   RevBits-1:0] m_window_i,
     input  logic       [            31:0]                 sa_i,
     input  logic       [            31:0]                 sb_i,
     input  logic       [Cfg.vec_bits-1:0]                 va_i,
@@ -32,12 +34,12 @@ module gj_agu_addr
     input  gj_region_t [ Cfg.threads-1:0][NumRegions-1:0] regions_i,
     output logic       [             4:0]                 awb_idx_o,
     output gj_swb_t                                       awb_o,
+    output logic       [     RevBits-1:0]                 awb_window_o,
     output gj_mreq_t                                      mreq_o,
     output gj_mfault_t                                    mfault_o,
     output logic       [Cfg.vec_bits-1:0]                 mreq_data_o
 );
 
-  localparam int unsigned RevBits = 18;
   localparam int unsigned OffsetBits = RevBits + 2;
   localparam logic [4:0] ModifierBase = 5'd8;
 
@@ -188,18 +190,8 @@ module gj_agu_addr
   end
 
   // Circular and bit-reversed steps
-  // The window mask is the length minus one with every lower bit set, which is P - 1 for the
-  // smallest power of two P not below the length.
-  function automatic logic [RevBits-1:0] window_of(logic [15:0] length_field);
-    logic [RevBits-1:0] window;
-    window = {length_field, 2'b00} - RevBits'(1);
-    for (int shift = 1; shift < RevBits; shift = shift * 2) begin
-      window = window | (window >> shift);
-    end
-    return window;
-  endfunction
-
-  // Above and below add all three terms at once instead of waiting for the offset sum
+  // The window comes registered with the modifier. Above and below add all three terms at once
+  // instead of waiting for the offset sum.
   function automatic logic [31:0] circular_step(logic [31:0] base, logic [31:0] modifier,
                                                 logic [RevBits-1:0] window);
     logic [RevBits-1:0]    length;
@@ -249,16 +241,9 @@ module gj_agu_addr
   // bit-reversed result, and the registered picks choose one pair at the end, so a bypassed
   // write-back enters the adders straight from its register. A write port carries one register,
   // so it never supplies both the address and the modifier.
-  logic [Sources-1:0][RevBits-1:0]       source_window;
   logic [Sources-1:0][Sources-1:0][31:0] post_sum;
   logic [Sources-1:0][Sources-1:0]       pair_pick;
   logic [       31:0]                    post_next;
-
-  always_comb begin
-    for (int c = 0; c < Sources; c++) begin
-      source_window[c] = window_of(m_source_i[c][31:16]);
-    end
-  end
 
   for (genvar c = 0; c < Sources; c++) begin : g_base
     for (genvar k = 0; k < Sources; k++) begin : g_modifier
@@ -283,7 +268,7 @@ module gj_agu_addr
         );
         /* verilator lint_on PINCONNECTEMPTY */
 
-        assign circular = circular_step(a_source_i[c], m_source_i[k], source_window[k]);
+        assign circular = circular_step(a_source_i[c], m_source_i[k], m_window_i[k]);
         assign bitrev   = bitrev_step(a_source_i[c], m_source_i[k][15:0]);
 
         always_comb begin
@@ -374,6 +359,24 @@ module gj_agu_addr
 
   assign awb_o = '{valid: awb_valid_q, thread: awb_thread_q, idx: awb_idx_q, data: awb_data_q};
   assign awb_idx_o = write_idx;
+
+  // Form the window of an MMOV from the scalar operand beside the write, for a reader in the
+  // next cycle. Only MMOV writes a modifier, so no other write needs one.
+  logic [RevBits-1:0] move_window;
+  logic [RevBits-1:0] awb_window_q;
+
+  gj_agu_window #(
+      .RevBits(RevBits)
+  ) u_move_window (
+      .length_i(sa_i[31:16]),
+      .window_o(move_window)
+  );
+
+  always_ff @(posedge clk_i) begin
+    awb_window_q <= move_window;
+  end
+
+  assign awb_window_o = awb_window_q;
 
   // Register the memory request into EX2
   logic     mreq_valid_q;
@@ -536,6 +539,9 @@ module gj_agu_addr
     endcase
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> m_window_i[$clog2(
+      m_pick_i
+  )] == plain_window);
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && is_post |->
                    post_next == plain_post);
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(pair_pick));
