@@ -254,8 +254,14 @@ Post-update
 
 The linear mode adds the sign-extended increment ``I = Ma[15:0]``.
 
-The circular mode computes the window ``P - 1`` by setting every bit below
-the highest set bit of ``L - 1``, with ``L = 4 * Ma[31:16]``. It adds I to
+The circular mode uses the window ``P - 1``, every bit below and including
+the highest set bit of ``L - 1``, with ``L = 4 * Ma[31:16]``. The window is
+formed before EX1 and registered with Ma. It is formed in RD from the read
+of Ma, and for an MMOV beside its write from the scalar operand, so a
+consumer one bundle later takes it from the write port's register. Each bit
+is a flat compare of ``Ma[31:16]`` (bit i is set when L exceeds 2^i, and
+every bit is set when L is 0), which keeps the window short enough for the
+late scalar operand. It adds I to
 the offset ``Aa & (P - 1)`` and corrects the sum once, by adding L when it is
 negative or subtracting L when it is L or above. The result replaces the low
 bits of Aa under the window. One correction is enough only while Aa lies

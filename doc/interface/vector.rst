@@ -148,9 +148,17 @@ row to two 40-bit rows whose sum modulo 2^40 is the signed result. The constant 
 complements need, and it depends only on the operation. EX2 also reads the
 accumulator. In EX3 a slot adds the accumulator or zero to the two rows
 with one carry-propagate add and writes the accumulator at the end of the
-cycle. The EX2 read takes the EX3 writes of both slots through a
-bypass, lane by lane, so a MAC issued one cycle later into the same
-accumulator sees the new value. Two operations of one bundle read the
+cycle. The same sum is also kept in a register of each slot for one cycle.
+
+A MAC issued one cycle later into the same accumulator reads it in EX2
+while the older operation's sum is still being formed. The EX2 read
+therefore takes the entry as it stands, and compares the operation's thread
+and accumulator with the EX3 writes of both slots, lane by lane. The result
+is registered as a one-hot choice per lane of the entry read, the kept sum
+of slot 0 or the kept sum of slot 1 (slot 0 first, as it wins the write),
+and none at all for a MAC that does not accumulate. EX3 applies the choice
+with one AND-OR gate ahead of its adder, so the sum never passes a bypass
+select before a register. Two operations of one bundle read the
 accumulator before either writes it.
 
 VRD reads the accumulator in EX2 in the same way and uses it in EX3. The value is shifted right arithmetically by
