@@ -189,53 +189,6 @@ module gj_agu_addr
     end
   end
 
-  // Circular and bit-reversed steps
-  // The window comes registered with the modifier. Above and below add all three terms at once
-  // instead of waiting for the offset sum.
-  function automatic logic [31:0] circular_step(logic [31:0] base, logic [31:0] modifier,
-                                                logic [RevBits-1:0] window);
-    logic [RevBits-1:0]    length;
-    logic [RevBits-1:0]    masked;
-    logic [OffsetBits-1:0] step;
-    logic [OffsetBits-1:0] offset;
-    logic [OffsetBits-1:0] above;
-    logic [RevBits-1:0]    below;
-    logic [RevBits-1:0]    wrapped;
-    length = {modifier[31:16], 2'b00};
-    masked = base[RevBits-1:0] & window;
-    step   = OffsetBits'({{16{modifier[15]}}, modifier[15:0]});
-    offset = OffsetBits'(masked) + step;
-    above  = OffsetBits'(masked) + step - OffsetBits'(length);
-    below  = masked + step[RevBits-1:0] + length;
-    if (offset[OffsetBits-1]) begin
-      wrapped = below;
-    end else if (!above[OffsetBits-1]) begin
-      wrapped = above[RevBits-1:0];
-    end else begin
-      wrapped = offset[RevBits-1:0];
-    end
-    return {base[31:RevBits], (base[RevBits-1:0] & ~window) | (wrapped & window)};
-  endfunction
-
-  // Add with the carry running from the top bit down
-  function automatic logic [31:0] bitrev_step(logic [31:0] base, logic [15:0] step_field);
-    logic [RevBits-1:0] reversed_base;
-    logic [RevBits-1:0] reversed_step;
-    logic [RevBits-1:0] reversed_sum;
-    logic [RevBits-1:0] low;
-    logic [RevBits-1:0] step;
-    step = RevBits'({{16{step_field[15]}}, step_field});
-    for (int i = 0; i < RevBits; i++) begin
-      reversed_base[i] = base[RevBits-1-i];
-      reversed_step[i] = step[RevBits-1-i];
-    end
-    reversed_sum = reversed_base + reversed_step;
-    for (int i = 0; i < RevBits; i++) begin
-      low[i] = reversed_sum[RevBits-1-i];
-    end
-    return {base[31:RevBits], low};
-  endfunction
-
   // Post-update candidates
   // Every pair of an address source and a modifier source gets its own linear, circular and
   // bit-reversed result, and the registered picks choose one pair at the end, so a bypassed
@@ -268,8 +221,16 @@ module gj_agu_addr
         );
         /* verilator lint_on PINCONNECTEMPTY */
 
-        assign circular = circular_step(a_source_i[c], m_source_i[k], m_window_i[k]);
-        assign bitrev   = bitrev_step(a_source_i[c], m_source_i[k][15:0]);
+        // The window comes registered with the modifier
+        gj_agu_step #(
+            .RevBits(RevBits)
+        ) u_step (
+            .base_i    (a_source_i[c]),
+            .modifier_i(m_source_i[k]),
+            .window_i  (m_window_i[k]),
+            .circular_o(circular),
+            .bitrev_o  (bitrev)
+        );
 
         always_comb begin
           unique case (mode)
