@@ -243,7 +243,11 @@ source of Aa (the registered read and the two write ports) has its own
 address sum, and each pair of a source of Aa and a source of Ma has its own
 linear, circular and bit-reversed result. The registered bypass picks then
 choose among these at the end of EX1, so a write-back of one slot enters the
-other slot's adders straight from its register. The write
+other slot's adders straight from its register. Every sum of these
+candidates is built on a kept prefix carry tree (``gj_prefix_add``), and the
+three-term sums of the circular mode are first reduced to two rows, because
+synthesis otherwise folds a plain sum into a ripple chain wherever its own
+estimate shows time to spare. The write
 port of each slot is valid in EX2 and is written at the end of EX2 unless
 ``kill_i`` of that thread is high. The commit-trace point ``trace_awb`` has
 three elements (M0 port, M1 port, debug port) with index 0 to 7 for address
