@@ -250,7 +250,11 @@ source of Aa (the registered read and the two write ports) has its own
 address sum, and each pair of a source of Aa and a source of Ma has its own
 linear, circular and bit-reversed result. The registered bypass picks then
 choose among these at the end of EX1, so a write-back of one slot enters the
-other slot's adders straight from its register. The write
+other slot's adders straight from its register. Every sum of these
+candidates is built on a kept prefix carry tree (``gj_prefix_add``), and the
+three-term sums of the circular mode are first reduced to two rows, because
+synthesis otherwise folds a plain sum into a ripple chain wherever its own
+estimate shows time to spare. The write
 port of each slot is valid in EX2 and is written at the end of EX2 unless
 ``kill_i`` of that thread is high. The commit-trace point ``trace_awb`` has
 three elements (M0 port, M1 port, debug port) with index 0 to 7 for address
@@ -261,8 +265,14 @@ Post-update
 
 The linear mode adds the sign-extended increment ``I = Ma[15:0]``.
 
-The circular mode computes the window ``P - 1`` by setting every bit below
-the highest set bit of ``L - 1``, with ``L = 4 * Ma[31:16]``. It adds I to
+The circular mode uses the window ``P - 1``, every bit below and including
+the highest set bit of ``L - 1``, with ``L = 4 * Ma[31:16]``. The window is
+formed before EX1 and registered with Ma. It is formed in RD from the read
+of Ma, and for an MMOV beside its write from the scalar operand, so a
+consumer one bundle later takes it from the write port's register. Each bit
+is a flat compare of ``Ma[31:16]`` (bit i is set when L exceeds 2^i, and
+every bit is set when L is 0), which keeps the window short enough for the
+late scalar operand. It adds I to
 the offset ``Aa & (P - 1)`` and corrects the sum once, by adding L when it is
 negative or subtracting L when it is L or above. The result replaces the low
 bits of Aa under the window. One correction is enough only while Aa lies

@@ -4,7 +4,8 @@ module gj_agu_addr
   import gj_pkg::*;
 #(
     parameter gj_cfg_t     Cfg     = GjLargeCfg,
-    parameter int unsigned Sources = 3
+    parameter int unsigned Sources = 3,
+    localparam int unsigned RevBits = 18
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -25,6 +26,7 @@ module gj_agu_addr
     input  logic       [            31:0]                 mreg_i,
     input  logic       [     Sources-1:0][          31:0] m_source_i,
     input  logic       [     Sources-1:0]                 m_pick_i,
+    input  logic       [     Sources-1:0][   RevBits-1:0] m_window_i,
     input  logic       [            31:0]                 sa_i,
     input  logic       [            31:0]                 sb_i,
     input  logic       [Cfg.vec_bits-1:0]                 va_i,
@@ -32,12 +34,12 @@ module gj_agu_addr
     input  gj_region_t [ Cfg.threads-1:0][NumRegions-1:0] regions_i,
     output logic       [             4:0]                 awb_idx_o,
     output gj_swb_t                                       awb_o,
+    output logic       [     RevBits-1:0]                 awb_window_o,
     output gj_mreq_t                                      mreq_o,
     output gj_mfault_t                                    mfault_o,
     output logic       [Cfg.vec_bits-1:0]                 mreq_data_o
 );
 
-  localparam int unsigned RevBits = 18;
   localparam int unsigned OffsetBits = RevBits + 2;
   localparam logic [4:0] ModifierBase = 5'd8;
 
@@ -187,78 +189,14 @@ module gj_agu_addr
     end
   end
 
-  // Circular and bit-reversed steps
-  // The window mask is the length minus one with every lower bit set, which is P - 1 for the
-  // smallest power of two P not below the length.
-  function automatic logic [RevBits-1:0] window_of(logic [15:0] length_field);
-    logic [RevBits-1:0] window;
-    window = {length_field, 2'b00} - RevBits'(1);
-    for (int shift = 1; shift < RevBits; shift = shift * 2) begin
-      window = window | (window >> shift);
-    end
-    return window;
-  endfunction
-
-  // Above and below add all three terms at once instead of waiting for the offset sum
-  function automatic logic [31:0] circular_step(logic [31:0] base, logic [31:0] modifier,
-                                                logic [RevBits-1:0] window);
-    logic [RevBits-1:0]    length;
-    logic [RevBits-1:0]    masked;
-    logic [OffsetBits-1:0] step;
-    logic [OffsetBits-1:0] offset;
-    logic [OffsetBits-1:0] above;
-    logic [RevBits-1:0]    below;
-    logic [RevBits-1:0]    wrapped;
-    length = {modifier[31:16], 2'b00};
-    masked = base[RevBits-1:0] & window;
-    step   = OffsetBits'({{16{modifier[15]}}, modifier[15:0]});
-    offset = OffsetBits'(masked) + step;
-    above  = OffsetBits'(masked) + step - OffsetBits'(length);
-    below  = masked + step[RevBits-1:0] + length;
-    if (offset[OffsetBits-1]) begin
-      wrapped = below;
-    end else if (!above[OffsetBits-1]) begin
-      wrapped = above[RevBits-1:0];
-    end else begin
-      wrapped = offset[RevBits-1:0];
-    end
-    return {base[31:RevBits], (base[RevBits-1:0] & ~window) | (wrapped & window)};
-  endfunction
-
-  // Add with the carry running from the top bit down
-  function automatic logic [31:0] bitrev_step(logic [31:0] base, logic [15:0] step_field);
-    logic [RevBits-1:0] reversed_base;
-    logic [RevBits-1:0] reversed_step;
-    logic [RevBits-1:0] reversed_sum;
-    logic [RevBits-1:0] low;
-    logic [RevBits-1:0] step;
-    step = RevBits'({{16{step_field[15]}}, step_field});
-    for (int i = 0; i < RevBits; i++) begin
-      reversed_base[i] = base[RevBits-1-i];
-      reversed_step[i] = step[RevBits-1-i];
-    end
-    reversed_sum = reversed_base + reversed_step;
-    for (int i = 0; i < RevBits; i++) begin
-      low[i] = reversed_sum[RevBits-1-i];
-    end
-    return {base[31:RevBits], low};
-  endfunction
-
   // Post-update candidates
   // Every pair of an address source and a modifier source gets its own linear, circular and
   // bit-reversed result, and the registered picks choose one pair at the end, so a bypassed
   // write-back enters the adders straight from its register. A write port carries one register,
   // so it never supplies both the address and the modifier.
-  logic [Sources-1:0][RevBits-1:0]       source_window;
   logic [Sources-1:0][Sources-1:0][31:0] post_sum;
   logic [Sources-1:0][Sources-1:0]       pair_pick;
   logic [       31:0]                    post_next;
-
-  always_comb begin
-    for (int c = 0; c < Sources; c++) begin
-      source_window[c] = window_of(m_source_i[c][31:16]);
-    end
-  end
 
   for (genvar c = 0; c < Sources; c++) begin : g_base
     for (genvar k = 0; k < Sources; k++) begin : g_modifier
@@ -283,8 +221,16 @@ module gj_agu_addr
         );
         /* verilator lint_on PINCONNECTEMPTY */
 
-        assign circular = circular_step(a_source_i[c], m_source_i[k], source_window[k]);
-        assign bitrev   = bitrev_step(a_source_i[c], m_source_i[k][15:0]);
+        // The window comes registered with the modifier
+        gj_agu_step #(
+            .RevBits(RevBits)
+        ) u_step (
+            .base_i    (a_source_i[c]),
+            .modifier_i(m_source_i[k]),
+            .window_i  (m_window_i[k]),
+            .circular_o(circular),
+            .bitrev_o  (bitrev)
+        );
 
         always_comb begin
           unique case (mode)
@@ -374,6 +320,24 @@ module gj_agu_addr
 
   assign awb_o = '{valid: awb_valid_q, thread: awb_thread_q, idx: awb_idx_q, data: awb_data_q};
   assign awb_idx_o = write_idx;
+
+  // Form the window of an MMOV from the scalar operand beside the write, for a reader in the
+  // next cycle. Only MMOV writes a modifier, so no other write needs one.
+  logic [RevBits-1:0] move_window;
+  logic [RevBits-1:0] awb_window_q;
+
+  gj_agu_window #(
+      .RevBits(RevBits)
+  ) u_move_window (
+      .length_i(sa_i[31:16]),
+      .window_o(move_window)
+  );
+
+  always_ff @(posedge clk_i) begin
+    awb_window_q <= move_window;
+  end
+
+  assign awb_window_o = awb_window_q;
 
   // Register the memory request into EX2
   logic     mreq_valid_q;
@@ -536,6 +500,9 @@ module gj_agu_addr
     endcase
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> m_window_i[$clog2(
+      m_pick_i
+  )] == plain_window);
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && is_post |->
                    post_next == plain_post);
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $onehot(pair_pick));
