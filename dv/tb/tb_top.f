@@ -24,6 +24,7 @@ dv/bfm/gj_apb_bfm.sv
 dv/bfm/gj_irq_bfm.sv
 dv/tb/gj_trace_mon.sv
 dv/tb/gj_lsu_mon.sv
+dv/tb/gj_wait_mon.sv
 dv/tb/gj_fwd_mon.sv
 dv/tb/gj_credit_mon.sv
 dv/tb/gj_queue_mon.sv

@@ -101,6 +101,13 @@ module tb_top;
       .rst_ni(rst_n)
   );
 
+  gj_wait_mon #(
+      .Entries(Threads * MemCredits)
+  ) u_wait_mon (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   gj_fwd_mon #(
       .Threads(Threads)
   ) u_fwd_mon (
