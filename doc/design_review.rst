@@ -5,7 +5,8 @@ The architecture plan was reviewed before design work by readers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added six more
 cases (SR-1 to SR-6), and a review of the later changes to the replay
-buffer, the DMA and protection added five (RC-1 to RC-5), and a review of
+buffer, the DMA and protection added five (RC-1 to RC-5), a review of the
+DMA's line buffers added RC-6 and RC-7, and a review of
 the replay queues added RC-8 and RC-9. Each row gives the failing case, its severity, the fix
 and the test or run that covers it. Tests are lines of ``dv/tests/*.list``
 and run under ``make test``. Timing runs name their own make target.
@@ -190,6 +191,40 @@ and run under ``make test``. Timing runs name their own make target.
        both in every top-level test; ``verif_fwd_credit_s84``,
        ``verif_small_fwd_credit_s93``, ``verif_kill_sweep_traffic``,
        ``verif_soft_reset_t0``
+   * - RC-6
+     - A transfer was complete when its last line was written. With lines
+       written in any bank order, the first line of a transfer can still wait
+       for a busy bank after the eighth is written, and the thread that waits
+       for the event reads the old first line. Outbound, the event came before
+       the W beats and their responses, and a stop for an error or a
+       protection miss was reported while older lines still landed.
+     - High (data)
+     - Each channel counts its lines held in the two streams. A transfer
+       completes, and a stop is reported, only when its last line has
+       entered, its count is zero and its last burst has finished, which for
+       an outbound transfer includes the last B response.
+     - ``dma_held``, ``dma_held_small`` (first line held behind a bank taken
+       in every cycle, later lines written first, memories checked at the
+       event); ``dma_errors_held``, ``dma_prot_held``, ``dma_abort_held``
+       and their small lines (stops with lines held); in every DMA unit test,
+       each completion event checked against the memories and no line moved
+       after its channel went idle
+   * - RC-7
+     - The starvation bound counted cycles in which a stream won no bank at
+       all. A channel whose lines fall in banks 1 to 7 keeps the stream
+       winning, so another channel's line for a busy bank 0 waits for the
+       whole transfer. Outbound, a line held back by a busy bank starves the
+       W channel, and a W stall counted toward a forced grant with nothing to
+       request.
+     - High
+     - The bound counts only cycles in which the stream holds a line that
+       still needs a bank and wins none, and the stream's oldest line is
+       also given its bank after losing five cycles running.
+     - ``dma_starve``, ``dma_starve_small`` (bank 0 taken in every cycle,
+       channel 1 avoiding it and channel 2 needing it, then an outbound row
+       with W beats busy measured, every line's wait checked); task
+       ``bounds`` of ``dv/formal/dma_streams.sby``; bound assertions in
+       ``gj_lsu_agents`` in every test
    * - RC-8
      - A queue head that waits for an older entry of its own thread held the
        whole bank queue, so another thread's replay behind it waited for that

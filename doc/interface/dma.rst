@@ -27,13 +27,15 @@ Ports
    ``reg_rsp_o``    out    ``gj_regbus_rsp_t``               read data and error, combinational in the same cycle
    ``crw_i``        in     ``gj_crw_t``                      control register write of a thread's MTCR
    ``regions_i``    in     ``gj_region_t [threads][8]``      protection regions of every thread, from the control unit
-   ``wr_req_o``     out    ``gj_bank_req_t``                 inbound stream, one line write
-   ``wr_mask_o``    out    ``logic [line bytes]``            byte mask of the line write
-   ``wr_data_o``    out    ``logic [line bits]``             line write data
-   ``wr_gnt_i``     in     ``logic``                         the line write is performed at the end of this cycle
-   ``rd_req_o``     out    ``gj_bank_req_t``                 outbound stream, one line read
-   ``rd_gnt_i``     in     ``logic``                         the line read is granted in this cycle
-   ``rd_valid_i``   in     ``logic``                         read data, two cycles after the grant, in order
+   ``wr_req_o``     out    ``gj_bank_req_t [8]``             inbound stream, the held line of each bank
+   ``wr_mask_o``    out    ``logic [8][line bytes]``         byte mask of each held inbound line
+   ``wr_data_o``    out    ``logic [8][line bits]``          data of each held inbound line
+   ``wr_oldest_o``  out    ``logic [3]``                     bank of the oldest held inbound line
+   ``wr_gnt_i``     in     ``logic [8]``                     at most one bit, the line of that bank is written at the end of this cycle
+   ``rd_req_o``     out    ``gj_bank_req_t [8]``             outbound stream, the waiting line read of each bank
+   ``rd_oldest_o``  out    ``logic [3]``                     bank of the oldest waiting outbound line
+   ``rd_gnt_i``     in     ``logic [8]``                     at most one bit, the line read of that bank is granted in this cycle
+   ``rd_valid_i``   in     ``logic``                         read data, two cycles after the grant
    ``rd_data_i``    in     ``logic [line bits]``             line read data
    ``evt_o``        out    ``logic [threads][8]``            one-cycle event of channel ``c`` to thread ``t``
    ``beat_o``       out    ``logic [2]``                     bit 0 for each R beat taken, bit 1 for each W beat
@@ -197,21 +199,72 @@ burst of ``n`` beats takes ``n`` line writes, plus one when the row's local
 and system offsets in the line differ. Lines at the row edges are written
 with a partial mask. R beats of different channels may interleave.
 
-Outbound data is read line by line in AW order, up to 8 lines ahead of the W
-channel, rotated the other way and sent with WSTRB covering the row bytes.
-A burst reads one line more than it has beats when the offsets differ.
+Outbound data is read ahead of the W channel, rotated the other way and sent
+with WSTRB covering the row bytes. A burst reads one line more than it has
+beats when the offsets differ.
 
-Both bank streams hold a request unchanged until it is granted. The outbound
-stream's request leaves a register, so a line read is requested no earlier
-than the second cycle after its AW burst was taken.
+Bank streams
+------------
+
+Each stream holds up to 8 lines at the banks, one for each bank, and asks in
+every cycle for the bank of every line it holds. The load-store unit grants
+each stream at most one bank per cycle, among the banks that replays and new
+accesses leave free, and the stream takes the line of that bank. The line of
+bank ``b`` is always held in place ``b`` of its stream, so the bank's write
+data and address come straight from the stream's registers.
+
+The inbound stream takes the lines of the rotate stage in R order. A line
+enters only when the place of its bank is empty, and a beat that can spill
+into the next line waits until both places are empty, so the R channel is
+held while they are full. Row edges stay partial writes, and the two-beat
+merge of a line that spans two R beats happens before the line enters. Two
+writes of one line (overlapping rows, or two channels) share one place, so
+the later one enters only after the earlier one has been written, and the
+later row's bytes remain in the data memory.
+
+The outbound stream gives every line its position in W order when it loads
+the line's request, up to 8 positions ahead of the W channel. A line read
+waits in the place of its bank, is read in any bank order, and its data is
+written to its position two cycles after the grant. The beat assembler takes
+the lines in position order, so W beats leave in order. A line skipped by a
+protection miss takes a position with no read.
+
+.. table:: Bank grants of one stream
+
+   ============================================== ===============================================
+   Case                                           Bank granted
+   ============================================== ===============================================
+   some held banks are free                       the oldest held line's bank when it is free,
+                                                  otherwise the next free held bank above it
+   three cycles running with a held line and no   the oldest held line's bank, by force, in the
+   bank won                                       fourth cycle
+   the oldest held line lost five cycles running  the oldest held line's bank, by force, in the
+                                                  sixth cycle
+   ============================================== ===============================================
+
+A forced grant takes the bank from a replay or a new access. A cycle counts
+toward the bound of three only while the stream holds a line that still
+needs a bank and wins no bank, so a stream with nothing to ask for, or
+waiting for a W beat, never builds up a forced grant. The guarantee is
+therefore one bank cycle in every four cycles in which the stream holds a
+line, and at most five lost cycles for its oldest line. The inbound stream is
+arbitrated first. When both streams are forced onto the same bank, the
+outbound stream yields for one cycle, so it is granted at least once in five
+cycles. The DMA presents the bank of its oldest line from registers, and the
+load-store unit takes a forced bank from its registered copy of it.
+
+Each channel counts its lines held in the two streams, from the cycle a line
+enters a stream to the cycle it is written (inbound) or sent on W
+(outbound).
 
 End of a transfer
 -----------------
 
 A transfer ends in one of three ways:
 
-- It completes. The last inbound line has been written to the data memory,
-  or the last outbound B response has arrived. DONE is set.
+- It completes. Every burst has finished, the last line has entered its
+  stream, the channel's count of held lines is zero, and, outbound, the last
+  B response has arrived. DONE is set.
 - An R or B response is SLVERR or DECERR, or a local line fails the
   protection check (see below). ERROR is set and the channel issues no new
   bursts. After an error response, beats with an error response are not
@@ -219,6 +272,13 @@ A transfer ends in one of three ways:
   channel waits for every burst it has issued to finish.
 - ABORT is written. ABORTED is set and the channel stops in the same way as
   after an error.
+
+A stopped channel keeps its held lines. They are written (inbound) or read
+and sent on W (outbound) like any other line, and BUSY falls, and the stop is
+reported, only when the channel's count of held lines is zero and its last
+burst has finished. Because lines are written in any bank order, the count
+rather than the last line decides the end, so when the event arrives every
+line of the transfer is in the data memory or in system memory.
 
 After an error or an abort, the bursts issued before the channel stopped
 have all completed when BUSY falls, and the data they moved is in place. At
@@ -252,8 +312,8 @@ set, ERR_CAUSE and ERR_ADDR take the cause and the line's byte address, the
 channel issues no new bursts, and the bursts already issued complete on AXI.
 
 - Inbound, the failing line and every later line of the transfer are not
-  written to the data memory. Lines written before the failing line stay
-  written.
+  written to the data memory. Lines that entered the inbound stream before
+  the failing line are written.
 - Outbound, the failing line and every later line of the transfer are not
   read from the data memory. Every W beat that would carry bytes of such a
   line is sent with all WSTRB bits low, so the bursts already issued finish
@@ -272,9 +332,15 @@ Reset
 -----
 
 Reset clears every register to its reset value and drops every burst in
-flight. RREADY and BREADY stay low while the DMA is in reset and in the first
-cycle after its reset ends, and AWVALID, ARVALID, WVALID and both bank
-requests are low. A register access in the first cycle after reset is taken.
+flight and every held line of both streams, so a line held at reset is not
+written. RREADY and BREADY stay low while the DMA is in reset and in the
+first cycle after its reset ends, and AWVALID, ARVALID, WVALID and both bank
+streams' requests are low. A register access in the first cycle after reset
+is taken.
+
+A thread's soft reset does not reach the DMA. A channel that the thread
+started runs on, its held lines are written or sent, and its event is raised
+when it ends.
 
 Throughput
 ----------
@@ -315,5 +381,14 @@ outbound transfers whose rows are 64 beats or longer.
 
 The same tests also measure 4 KiB rows that start 4 bytes past a bus word, so
 that every burst is rotated and each row is cut at a 4 KiB boundary, which
-leaves a short burst in every row. With 16-beat bursts, R is 93.3% busy and W 73.9% in the large build,
-and 94.4% and 77.8% in the small one.
+leaves a short burst in every row. With 16-beat bursts, R is 96.8% busy and W
+74.3% in the large build, and 99.4% and 77.1% in the small one. Two bursts of
+a row share their boundary line, and the first beat of the later burst joins
+that line in its place while it waits for its bank, so the R channel does not
+wait for the earlier write.
+
+The ``dma_starve`` and ``dma_starve_small`` tests take bank 0 in every cycle
+and run an outbound transfer of 64-beat rows against it with no AXI
+backpressure. W is then 80.3% busy in both builds, and no line waits more
+than 6 cycles for its bank, because the oldest line is given its bank after
+five lost cycles.

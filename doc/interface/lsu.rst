@@ -25,8 +25,8 @@ Ports
    ``lane_data_o[3:0]``  out    lane data (scalar loads extended in bits 31:0)
    ``credit_ret_o[t]``   out    credits returned to thread t in this cycle (registered), see Credits
    ``replay_empty_o[t]`` out    thread t holds no entry (registered)
-   ``dma_wr_*``          in/out DMA inbound line write, granted in the request cycle
-   ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant, from the macros
+   ``dma_wr_*``          in/out DMA inbound lines, one per bank, one granted per cycle and written then
+   ``dma_rd_*``          in/out DMA outbound line reads, one per bank, one granted per cycle, data two cycles later
    ``host_*``            in/out host line access, read data two cycles after the grant, from the macros
    ``perf_clear_i``      in     clears ``perf_o``
    ``perf_o``            out    replay counters
@@ -120,10 +120,17 @@ Each bank is granted to one requester per cycle in this order:
 #. new accesses, physical M0 first,
 #. the DMA write stream, the DMA read stream and the host.
 
-A DMA stream that has lost three cycles running wins on the fourth, and the
-host wins after losing 15 cycles running. When both DMA streams reach their
-bound on one bank in the same cycle, the read stream waits one more cycle.
-Each line of an unaligned access is arbitrated on its own.
+Each DMA stream holds up to 8 lines, one in the place of each bank, and asks
+for every bank it holds a line for. It is granted at most one bank per cycle,
+its oldest line's bank when that is free, otherwise the next free bank above
+it, and the read stream takes only a bank that the write stream did not take.
+A DMA stream that holds a line and wins no bank for three cycles running is
+given its oldest line's bank on the fourth, and so is a stream whose oldest
+line has lost five cycles running. The host wins after losing 15 cycles
+running. When both DMA streams reach their bound on one bank in the same
+cycle, the read stream waits one more cycle. The DMA chapter gives the
+streams and their guarantee. Each line of an unaligned access is arbitrated
+on its own.
 
 Each bank keeps a replay queue of the entries that still need a line in it.
 The queue is a ring of entry numbers, each with a flag for the entry's
@@ -161,10 +168,12 @@ them. This keeps ``kill_i`` and the ordering checks out of the arbitration
 path. The cost is an unused bank cycle, which the other requesters of that
 bank see as a loss.
 
-Every starvation bound is taken from the requester's lost count and its line
-of the previous cycle. A requester that loses holds its request and line
-until it is granted, and an assertion checks this, so the forced bank is the
-one the requester asks for. The DMA and host requests therefore reach only
+Every starvation bound is taken from the requester's lost counts and, for a
+DMA stream, the bank of its oldest line in the previous cycle, for the host
+its line in the previous cycle. A DMA stream holds every line until it is
+granted and keeps its oldest line the oldest until then, and the host holds
+its request, which assertions check, so the forced bank is one that the
+requester asks for. The DMA and host requests therefore reach only
 their own grants, not the thread grants and the queues.
 
 Return lanes
