@@ -26,6 +26,7 @@ module gj_dsp
   localparam int unsigned Threads = Cfg.threads;
   localparam int unsigned VecBits = Cfg.vec_bits;
   localparam int unsigned VecBytes = Cfg.vec_bits / 8;
+  localparam int unsigned BankBits = $clog2(NumBanks);
 
   logic                                              rst_n;
 
@@ -104,12 +105,14 @@ module gj_dsp
   gj_lsu_perf_t                                      lsu_perf;
 
   // DMA and host bank ports
-  gj_bank_req_t                                      dma_wr_req;
-  logic           [   VecBytes-1:0]                  dma_wr_mask;
-  logic           [    VecBits-1:0]                  dma_wr_data;
-  logic                                              dma_wr_gnt;
-  gj_bank_req_t                                      dma_rd_req;
-  logic                                              dma_rd_gnt;
+  gj_bank_req_t   [   NumBanks-1:0]                  dma_wr_req;
+  logic           [   NumBanks-1:0][   VecBytes-1:0] dma_wr_mask;
+  logic           [   NumBanks-1:0][    VecBits-1:0] dma_wr_data;
+  logic           [   BankBits-1:0]                  dma_wr_oldest;
+  logic           [   NumBanks-1:0]                  dma_wr_gnt;
+  gj_bank_req_t   [   NumBanks-1:0]                  dma_rd_req;
+  logic           [   BankBits-1:0]                  dma_rd_oldest;
+  logic           [   NumBanks-1:0]                  dma_rd_gnt;
   logic                                              dma_rd_valid;
   logic           [    VecBits-1:0]                  dma_rd_data;
   gj_bank_req_t                                      host_bank_req;
@@ -335,8 +338,10 @@ module gj_dsp
       .dma_wr_req_i  (dma_wr_req),
       .dma_wr_mask_i (dma_wr_mask),
       .dma_wr_data_i (dma_wr_data),
+      .dma_wr_oldest_i(dma_wr_oldest),
       .dma_wr_gnt_o  (dma_wr_gnt),
       .dma_rd_req_i  (dma_rd_req),
+      .dma_rd_oldest_i(dma_rd_oldest),
       .dma_rd_gnt_o  (dma_rd_gnt),
       .dma_rd_valid_o(dma_rd_valid),
       .dma_rd_data_o (dma_rd_data),
@@ -367,8 +372,10 @@ module gj_dsp
       .wr_req_o  (dma_wr_req),
       .wr_mask_o (dma_wr_mask),
       .wr_data_o (dma_wr_data),
+      .wr_oldest_o(dma_wr_oldest),
       .wr_gnt_i  (dma_wr_gnt),
       .rd_req_o  (dma_rd_req),
+      .rd_oldest_o(dma_rd_oldest),
       .rd_gnt_i  (dma_rd_gnt),
       .rd_valid_i(dma_rd_valid),
       .rd_data_i (dma_rd_data),

@@ -209,7 +209,7 @@ module gj_cover_lsu
     (mland_i[0].valid || mland_i[1].valid) && live(mreq_i[0]) && !mreq_i[0].store
     && !mloss_i[0].valid);
 
-  // Bank arbitration against the DMA streams and the host
+  // Bank arbitration against the oldest line of each DMA stream and the host
   logic write_waits, read_waits, host_waits;
   logic new_on_write_bank, new_on_host_bank;
 
@@ -262,10 +262,10 @@ bind gj_lsu gj_cover_lsu #(
     .mland_i       (land_now),
     .lane_i        (lane_o),
     .replay_empty_i(replay_empty_o),
-    .dma_wr_req_i  (dma_wr_req_i),
-    .dma_wr_gnt_i  (dma_wr_gnt_o),
-    .dma_rd_req_i  (dma_rd_req_i),
-    .dma_rd_gnt_i  (dma_rd_gnt_o),
+    .dma_wr_req_i  (dma_wr_req_i[dma_wr_oldest_i]),
+    .dma_wr_gnt_i  (dma_wr_gnt_o[dma_wr_oldest_i]),
+    .dma_rd_req_i  (dma_rd_req_i[dma_rd_oldest_i]),
+    .dma_rd_gnt_i  (dma_rd_gnt_o[dma_rd_oldest_i]),
     .host_req_i    (host_req_i),
     .host_gnt_i    (host_gnt_o)
 );

@@ -58,8 +58,8 @@ module gj_dma_props
     input logic           [          1:0] b_resp_i,
     input gj_regbus_req_t                 reg_req_i,
     input gj_crw_t                        crw_i,
-    input logic                           wr_gnt_i,
-    input logic                           rd_gnt_i,
+    input logic           [ NumBanks-1:0] wr_gnt_i,
+    input logic           [ NumBanks-1:0] rd_gnt_i,
     input logic                           rd_valid_i,
     input logic           [ DataBits-1:0] rd_data_i
 );
@@ -121,16 +121,20 @@ module gj_dma_props
     logic      r_valid;
   } axi_rsp_t;
 
-  axi_req_t                                          axi_req;
-  axi_rsp_t                                          axi_rsp_i;
-  gj_regbus_rsp_t                                    reg_rsp;
-  gj_region_t     [Cfg.threads-1:0][ NumRegions-1:0] regions;
-  gj_bank_req_t                                      wr_req;
-  logic           [ DataBits/8-1:0]                  wr_mask;
-  logic           [   DataBits-1:0]                  wr_data;
-  gj_bank_req_t                                      rd_req;
-  logic           [Cfg.threads-1:0][DmaChannels-1:0] evt;
-  logic           [            1:0]                  beat;
+  axi_req_t                                               axi_req;
+  axi_rsp_t                                               axi_rsp_i;
+  gj_regbus_rsp_t                                         reg_rsp;
+  gj_region_t     [     Cfg.threads-1:0][ NumRegions-1:0] regions;
+  gj_bank_req_t   [        NumBanks-1:0]                  wr_req;
+  logic           [        NumBanks-1:0][ DataBits/8-1:0] wr_mask;
+  logic           [        NumBanks-1:0][   DataBits-1:0] wr_data;
+  logic           [$clog2(NumBanks)-1:0]                  wr_oldest;
+  gj_bank_req_t   [        NumBanks-1:0]                  rd_req;
+  logic           [$clog2(NumBanks)-1:0]                  rd_oldest;
+  logic           [        NumBanks-1:0]                  wr_held;
+  logic           [        NumBanks-1:0]                  rd_held;
+  logic           [     Cfg.threads-1:0][DmaChannels-1:0] evt;
+  logic           [                 1:0]                  beat;
 
   assign axi_rsp_i = '{
           aw_ready: aw_ready_i,
@@ -147,24 +151,26 @@ module gj_dma_props
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_dut (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .axi_req_o (axi_req),
-      .axi_rsp_i (axi_rsp_i),
-      .reg_req_i (reg_req_i),
-      .reg_rsp_o (reg_rsp),
-      .crw_i     (crw_i),
-      .regions_i (regions),
-      .wr_req_o  (wr_req),
-      .wr_mask_o (wr_mask),
-      .wr_data_o (wr_data),
-      .wr_gnt_i  (wr_gnt_i),
-      .rd_req_o  (rd_req),
-      .rd_gnt_i  (rd_gnt_i),
-      .rd_valid_i(rd_valid_i),
-      .rd_data_i (rd_data_i),
-      .evt_o     (evt),
-      .beat_o    (beat)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .axi_req_o  (axi_req),
+      .axi_rsp_i  (axi_rsp_i),
+      .reg_req_i  (reg_req_i),
+      .reg_rsp_o  (reg_rsp),
+      .crw_i      (crw_i),
+      .regions_i  (regions),
+      .wr_req_o   (wr_req),
+      .wr_mask_o  (wr_mask),
+      .wr_data_o  (wr_data),
+      .wr_oldest_o(wr_oldest),
+      .wr_gnt_i   (wr_gnt_i),
+      .rd_req_o   (rd_req),
+      .rd_oldest_o(rd_oldest),
+      .rd_gnt_i   (rd_gnt_i),
+      .rd_valid_i (rd_valid_i),
+      .rd_data_i  (rd_data_i),
+      .evt_o      (evt),
+      .beat_o     (beat)
   );
 
   // Open every region to every thread, so that no protection stop occurs in these proofs
@@ -248,6 +254,19 @@ module gj_dma_props
   assume property (@(posedge clk_i) !rst_ni || !reg_ctrl_write || reg_req_i.wdata[15:8] == '0);
   assume property (@(posedge clk_i) !rst_ni || !move_ctrl_write || crw_i.data[15:8] == '0);
   assume property (@(posedge clk_i) !rst_ni || !axi_rsp_i.r_valid || axi_rsp_i.r.last);
+
+  // The bank streams are granted at most one held line each per cycle
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      wr_held[b] = wr_req[b].valid;
+      rd_held[b] = rd_req[b].valid;
+    end
+  end
+
+  assume property (@(posedge clk_i) !rst_ni || (wr_gnt_i & (wr_gnt_i - 1'b1)) == '0);
+  assume property (@(posedge clk_i) !rst_ni || (rd_gnt_i & (rd_gnt_i - 1'b1)) == '0);
+  assume property (@(posedge clk_i) !rst_ni || (wr_gnt_i & ~wr_held) == '0);
+  assume property (@(posedge clk_i) !rst_ni || (rd_gnt_i & ~rd_held) == '0);
 
   // The DMA registers the control register write, which keeps the same rules
   logic crw_kept;

@@ -686,8 +686,24 @@ module gj_lsu_props
   logic         [ReturnLanes-1:0][DataBits-1:0] lane_data;
   logic         [    Threads-1:0][        3:0] credit_ret;
   logic         [    Threads-1:0]              replay_empty;
-  logic                                        dma_wr_gnt;
-  logic                                        dma_rd_gnt;
+  logic         [   NumBanks-1:0]              dma_wr_gnt;
+  logic         [   NumBanks-1:0]              dma_rd_gnt;
+  gj_bank_req_t [   NumBanks-1:0]              dma_wr_place;
+  logic         [   NumBanks-1:0][DataBits/8-1:0] dma_wr_place_mask;
+  logic         [   NumBanks-1:0][  DataBits-1:0] dma_wr_place_data;
+  gj_bank_req_t [   NumBanks-1:0]              dma_rd_place;
+
+  // Each DMA stream holds one line, in the place of its bank
+  always_comb begin
+    dma_wr_place = '0;
+    dma_wr_place_mask = '0;
+    dma_wr_place_data = '0;
+    dma_rd_place = '0;
+    dma_wr_place[bank_of_line(dma_wr_req_i.line)] = dma_wr_req_i;
+    dma_wr_place_mask[bank_of_line(dma_wr_req_i.line)] = dma_wr_mask_i;
+    dma_wr_place_data[bank_of_line(dma_wr_req_i.line)] = dma_wr_data_i;
+    dma_rd_place[bank_of_line(dma_rd_req_i.line)] = dma_rd_req_i;
+  end
   logic                                        dma_rd_valid;
   logic         [   DataBits-1:0]              dma_rd_data;
   logic                                        host_gnt;
@@ -710,11 +726,13 @@ module gj_lsu_props
       .lane_data_o   (lane_data),
       .credit_ret_o  (credit_ret),
       .replay_empty_o(replay_empty),
-      .dma_wr_req_i  (dma_wr_req_i),
-      .dma_wr_mask_i (dma_wr_mask_i),
-      .dma_wr_data_i (dma_wr_data_i),
+      .dma_wr_req_i  (dma_wr_place),
+      .dma_wr_mask_i (dma_wr_place_mask),
+      .dma_wr_data_i (dma_wr_place_data),
+      .dma_wr_oldest_i(bank_of_line(dma_wr_req_i.line)),
       .dma_wr_gnt_o  (dma_wr_gnt),
-      .dma_rd_req_i  (dma_rd_req_i),
+      .dma_rd_req_i  (dma_rd_place),
+      .dma_rd_oldest_i(bank_of_line(dma_rd_req_i.line)),
       .dma_rd_gnt_o  (dma_rd_gnt),
       .dma_rd_valid_o(dma_rd_valid),
       .dma_rd_data_o (dma_rd_data),
@@ -858,8 +876,8 @@ module gj_lsu_props
       rd_wait_q   <= 1'b0;
       host_wait_q <= 1'b0;
     end else begin
-      wr_wait_q   <= dma_wr_req_i.valid && !dma_wr_gnt;
-      rd_wait_q   <= dma_rd_req_i.valid && !dma_rd_gnt;
+      wr_wait_q   <= dma_wr_req_i.valid && dma_wr_gnt == '0;
+      rd_wait_q   <= dma_rd_req_i.valid && dma_rd_gnt == '0;
       host_wait_q <= host_req_i.valid && !host_gnt;
     end
   end

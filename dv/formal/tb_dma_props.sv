@@ -8,26 +8,26 @@ module tb_dma_props;
   localparam int unsigned VecBits = GjSmallCfg.vec_bits;
   localparam int unsigned Ids = DmaChannels;
 
-  logic                            clk_i;
-  logic                            rst_ni;
-  gj_dma_rsp_small_t               axi_rsp;
-  gj_regbus_req_t                  reg_req;
-  gj_crw_t                         crw;
-  logic                            wr_gnt;
-  logic                            rd_gnt;
-  logic                            rd_valid;
-  logic              [VecBits-1:0] rd_data;
-  logic              [        1:0] grants_q;
+  logic                             clk_i;
+  logic                             rst_ni;
+  gj_dma_rsp_small_t                axi_rsp;
+  gj_regbus_req_t                   reg_req;
+  gj_crw_t                          crw;
+  logic              [NumBanks-1:0] wr_gnt;
+  logic              [NumBanks-1:0] rd_gnt;
+  logic                             rd_valid;
+  logic              [ VecBits-1:0] rd_data;
+  logic              [         1:0] grants_q;
 
-  int unsigned                     cycles;
-  logic                            quiet;
-  logic                            done;
-  int unsigned                     transfers;
-  int unsigned                     errors;
-  int unsigned                     aborts;
-  int unsigned                     stops_in_flight;
-  int unsigned                     most_reads;
-  int unsigned                     most_writes;
+  int unsigned                      cycles;
+  logic                             quiet;
+  logic                             done;
+  int unsigned                      transfers;
+  int unsigned                      errors;
+  int unsigned                      aborts;
+  int unsigned                      stops_in_flight;
+  int unsigned                      most_reads;
+  int unsigned                      most_writes;
 
   gj_dma_props #(
       .ActiveChannels(Channels),
@@ -184,16 +184,35 @@ module tb_dma_props;
 
   // Grant the banks at random, read data two cycles after a read grant
   always @(negedge clk_i) begin
-    wr_gnt   = rst_ni && $urandom_range(0, 3) != 0;
-    rd_gnt   = rst_ni && $urandom_range(0, 3) != 0;
+    wr_gnt = '0;
+    rd_gnt = '0;
+    if (rst_ni && $urandom_range(0, 3) != 0) wr_gnt = pick_held(1'b1);
+    if (rst_ni && $urandom_range(0, 3) != 0) rd_gnt = pick_held(1'b0);
     rd_valid = rst_ni && grants_q[1];
     rd_data  = {8{$urandom}};
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) grants_q <= '0;
-    else grants_q <= {grants_q[0], rd_gnt && u_props.rd_req.valid};
+    else grants_q <= {grants_q[0], rd_gnt != '0};
   end
+
+  // One held line of a stream, at random
+  function automatic logic [NumBanks-1:0] pick_held(input bit write);
+    logic        [NumBanks-1:0] one;
+    int unsigned                start;
+    one   = '0;
+    start = $urandom_range(0, NumBanks - 1);
+    for (int i = NumBanks - 1; i >= 0; i--) begin
+      int unsigned b;
+      b = (start + i) % NumBanks;
+      if (write ? u_props.wr_held[b] : u_props.rd_held[b]) begin
+        one    = '0;
+        one[b] = 1'b1;
+      end
+    end
+    return one;
+  endfunction
 
   // Write one channel register for one cycle
   task automatic reg_write(int channel, int index, logic [31:0] data);

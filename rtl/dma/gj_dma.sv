@@ -7,24 +7,26 @@ module gj_dma
     parameter type axi_req_t = gj_dma_req_large_t,
     parameter type axi_rsp_t = gj_dma_rsp_large_t
 ) (
-    input  logic                                                 clk_i,
-    input  logic                                                 rst_ni,
-    output axi_req_t                                             axi_req_o,
-    input  axi_rsp_t                                             axi_rsp_i,
-    input  gj_regbus_req_t                                       reg_req_i,
-    output gj_regbus_rsp_t                                       reg_rsp_o,
-    input  gj_crw_t                                              crw_i,
-    input  gj_region_t     [   Cfg.threads-1:0][ NumRegions-1:0] regions_i,
-    output gj_bank_req_t                                         wr_req_o,
-    output logic           [Cfg.vec_bits/8-1:0]                  wr_mask_o,
-    output logic           [  Cfg.vec_bits-1:0]                  wr_data_o,
-    input  logic                                                 wr_gnt_i,
-    output gj_bank_req_t                                         rd_req_o,
-    input  logic                                                 rd_gnt_i,
-    input  logic                                                 rd_valid_i,
-    input  logic           [  Cfg.vec_bits-1:0]                  rd_data_i,
-    output logic           [   Cfg.threads-1:0][DmaChannels-1:0] evt_o,
-    output logic           [               1:0]                  beat_o
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    output axi_req_t                                                  axi_req_o,
+    input  axi_rsp_t                                                  axi_rsp_i,
+    input  gj_regbus_req_t                                            reg_req_i,
+    output gj_regbus_rsp_t                                            reg_rsp_o,
+    input  gj_crw_t                                                   crw_i,
+    input  gj_region_t     [     Cfg.threads-1:0][    NumRegions-1:0] regions_i,
+    output gj_bank_req_t   [        NumBanks-1:0]                     wr_req_o,
+    output logic           [        NumBanks-1:0][Cfg.vec_bits/8-1:0] wr_mask_o,
+    output logic           [        NumBanks-1:0][  Cfg.vec_bits-1:0] wr_data_o,
+    output logic           [$clog2(NumBanks)-1:0]                     wr_oldest_o,
+    input  logic           [        NumBanks-1:0]                     wr_gnt_i,
+    output gj_bank_req_t   [        NumBanks-1:0]                     rd_req_o,
+    output logic           [$clog2(NumBanks)-1:0]                     rd_oldest_o,
+    input  logic           [        NumBanks-1:0]                     rd_gnt_i,
+    input  logic                                                      rd_valid_i,
+    input  logic           [    Cfg.vec_bits-1:0]                     rd_data_i,
+    output logic           [     Cfg.threads-1:0][   DmaChannels-1:0] evt_o,
+    output logic           [                 1:0]                     beat_o
 );
 
   localparam int unsigned DataBits = Cfg.axi_data_bits;
@@ -46,7 +48,7 @@ module gj_dma
   logic                                                              err_hit;
   logic       [          ChanBits-1:0]                               err_chan;
   logic       [                   1:0]                               err_idx;
-  logic       [                   3:0][31:0]                         err_row;
+  logic       [                   3:0][                  31:0]       err_row;
   gj_crw_t                                                           crw_q;
   logic                                                              crw_hit;
   logic       [          ChanBits-1:0]                               crw_chan;
@@ -114,6 +116,7 @@ module gj_dma
   logic                                                              b_error;
   logic       [       DmaChannels-1:0]                               rx_error;
   logic       [       DmaChannels-1:0]                               rx_idle;
+  logic       [       DmaChannels-1:0]                               tx_idle;
   logic       [       DmaAddrBits-1:0]                               rx_error_addr;
   logic                                                              rx_prot;
   logic       [          ChanBits-1:0]                               rx_prot_chan;
@@ -355,7 +358,7 @@ module gj_dma
     for (int c = 0; c < DmaChannels; c++) begin
       chan_error[c] = rx_error[c] || (b_fire && b_error && b_chan == ChanBits'(c)) ||
           (rx_prot && rx_prot_chan == ChanBits'(c)) || (tx_prot && tx_prot_chan == ChanBits'(c));
-      chan_idle[c] = rx_idle[c] && chan_writes_q[c] == '0;
+      chan_idle[c] = rx_idle[c] && tx_idle[c] && chan_writes_q[c] == '0;
     end
   end
 
@@ -460,6 +463,7 @@ module gj_dma
       .wr_req_o    (wr_req_o),
       .wr_mask_o   (wr_mask_o),
       .wr_data_o   (wr_data_o),
+      .wr_oldest_o (wr_oldest_o),
       .wr_gnt_i    (wr_gnt_i)
   );
 
@@ -486,7 +490,9 @@ module gj_dma
       .prot_o      (tx_prot),
       .prot_chan_o (tx_prot_chan),
       .prot_line_o (tx_prot_line),
+      .idle_o      (tx_idle),
       .rd_req_o    (rd_req_o),
+      .rd_oldest_o (rd_oldest_o),
       .rd_gnt_i    (rd_gnt_i),
       .rd_valid_i  (rd_valid_i),
       .rd_data_i   (rd_data_i),

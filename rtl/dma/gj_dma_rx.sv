@@ -5,42 +5,43 @@ module gj_dma_rx
 #(
     parameter gj_cfg_t Cfg = GjLargeCfg
 ) (
-    input  logic                                                            clk_i,
-    input  logic                                                            rst_ni,
-    input  logic                                                            enable_i,
-    input  logic                                                            alloc_i,
-    input  logic         [                   DmaIdBits-1:0]                 alloc_ch_i,
-    input  logic         [                    LineBits-1:0]                 alloc_line_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 alloc_rot_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 alloc_head_i,
-    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                 alloc_tail_i,
-    input  logic         [                             7:0]                 alloc_len_i,
-    input  logic         [                 DmaAddrBits-1:0]                 alloc_addr_i,
-    output logic                                                            slot_free_o,
-    output logic         [           $clog2(DmaMaxReads):0]                 slots_used_o,
-    input  logic                                                            r_valid_i,
-    output logic                                                            r_ready_o,
-    input  logic         [                   DmaIdBits-1:0]                 r_id_i,
-    input  logic         [           Cfg.axi_data_bits-1:0]                 r_data_i,
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
+    input  logic                                                                enable_i,
+    input  logic                                                                alloc_i,
+    input  logic         [                   DmaIdBits-1:0]                     alloc_ch_i,
+    input  logic         [                    LineBits-1:0]                     alloc_line_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                     alloc_rot_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                     alloc_head_i,
+    input  logic         [$clog2(Cfg.axi_data_bits/32)-1:0]                     alloc_tail_i,
+    input  logic         [                             7:0]                     alloc_len_i,
+    input  logic         [                 DmaAddrBits-1:0]                     alloc_addr_i,
+    output logic                                                                slot_free_o,
+    output logic         [           $clog2(DmaMaxReads):0]                     slots_used_o,
+    input  logic                                                                r_valid_i,
+    output logic                                                                r_ready_o,
+    input  logic         [                   DmaIdBits-1:0]                     r_id_i,
+    input  logic         [           Cfg.axi_data_bits-1:0]                     r_data_i,
     // EXOKAY is never asked for, so only the error bit of the response is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [                             1:0]                 r_resp_i,
+    input  logic         [                             1:0]                     r_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                            r_last_i,
-    output logic         [                 DmaChannels-1:0]                 error_o,
-    output logic         [                 DmaAddrBits-1:0]                 error_addr_o,
-    output logic         [                 DmaChannels-1:0]                 idle_o,
-    input  logic         [                 DmaChannels-1:0]                 start_i,
-    input  logic         [                 DmaChannels-1:0]                 checked_i,
-    input  logic         [                 DmaChannels-1:0][ThreadBits-1:0] thread_i,
-    input  gj_region_t   [                 Cfg.threads-1:0][NumRegions-1:0] regions_i,
-    output logic                                                            prot_o,
-    output logic         [                   DmaIdBits-1:0]                 prot_chan_o,
-    output logic         [                    LineBits-1:0]                 prot_line_o,
-    output gj_bank_req_t                                                    wr_req_o,
-    output logic         [              Cfg.vec_bits/8-1:0]                 wr_mask_o,
-    output logic         [                Cfg.vec_bits-1:0]                 wr_data_o,
-    input  logic                                                            wr_gnt_i
+    input  logic                                                                r_last_i,
+    output logic         [                 DmaChannels-1:0]                     error_o,
+    output logic         [                 DmaAddrBits-1:0]                     error_addr_o,
+    output logic         [                 DmaChannels-1:0]                     idle_o,
+    input  logic         [                 DmaChannels-1:0]                     start_i,
+    input  logic         [                 DmaChannels-1:0]                     checked_i,
+    input  logic         [                 DmaChannels-1:0][    ThreadBits-1:0] thread_i,
+    input  gj_region_t   [                 Cfg.threads-1:0][    NumRegions-1:0] regions_i,
+    output logic                                                                prot_o,
+    output logic         [                   DmaIdBits-1:0]                     prot_chan_o,
+    output logic         [                    LineBits-1:0]                     prot_line_o,
+    output gj_bank_req_t [                    NumBanks-1:0]                     wr_req_o,
+    output logic         [                    NumBanks-1:0][Cfg.vec_bits/8-1:0] wr_mask_o,
+    output logic         [                    NumBanks-1:0][  Cfg.vec_bits-1:0] wr_data_o,
+    output logic         [            $clog2(NumBanks)-1:0]                     wr_oldest_o,
+    input  logic         [                    NumBanks-1:0]                     wr_gnt_i
 );
 
   localparam int unsigned DataBits = Cfg.axi_data_bits;
@@ -48,11 +49,11 @@ module gj_dma_rx
   localparam int unsigned WordBits = $clog2(Words);
   localparam int unsigned Slots = DmaMaxReads;
   localparam int unsigned SlotBits = $clog2(Slots);
-  localparam int unsigned Depth = 4;
-  localparam int unsigned PtrBits = $clog2(Depth);
+  localparam int unsigned BankBits = $clog2(NumBanks);
 
   typedef logic [WordBits-1:0] word_idx_t;
   typedef logic [SlotBits-1:0] slot_idx_t;
+  typedef logic [BankBits-1:0] bank_t;
 
   // Read burst slots, linked per channel in issue order
   logic      [      Slots-1:0]                  slot_busy_q;
@@ -120,16 +121,20 @@ module gj_dma_rx
   logic                                         fail_spill;
   logic      [DmaChannels-1:0]                  prot_stop_q;
 
-  // Bank write queue
-  logic      [      Depth-1:0][   LineBits-1:0] queue_line_q;
-  logic      [      Depth-1:0][      Words-1:0] queue_mask_q;
-  logic      [      Depth-1:0][   DataBits-1:0] queue_data_q;
-  logic      [      Depth-1:0][  DmaIdBits-1:0] queue_ch_q;
-  logic      [    PtrBits-1:0]                  queue_wr_q;
-  logic      [    PtrBits-1:0]                  queue_rd_q;
-  logic      [      PtrBits:0]                  queue_count_q;
-  logic      [    PtrBits-1:0]                  spill_ptr;
-  logic                                         queue_pop;
+  // Line buffer, one place per bank
+  logic      [   NumBanks-1:0]                  held_q;
+  logic      [   NumBanks-1:0][   LineBits-1:0] held_line_q;
+  logic      [   NumBanks-1:0][      Words-1:0] held_mask_q;
+  logic      [   NumBanks-1:0][   DataBits-1:0] held_data_q;
+  logic      [   NumBanks-1:0][  DmaIdBits-1:0] held_ch_q;
+  logic      [   NumBanks-1:0][   NumBanks-1:0] older_q;
+  logic      [DmaChannels-1:0][     BankBits:0] chan_lines_q;
+  bank_t                                        main_bank;
+  bank_t                                        spill_bank;
+  logic                                         main_join;
+  logic      [   NumBanks-1:0]                  enter;
+  logic      [   NumBanks-1:0]                  join_held;
+  logic      [   NumBanks-1:0]                  leave;
 
   // Allocate a free slot
   always_comb begin
@@ -189,7 +194,14 @@ module gj_dma_rx
   assign mask_shifted = {beat_mask, beat_mask} << slot_rot_q[beat_slot];
 
   // Pipeline control
-  assign rot_advance = rot_valid_q && (queue_count_q <= (PtrBits + 1)'(Depth - 2));
+  // A beat moves on when the places of its line and of the line after it are empty
+  // The first beat of a burst may also join the line that the channel's last burst left in
+  // its place, because a row's bursts share their boundary lines.
+  assign main_bank = rot_line_q[BankBits-1:0];
+  assign spill_bank = main_bank + 1'b1;
+  assign main_join = held_line_q[main_bank] == rot_line_q && held_ch_q[main_bank] == rot_ch_q;
+  assign rot_advance = rot_valid_q && (!held_q[main_bank] || main_join) &&
+      !(rot_last_q && held_q[spill_bank]);
   assign beat_advance = beat_valid_q && (!rot_valid_q || rot_advance);
   assign r_ready_o = enable_i && (!beat_valid_q || beat_advance);
 
@@ -334,57 +346,109 @@ module gj_dma_rx
     if (rot_advance) carry_data_q[rot_ch_q] <= rot_data_q;
   end
 
-  // Bank write queue
-  assign spill_ptr = queue_wr_q + PtrBits'(push_main);
-  assign queue_pop = wr_gnt_i && queue_count_q != '0;
+  // Enter the lines into their banks' places
+  // A line that joins a held line of its place merges its words into it, unless the held
+  // line is written in this cycle and the place starts again with the new words.
+  always_comb begin
+    enter = '0;
+    if (push_main) enter[main_bank] = 1'b1;
+    if (push_spill) enter[spill_bank] = 1'b1;
+    leave = wr_gnt_i & held_q;
+    join_held = enter & held_q & ~leave;
+  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      queue_wr_q <= queue_wr_q + PtrBits'(push_main) + PtrBits'(push_spill);
-      queue_rd_q <= queue_rd_q + PtrBits'(queue_pop);
-      queue_count_q <= queue_count_q + (PtrBits + 1)'(push_main) + (PtrBits + 1)'(push_spill) -
-          (PtrBits + 1)'(queue_pop);
+  // Count each channel's held lines
+  // The grant arrives late, so both counts are formed ahead of it and the grant only picks one.
+  // A line that joins a held line written in the same cycle replaces it in the count, because
+  // a line joins only a line of its own channel.
+  logic [DmaChannels-1:0]             gone;
+  logic [DmaChannels-1:0][BankBits:0] lines_more;
+  logic [DmaChannels-1:0][BankBits:0] lines_less;
+
+  always_comb begin
+    for (int c = 0; c < DmaChannels; c++) begin
+      logic [BankBits:0] come;
+      come = '0;
+      gone[c] = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (enter[b] && !held_q[b] && rot_ch_q == DmaIdBits'(c)) come = come + 1'b1;
+        if (leave[b] && !(enter[b] && held_q[b]) && held_ch_q[b] == DmaIdBits'(c)) gone[c] = 1'b1;
+      end
+      lines_more[c] = chan_lines_q[c] + come;
+      lines_less[c] = chan_lines_q[c] + come - 1'b1;
     end
   end
 
-  for (genvar e = 0; e < Depth; e++) begin : g_queue
-    always_ff @(posedge clk_i) begin
-      if (push_main && queue_wr_q == PtrBits'(e)) begin
-        queue_line_q[e] <= rot_line_q;
-        queue_mask_q[e] <= merge_mask;
-        queue_data_q[e] <= merge_data;
-        queue_ch_q[e]   <= rot_ch_q;
-      end else if (push_spill && spill_ptr == PtrBits'(e)) begin
-        queue_line_q[e] <= rot_line_q + LineBits'(1);
-        queue_mask_q[e] <= spill_mask;
-        queue_data_q[e] <= rot_data_q;
-        queue_ch_q[e]   <= rot_ch_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      chan_lines_q <= '0;
+    end else begin
+      held_q <= (held_q & ~leave) | enter;
+      for (int c = 0; c < DmaChannels; c++) begin
+        chan_lines_q[c] <= gone[c] ? lines_less[c] : lines_more[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_main) begin
+      held_line_q[main_bank] <= rot_line_q;
+      held_ch_q[main_bank]   <= rot_ch_q;
+      for (int w = 0; w < Words; w++) begin
+        if (!join_held[main_bank]) begin
+          held_mask_q[main_bank][w] <= merge_mask[w];
+          held_data_q[main_bank][32*w+:32] <= merge_data[32*w+:32];
+        end else if (merge_mask[w]) begin
+          held_mask_q[main_bank][w] <= 1'b1;
+          held_data_q[main_bank][32*w+:32] <= merge_data[32*w+:32];
+        end
+      end
+    end
+    if (push_spill) begin
+      held_line_q[spill_bank] <= rot_line_q + LineBits'(1);
+      held_mask_q[spill_bank] <= spill_mask;
+      held_data_q[spill_bank] <= rot_data_q;
+      held_ch_q[spill_bank]   <= rot_ch_q;
+    end
+  end
+
+  // Keep the age order of the held lines
+  // Row b holds the places whose lines are older than the line in place b. The spilled line
+  // of a beat is younger than the beat's own line.
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (enter[b] && !join_held[b]) begin
+        older_q[b] <= held_q & ~leave;
+        if (push_spill && push_main && bank_t'(b) == spill_bank) older_q[b][main_bank] <= 1'b1;
+      end else begin
+        older_q[b] <= older_q[b] & ~leave;
       end
     end
   end
 
   always_comb begin
-    wr_req_o.valid = queue_count_q != '0;
-    wr_req_o.write = 1'b1;
-    wr_req_o.line = queue_line_q[queue_rd_q];
-    wr_data_o = queue_data_q[queue_rd_q];
-    for (int w = 0; w < Words; w++) wr_mask_o[4*w+:4] = {4{queue_mask_q[queue_rd_q][w]}};
+    wr_oldest_o = '0;
+    for (int b = NumBanks - 1; b >= 0; b--) begin
+      if (held_q[b] && (older_q[b] & held_q) == '0) wr_oldest_o = bank_t'(b);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      wr_req_o[b].valid = held_q[b];
+      wr_req_o[b].write = 1'b1;
+      wr_req_o[b].line = held_line_q[b];
+      wr_data_o[b] = held_data_q[b];
+      for (int w = 0; w < Words; w++) wr_mask_o[b][4*w+:4] = {4{held_mask_q[b][w]}};
+    end
   end
 
   // Channel activity
   always_comb begin
     for (int c = 0; c < DmaChannels; c++) begin
       idle_o[c] = list_count_q[c] == '0 && !(beat_valid_q && beat_id_q == DmaIdBits'(c)) &&
-          !(rot_valid_q && rot_ch_q == DmaIdBits'(c));
-      for (int e = 0; e < Depth; e++) begin
-        if (PtrBits'(e - int'(queue_rd_q)) < queue_count_q[PtrBits-1:0] || queue_count_q == (PtrBits + 1)'(Depth)) begin
-          if (queue_ch_q[e] == DmaIdBits'(c)) idle_o[c] = 1'b0;
-        end
-      end
+          !(rot_valid_q && rot_ch_q == DmaIdBits'(c)) && chan_lines_q[c] == '0;
     end
   end
 
@@ -396,17 +460,30 @@ module gj_dma_rx
       beat_valid_q |-> list_count_q[beat_id_q] != '0);
   a_last_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_advance |-> beat_last_q == beat_end);
-  a_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q <= (PtrBits + 1)'(Depth));
-  a_req_held :
+  int unsigned lines_total;
+  always_comb begin
+    lines_total = 0;
+    for (int c = 0; c < DmaChannels; c++) lines_total += int'(chan_lines_q[c]);
+  end
+  a_lines_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(held_q) == lines_total);
+  a_spill_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_spill |-> !held_q[spill_bank]);
+  a_join_same :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_req_o.valid && !wr_gnt_i |=> wr_req_o.valid && $stable(
-      wr_req_o.line
-  ) && $stable(
-      wr_mask_o
-  ) && $stable(
-      wr_data_o
-  ));
+      push_main && held_q[main_bank] |-> held_line_q[main_bank] == rot_line_q);
+  a_oldest_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_q != '0 |-> held_q[wr_oldest_o]);
+  for (genvar b = 0; b < NumBanks; b++) begin : g_held_sva
+    a_bank_of_place :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q[b] |-> held_line_q[b][BankBits-1:0] == bank_t'(b));
+    a_req_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_q[b] && !wr_gnt_i[b] |=> held_q[b] && $stable(
+        held_line_q[b]
+    ));
+  end
 `endif
 
 endmodule

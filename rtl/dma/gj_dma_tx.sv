@@ -24,8 +24,10 @@ module gj_dma_tx
     output logic                                                            prot_o,
     output logic         [                   DmaIdBits-1:0]                 prot_chan_o,
     output logic         [                    LineBits-1:0]                 prot_line_o,
-    output gj_bank_req_t                                                    rd_req_o,
-    input  logic                                                            rd_gnt_i,
+    output logic         [                 DmaChannels-1:0]                 idle_o,
+    output gj_bank_req_t [                    NumBanks-1:0]                 rd_req_o,
+    output logic         [            $clog2(NumBanks)-1:0]                 rd_oldest_o,
+    input  logic         [                    NumBanks-1:0]                 rd_gnt_i,
     input  logic                                                            rd_valid_i,
     input  logic         [                Cfg.vec_bits-1:0]                 rd_data_i,
     output logic                                                            w_valid_o,
@@ -42,8 +44,11 @@ module gj_dma_tx
   localparam int unsigned JobBits = $clog2(Jobs);
   localparam int unsigned Depth = 8;
   localparam int unsigned PtrBits = $clog2(Depth);
+  localparam int unsigned BankBits = $clog2(NumBanks);
 
   typedef logic [WordBits-1:0] word_idx_t;
+  typedef logic [BankBits-1:0] bank_t;
+  typedef logic [PtrBits-1:0] pos_t;
 
   // Write burst jobs in AW order
   logic      [       Jobs-1:0][ LineBits-1:0] job_first_q;
@@ -60,39 +65,41 @@ module gj_dma_tx
   logic      [    JobBits-1:0]                read_job;
   logic      [    JobBits-1:0]                asm_job;
 
-  // Line reader
+  // Line reader, one place per bank
   logic      [            8:0]                read_line_q;
-  logic      [            1:0]                inflight_q;
-  logic                                       read_fire;
   logic                                       read_next;
   logic                                       read_load;
-  logic                                       req_valid_q;
-  logic      [   LineBits-1:0]                req_line_q;
-  logic                                       req_skip_q;
-  logic                                       req_done;
-  logic                                       skip_fire;
-  logic      [            1:0]                skip_pipe_q;
-  logic      [            1:0]                grant_pipe_q;
-  logic                                       line_push;
   logic      [   LineBits-1:0]                next_line;
+  bank_t                                      next_bank;
   logic      [  DmaIdBits-1:0]                read_chan;
   logic                                       next_allowed;
   logic                                       next_fail;
   logic                                       next_skip;
   logic      [DmaChannels-1:0]                prot_stop_q;
+  logic      [   NumBanks-1:0]                place_q;
+  logic      [   NumBanks-1:0][ LineBits-1:0] place_line_q;
+  pos_t      [   NumBanks-1:0]                place_pos_q;
+  logic      [   NumBanks-1:0][ NumBanks-1:0] older_q;
+  logic      [   NumBanks-1:0]                leave;
+  logic      [            1:0]                grant_pipe_q;
+  pos_t      [            1:0]                grant_pos_q;
+  pos_t                                       grant_pos;
+  logic      [DmaChannels-1:0][    PtrBits:0] chan_lines_q;
 
-  // Line data queue
+  // Line data, in W order
   logic      [      Depth-1:0][ DataBits-1:0] line_q;
   logic      [      Depth-1:0]                line_skip_q;
+  logic      [      Depth-1:0]                line_ready_q;
   logic                                       hold_skip_q;
   logic                                       low_skip;
   logic                                       high_skip;
   logic                                       blank;
-  logic      [    PtrBits-1:0]                line_wr_q;
-  logic      [    PtrBits-1:0]                line_rd_q;
-  logic      [      PtrBits:0]                line_count_q;
+  pos_t                                       alloc_q;
+  pos_t                                       line_rd_q;
+  logic      [      PtrBits:0]                alloc_count_q;
   logic      [   DataBits-1:0]                line_head;
   logic      [   DataBits-1:0]                line_next;
+  logic                                       lines_ready;
 
   // Beat assembler
   logic      [            7:0]                beat_q;
@@ -133,23 +140,16 @@ module gj_dma_tx
   end
 
   // Read the lines ahead of the assembler
-  // The bank request leaves a register, because the load-store unit arbitrates with it in the
-  // same cycle. The waiting request holds a place in the line queue, like a granted one.
-  assign read_next = job_read_q != job_wr_q && (PtrBits + 1)'(line_count_q) +
-      (PtrBits + 1)'(inflight_q) + (PtrBits + 1)'(req_valid_q) < (PtrBits + 1)'(Depth);
-  assign req_done = req_valid_q && (req_skip_q || rd_gnt_i);
-  assign read_load = read_next && (!req_valid_q || req_done);
-  assign read_fire = req_valid_q && !req_skip_q && rd_gnt_i;
-  assign skip_fire = req_valid_q && req_skip_q;
-
-  assign rd_req_o.valid = req_valid_q && !req_skip_q;
-  assign rd_req_o.write = 1'b0;
-  assign rd_req_o.line = req_line_q;
+  // Each line takes its place in the W order when it is loaded, and waits for its bank in the
+  // place of that bank, so lines are read in any order. The requests leave registers, because
+  // the load-store unit arbitrates with them in the same cycle.
+  assign next_line = job_first_q[read_job] + LineBits'(read_line_q);
+  assign next_bank = next_line[BankBits-1:0];
+  assign read_chan = job_chan_q[read_job];
+  assign read_next = job_read_q != job_wr_q && alloc_count_q < (PtrBits + 1)'(Depth);
+  assign read_load = read_next && (next_skip || !place_q[next_bank]);
 
   // Check the next line before it is requested
-  assign next_line = job_first_q[read_job] + LineBits'(read_line_q);
-  assign read_chan = job_chan_q[read_job];
-
   gj_dma_prot #(
       .Cfg(Cfg)
   ) u_prot (
@@ -166,13 +166,6 @@ module gj_dma_tx
   assign prot_chan_o = read_chan;
   assign prot_line_o = next_line;
 
-  always_ff @(posedge clk_i) begin
-    if (read_load) begin
-      req_line_q <= next_line;
-      req_skip_q <= next_skip;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prot_stop_q <= '0;
@@ -184,25 +177,29 @@ module gj_dma_tx
     end
   end
 
-  // A skipped line enters the line queue two cycles after its turn, like the bank's data
-  assign line_push = rd_valid_i || skip_pipe_q[1];
+  assign leave = rd_gnt_i & place_q;
+
+  always_comb begin
+    grant_pos = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (leave[b]) grant_pos = place_pos_q[b];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_wr_q    <= '0;
-      job_read_q  <= '0;
-      job_asm_q   <= '0;
-      read_line_q <= '0;
-      inflight_q  <= '0;
-      req_valid_q <= 1'b0;
-      skip_pipe_q <= '0;
+      job_wr_q     <= '0;
+      job_read_q   <= '0;
+      job_asm_q    <= '0;
+      read_line_q  <= '0;
+      place_q      <= '0;
       grant_pipe_q <= '0;
     end else begin
       if (push_i) job_wr_q <= job_wr_q + 1'b1;
-      if (!req_valid_q || req_done) req_valid_q <= read_next;
-      skip_pipe_q  <= {skip_pipe_q[0], skip_fire};
-      grant_pipe_q <= {grant_pipe_q[0], read_fire};
+      grant_pipe_q <= {grant_pipe_q[0], leave != '0};
+      place_q <= place_q & ~leave;
       if (read_load) begin
+        if (!next_skip) place_q[next_bank] <= 1'b1;
         if (read_line_q + 9'd1 == job_lines_q[read_job]) begin
           read_line_q <= '0;
           job_read_q  <= job_read_q + 1'b1;
@@ -210,34 +207,76 @@ module gj_dma_tx
           read_line_q <= read_line_q + 9'd1;
         end
       end
-      inflight_q <= inflight_q + 2'(read_fire || skip_fire) - 2'(line_push);
       if (asm_fire && last) job_asm_q <= job_asm_q + 1'b1;
     end
   end
 
-  // Line data queue
-  for (genvar e = 0; e < Depth; e++) begin : g_line
-    always_ff @(posedge clk_i) begin
-      if (rd_valid_i && line_wr_q == PtrBits'(e)) line_q[e] <= rd_data_i;
-      if (line_push && line_wr_q == PtrBits'(e)) line_skip_q[e] <= skip_pipe_q[1];
+  always_ff @(posedge clk_i) begin
+    grant_pos_q <= {grant_pos_q[0], grant_pos};
+    if (read_load && !next_skip) begin
+      place_line_q[next_bank] <= next_line;
+      place_pos_q[next_bank]  <= alloc_q;
     end
+  end
+
+  // Keep the age order of the waiting lines
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (read_load && !next_skip && next_bank == bank_t'(b)) older_q[b] <= place_q & ~leave;
+      else older_q[b] <= older_q[b] & ~leave;
+    end
+  end
+
+  always_comb begin
+    rd_oldest_o = '0;
+    for (int b = NumBanks - 1; b >= 0; b--) begin
+      if (place_q[b] && (older_q[b] & place_q) == '0) rd_oldest_o = bank_t'(b);
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      rd_req_o[b].valid = place_q[b];
+      rd_req_o[b].write = 1'b0;
+      rd_req_o[b].line  = place_line_q[b];
+    end
+  end
+
+  // Line data in W order
+  // A skipped line is ready when it is loaded. The data of a read line arrives two cycles
+  // after its grant and is written to its place.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_ready_q  <= '0;
+      alloc_q       <= '0;
+      line_rd_q     <= '0;
+      alloc_count_q <= '0;
+      chan_lines_q  <= '0;
+    end else begin
+      if (asm_fire && pops != 2'd0) line_ready_q[line_rd_q] <= 1'b0;
+      if (asm_fire && pops == 2'd2) line_ready_q[line_rd_q+PtrBits'(1)] <= 1'b0;
+      if (read_load && next_skip) line_ready_q[alloc_q] <= 1'b1;
+      if (rd_valid_i) line_ready_q[grant_pos_q[1]] <= 1'b1;
+      alloc_q <= alloc_q + PtrBits'(read_load);
+      line_rd_q <= line_rd_q + PtrBits'(asm_fire ? pops : 2'd0);
+      alloc_count_q <= alloc_count_q + (PtrBits + 1)'(read_load) -
+          (PtrBits + 1)'(asm_fire ? pops : 2'd0);
+      for (int c = 0; c < DmaChannels; c++) begin
+        chan_lines_q[c] <= chan_lines_q[c] +
+            (PtrBits + 1)'(read_load && read_chan == DmaIdBits'(c)) -
+            (PtrBits + 1)'(asm_fire && job_chan_q[asm_job] == DmaIdBits'(c) ? pops : 2'd0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_load) line_skip_q[alloc_q] <= next_skip;
+    if (rd_valid_i) line_q[grant_pos_q[1]] <= rd_data_i;
+  end
+
+  always_comb begin
+    for (int c = 0; c < DmaChannels; c++) idle_o[c] = chan_lines_q[c] == '0;
   end
 
   assign line_head = line_q[line_rd_q];
   assign line_next = line_q[line_rd_q+PtrBits'(1)];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_wr_q    <= '0;
-      line_rd_q    <= '0;
-      line_count_q <= '0;
-    end else begin
-      line_wr_q <= line_wr_q + PtrBits'(line_push);
-      line_rd_q <= line_rd_q + PtrBits'(asm_fire ? pops : 2'd0);
-      line_count_q <= line_count_q + (PtrBits + 1)'(line_push) -
-          (PtrBits + 1)'(asm_fire ? pops : 2'd0);
-    end
-  end
 
   // Assemble one beat from two lines
   assign asm_valid = job_asm_q != job_wr_q;
@@ -263,7 +302,9 @@ module gj_dma_tx
     end
   end
 
-  assign asm_fire = asm_valid && line_count_q >= (PtrBits + 1)'(pops) && (!w_valid_o || w_ready_i);
+  assign lines_ready = (pops == 2'd0 || line_ready_q[line_rd_q]) &&
+      (pops != 2'd2 || line_ready_q[line_rd_q+PtrBits'(1)]);
+  assign asm_fire = asm_valid && lines_ready && (!w_valid_o || w_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,19 +335,24 @@ module gj_dma_tx
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
   a_line_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_count_q <= (PtrBits + 1)'(Depth));
-  a_valid_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> inflight_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_count_q <= (PtrBits + 1)'(Depth));
   a_read_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i == grant_pipe_q[1]);
+  a_oldest_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) place_q != '0 |-> place_q[rd_oldest_o]);
   a_lines_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       asm_fire && last |-> used_q + 9'(pops) == job_lines_q[asm_job]);
-  a_req_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_req_o.valid && !rd_gnt_i |=> rd_req_o.valid && $stable(
-      rd_req_o.line
-  ));
+  for (genvar b = 0; b < NumBanks; b++) begin : g_place_sva
+    a_bank_of_place :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        place_q[b] |-> place_line_q[b][BankBits-1:0] == bank_t'(b));
+    a_req_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        place_q[b] && !rd_gnt_i[b] |=> place_q[b] && $stable(
+        place_line_q[b]
+    ));
+  end
   a_w_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_valid_o && !w_ready_i |=> w_valid_o && $stable(

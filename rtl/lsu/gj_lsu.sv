@@ -17,12 +17,14 @@ module gj_lsu
     output logic         [   ReturnLanes-1:0][Cfg.vec_bits-1:0] lane_data_o,
     output logic         [   Cfg.threads-1:0][             3:0] credit_ret_o,
     output logic         [   Cfg.threads-1:0]                   replay_empty_o,
-    input  gj_bank_req_t                                        dma_wr_req_i,
-    input  logic         [Cfg.vec_bits/8-1:0]                   dma_wr_mask_i,
-    input  logic         [  Cfg.vec_bits-1:0]                   dma_wr_data_i,
-    output logic                                                dma_wr_gnt_o,
-    input  gj_bank_req_t                                        dma_rd_req_i,
-    output logic                                                dma_rd_gnt_o,
+    input  gj_bank_req_t [      NumBanks-1:0]                   dma_wr_req_i,
+    input  logic         [      NumBanks-1:0][Cfg.vec_bits/8-1:0] dma_wr_mask_i,
+    input  logic         [      NumBanks-1:0][  Cfg.vec_bits-1:0] dma_wr_data_i,
+    input  logic         [$clog2(NumBanks)-1:0]                 dma_wr_oldest_i,
+    output logic         [      NumBanks-1:0]                   dma_wr_gnt_o,
+    input  gj_bank_req_t [      NumBanks-1:0]                   dma_rd_req_i,
+    input  logic         [$clog2(NumBanks)-1:0]                 dma_rd_oldest_i,
+    output logic         [      NumBanks-1:0]                   dma_rd_gnt_o,
     output logic                                                dma_rd_valid_o,
     output logic         [  Cfg.vec_bits-1:0]                   dma_rd_data_o,
     input  gj_bank_req_t                                        host_req_i,
@@ -383,17 +385,19 @@ module gj_lsu
   );
 
   // DMA and host take the banks the threads leave
-  logic wr_gnt;
-  logic rd_gnt;
-  logic host_gnt;
+  logic [NumBanks-1:0] wr_gnt;
+  logic [NumBanks-1:0] rd_gnt;
+  logic                host_gnt;
 
   gj_lsu_agents #(
       .Cfg(Cfg)
   ) u_agents (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .dma_wr_req_i  (dma_wr_req_i),
-      .dma_rd_req_i  (dma_rd_req_i),
+      .dma_wr_req_i   (dma_wr_req_i),
+      .dma_wr_oldest_i(dma_wr_oldest_i),
+      .dma_rd_req_i   (dma_rd_req_i),
+      .dma_rd_oldest_i(dma_rd_oldest_i),
       .host_req_i    (host_req_i),
       .thread_bank_i (thread_bank),
       .ram_rdata_i   (ram_rdata),

@@ -15,12 +15,12 @@ module gj_lsu_banks
     input  logic         [      NumBanks-1:0][  Cfg.vec_bits-1:0] thread_data_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Grants arrive apart, so the valid and write flags of the requests are not read
-    input  logic                                                  dma_wr_gnt_i,
-    input  gj_bank_req_t                                          dma_wr_req_i,
-    input  logic         [Cfg.vec_bits/8-1:0]                     dma_wr_mask_i,
-    input  logic         [  Cfg.vec_bits-1:0]                     dma_wr_data_i,
-    input  logic                                                  dma_rd_gnt_i,
-    input  gj_bank_req_t                                          dma_rd_req_i,
+    input  logic         [      NumBanks-1:0]                     dma_wr_gnt_i,
+    input  gj_bank_req_t [      NumBanks-1:0]                     dma_wr_req_i,
+    input  logic         [      NumBanks-1:0][Cfg.vec_bits/8-1:0] dma_wr_mask_i,
+    input  logic         [      NumBanks-1:0][  Cfg.vec_bits-1:0] dma_wr_data_i,
+    input  logic         [      NumBanks-1:0]                     dma_rd_gnt_i,
+    input  gj_bank_req_t [      NumBanks-1:0]                     dma_rd_req_i,
     input  logic                                                  host_gnt_i,
     input  gj_bank_req_t                                          host_req_i,
     input  logic         [Cfg.vec_bits/8-1:0]                     host_mask_i,
@@ -41,12 +41,8 @@ module gj_lsu_banks
   typedef logic [VecBits-1:0] data_t;
   typedef logic [BankBits-1:0] bank_t;
 
-  bank_t wr_bank;
-  bank_t rd_bank;
   bank_t host_bank;
 
-  assign wr_bank   = dma_wr_req_i.line[BankBits-1:0];
-  assign rd_bank   = dma_rd_req_i.line[BankBits-1:0];
   assign host_bank = host_req_i.line[BankBits-1:0];
 
   // Select each bank's requester
@@ -66,19 +62,19 @@ module gj_lsu_banks
       ram_access[b].line = thread_line_i[b];
       ram_be[b] = thread_mask_i[b];
       ram_wdata[b] = thread_data_i[b];
-      if (dma_wr_gnt_i && wr_bank == bank_t'(b)) begin
+      if (dma_wr_gnt_i[b]) begin
         ram_req[b] = 1'b1;
         ram_we[b] = 1'b1;
         ram_access[b].source = SrcDma;
         ram_access[b].thread = '0;
-        ram_access[b].line = dma_wr_req_i.line;
-        ram_be[b] = dma_wr_mask_i;
-        ram_wdata[b] = dma_wr_data_i;
+        ram_access[b].line = dma_wr_req_i[b].line;
+        ram_be[b] = dma_wr_mask_i[b];
+        ram_wdata[b] = dma_wr_data_i[b];
       end
-      if (dma_rd_gnt_i && rd_bank == bank_t'(b)) begin
+      if (dma_rd_gnt_i[b]) begin
         ram_req[b] = 1'b1;
         ram_we[b] = 1'b0;
-        ram_access[b].line = dma_rd_req_i.line;
+        ram_access[b].line = dma_rd_req_i[b].line;
       end
       if (host_gnt_i && host_bank == bank_t'(b)) begin
         ram_req[b] = 1'b1;

@@ -15,8 +15,8 @@ module gj_lsu_perf
     // The conflict flags read the lines of a span and the bank of a request, and the counters
     // an entry's wait only
     input  span_t        [                       1:0]                         new_span_i,
-    input  gj_bank_req_t                                                      dma_wr_req_i,
-    input  gj_bank_req_t                                                      dma_rd_req_i,
+    input  gj_bank_req_t [              NumBanks-1:0]                         dma_wr_req_i,
+    input  gj_bank_req_t [              NumBanks-1:0]                         dma_rd_req_i,
     input  gj_bank_req_t                                                      host_req_i,
     input  record_t      [Cfg.threads*MemCredits-1:0]                         entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -65,13 +65,10 @@ module gj_lsu_perf
             (bank_of_line(new_span_i[s].line0) == bank_t'(b) ||
              (new_span_i[s].two && bank_of_line(new_span_i[s].line1) == bank_t'(b)));
       end
-      wants[3] = (dma_wr_req_i.valid && bank_of_line(dma_wr_req_i.line) == bank_t'(b)) ||
-                 (dma_rd_req_i.valid && bank_of_line(dma_rd_req_i.line) == bank_t'(b));
+      wants[3] = dma_wr_req_i[b].valid || dma_rd_req_i[b].valid;
       wants[4] = host_req_i.valid && bank_of_line(host_req_i.line) == bank_t'(b);
       conflict[b] = queue_count_i[b] != '0 || $countones(wants) > 1
-          || (dma_wr_req_i.valid && dma_rd_req_i.valid
-              && bank_of_line(dma_wr_req_i.line) == bank_t'(b)
-              && bank_of_line(dma_rd_req_i.line) == bank_t'(b));
+          || (dma_wr_req_i[b].valid && dma_rd_req_i[b].valid);
     end
   end
 

@@ -43,24 +43,26 @@ module tb_gj_dma
     logic [1:0]           resp;
   } burst_t;
 
-  logic                                               clk = 1'b0;
-  logic                                               rst_n;
-  req_t                                               axi_req;
-  rsp_t                                               axi_rsp;
-  gj_regbus_req_t                                     reg_req = '0;
-  gj_regbus_rsp_t                                     reg_rsp;
-  gj_crw_t                                            crw = '0;
-  gj_region_t     [     Threads-1:0][ NumRegions-1:0] regions;
-  gj_bank_req_t                                       wr_req;
-  logic           [   LineBytes-1:0]                  wr_mask;
-  logic           [Cfg.vec_bits-1:0]                  wr_data;
-  logic                                               wr_gnt;
-  gj_bank_req_t                                       rd_req;
-  logic                                               rd_gnt;
-  logic                                               rd_valid;
-  logic           [Cfg.vec_bits-1:0]                  rd_data;
-  logic           [     Threads-1:0][DmaChannels-1:0] evt;
-  logic           [             1:0]                  beat;
+  logic                                                    clk = 1'b0;
+  logic                                                    rst_n;
+  req_t                                                    axi_req;
+  rsp_t                                                    axi_rsp;
+  gj_regbus_req_t                                          reg_req = '0;
+  gj_regbus_rsp_t                                          reg_rsp;
+  gj_crw_t                                                 crw = '0;
+  gj_region_t     [         Threads-1:0][  NumRegions-1:0] regions;
+  gj_bank_req_t   [        NumBanks-1:0]                   wr_req;
+  logic           [        NumBanks-1:0][   LineBytes-1:0] wr_mask;
+  logic           [        NumBanks-1:0][Cfg.vec_bits-1:0] wr_data;
+  logic           [$clog2(NumBanks)-1:0]                   wr_oldest;
+  logic           [        NumBanks-1:0]                   wr_gnt;
+  gj_bank_req_t   [        NumBanks-1:0]                   rd_req;
+  logic           [$clog2(NumBanks)-1:0]                   rd_oldest;
+  logic           [        NumBanks-1:0]                   rd_gnt;
+  logic                                                    rd_valid;
+  logic           [    Cfg.vec_bits-1:0]                   rd_data;
+  logic           [         Threads-1:0][ DmaChannels-1:0] evt;
+  logic           [                 1:0]                   beat;
 
   always #5 clk = ~clk;
 
@@ -69,24 +71,26 @@ module tb_gj_dma
       .axi_req_t(req_t),
       .axi_rsp_t(rsp_t)
   ) dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .axi_req_o (axi_req),
-      .axi_rsp_i (axi_rsp),
-      .reg_req_i (reg_req),
-      .reg_rsp_o (reg_rsp),
-      .crw_i     (crw),
-      .regions_i (regions),
-      .wr_req_o  (wr_req),
-      .wr_mask_o (wr_mask),
-      .wr_data_o (wr_data),
-      .wr_gnt_i  (wr_gnt),
-      .rd_req_o  (rd_req),
-      .rd_gnt_i  (rd_gnt),
-      .rd_valid_i(rd_valid),
-      .rd_data_i (rd_data),
-      .evt_o     (evt),
-      .beat_o    (beat)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .axi_req_o  (axi_req),
+      .axi_rsp_i  (axi_rsp),
+      .reg_req_i  (reg_req),
+      .reg_rsp_o  (reg_rsp),
+      .crw_i      (crw),
+      .regions_i  (regions),
+      .wr_req_o   (wr_req),
+      .wr_mask_o  (wr_mask),
+      .wr_data_o  (wr_data),
+      .wr_oldest_o(wr_oldest),
+      .wr_gnt_i   (wr_gnt),
+      .rd_req_o   (rd_req),
+      .rd_oldest_o(rd_oldest),
+      .rd_gnt_i   (rd_gnt),
+      .rd_valid_i (rd_valid),
+      .rd_data_i  (rd_data),
+      .evt_o      (evt),
+      .beat_o     (beat)
   );
 
   // Knobs
@@ -95,8 +99,7 @@ module tb_gj_dma
   int unsigned                        aw_ready_pct = 70;
   int unsigned                        w_ready_pct = 70;
   int unsigned                        b_valid_pct = 80;
-  int unsigned                        wr_gnt_pct = 60;
-  int unsigned                        rd_gnt_pct = 60;
+  int unsigned                        bank_free_pct = 60;
   int unsigned                        latency_min = 20;
   int unsigned                        latency_max = 200;
   bit                                 interleave = 1'b1;
@@ -384,50 +387,149 @@ module tb_gj_dma
     end
   end
 
-  // Bank model, each stream granted at least once in four cycles
-  logic         [1:0]                   wr_lost_q;
-  logic         [1:0]                   rd_lost_q;
-  logic                                 wr_allow_q;
-  logic                                 rd_allow_q;
-  logic         [1:0]                   rd_pipe_valid_q;
-  logic         [1:0][Cfg.vec_bits-1:0] rd_pipe_data_q;
-  gj_bank_req_t                         wr_prev_q;
-  gj_bank_req_t                         rd_prev_q;
+  // Bank model
+  // The load-store unit's own stream arbiter grants the banks that random thread traffic
+  // leaves free, and hog_bank is taken by the threads in every cycle.
+  logic [NumBanks-1:0] thread_bank_q;
+  logic [NumBanks-1:0] forced_bank;
+  logic host_gnt;
+  logic host_rvalid;
+  logic [Cfg.vec_bits-1:0] host_rdata;
+  logic agent_rd_valid;
+  logic [Cfg.vec_bits-1:0] agent_rd_data;
+  logic [1:0] rd_pipe_valid_q;
+  logic [1:0][Cfg.vec_bits-1:0] rd_pipe_data_q;
+  gj_bank_req_t [NumBanks-1:0] wr_prev_q;
+  gj_bank_req_t [NumBanks-1:0] rd_prev_q;
+  int hog_bank = -1;
+  longint unsigned write_cycle[int unsigned];
+  longint unsigned read_cycle[int unsigned];
+  int unsigned last_line[DmaChannels];
+  bit last_line_ok[DmaChannels];
+  int unsigned out_of_order = 0;
+  int unsigned stops_with_lines = 0;
+  int unsigned longest_write_wait = 0;
+  int unsigned longest_read_wait = 0;
+  int unsigned place_wait[2][NumBanks];
+  bit event_check = 1'b1;
+  longint unsigned wr_forced = 0;
+  longint unsigned rd_forced = 0;
+  longint unsigned wr_grants = 0;
+  longint unsigned rd_grants = 0;
+  longint unsigned wr_bank_grants[NumBanks];
+  longint unsigned rd_bank_grants[NumBanks];
 
-  assign wr_gnt   = wr_req.valid && (wr_allow_q || wr_lost_q == 2'd3);
-  assign rd_gnt   = rd_req.valid && (rd_allow_q || rd_lost_q == 2'd3);
+  gj_lsu_agents #(
+      .Cfg(Cfg)
+  ) u_agents (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dma_wr_req_i   (wr_req),
+      .dma_wr_oldest_i(wr_oldest),
+      .dma_rd_req_i   (rd_req),
+      .dma_rd_oldest_i(rd_oldest),
+      .host_req_i     ('0),
+      .thread_bank_i  (thread_bank_q),
+      .ram_rdata_i    ('0),
+      .forced_bank_o  (forced_bank),
+      .dma_wr_gnt_o   (wr_gnt),
+      .dma_rd_gnt_o   (rd_gnt),
+      .dma_rd_valid_o (agent_rd_valid),
+      .dma_rd_data_o  (agent_rd_data),
+      .host_gnt_o     (host_gnt),
+      .host_rvalid_o  (host_rvalid),
+      .host_rdata_o   (host_rdata)
+  );
+
   assign rd_valid = rd_pipe_valid_q[1];
   assign rd_data  = rd_pipe_data_q[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_lost_q       <= '0;
-      rd_lost_q       <= '0;
-      wr_allow_q      <= 1'b0;
-      rd_allow_q      <= 1'b0;
+      thread_bank_q   <= '0;
       rd_pipe_valid_q <= '0;
       wr_prev_q       <= '0;
       rd_prev_q       <= '0;
     end else begin
-      wr_allow_q <= chance(wr_gnt_pct);
-      rd_allow_q <= chance(rd_gnt_pct);
-      wr_lost_q  <= wr_req.valid && !wr_gnt ? wr_lost_q + 2'd1 : 2'd0;
-      rd_lost_q  <= rd_req.valid && !rd_gnt ? rd_lost_q + 2'd1 : 2'd0;
-      wr_prev_q  <= wr_req.valid && !wr_gnt ? wr_req : '0;
-      rd_prev_q  <= rd_req.valid && !rd_gnt ? rd_req : '0;
-      if (wr_prev_q.valid && wr_req != wr_prev_q)
-        fail("bank write request dropped or changed before its grant");
-      if (rd_prev_q.valid && rd_req != rd_prev_q)
-        fail("bank read request dropped or changed before its grant");
-      if (wr_gnt) begin
-        if (!wr_req.write) fail("inbound stream request is not a write");
-        for (int k = 0; k < LineBytes; k++) begin
-          if (wr_mask[k]) dmem[wr_req.line][8*k+:8] <= wr_data[8*k+:8];
+      for (int b = 0; b < NumBanks; b++) begin
+        thread_bank_q[b] <= !chance(bank_free_pct) || hog_bank == b;
+        wr_prev_q[b] <= wr_req[b].valid && !wr_gnt[b] ? wr_req[b] : '0;
+        rd_prev_q[b] <= rd_req[b].valid && !rd_gnt[b] ? rd_req[b] : '0;
+        if (wr_prev_q[b].valid && wr_req[b] != wr_prev_q[b])
+          fail("bank write request dropped or changed before its grant");
+        if (rd_prev_q[b].valid && rd_req[b] != rd_prev_q[b])
+          fail("bank read request dropped or changed before its grant");
+        if (wr_req[b].valid && wr_req[b].line % NumBanks != b)
+          fail($sformatf("inbound line %0h held in the place of bank %0d", wr_req[b].line, b));
+        if (rd_req[b].valid && rd_req[b].line % NumBanks != b)
+          fail($sformatf("outbound line %0h held in the place of bank %0d", rd_req[b].line, b));
+      end
+      rd_pipe_valid_q <= {rd_pipe_valid_q[0], 1'b0};
+      for (int b = 0; b < NumBanks; b++) begin
+        if (wr_gnt[b]) begin
+          if (!wr_req[b].write) fail("inbound stream request is not a write");
+          for (int k = 0; k < LineBytes; k++) begin
+            if (wr_mask[b][k]) dmem[wr_req[b].line][8*k+:8] <= wr_data[b][8*k+:8];
+          end
+          wr_grants++;
+          wr_bank_grants[b]++;
+          write_cycle[wr_req[b].line] = now;
+          begin
+            int unsigned slice;
+            slice = wr_req[b].line * LineBytes / SliceBytes;
+            if (last_line_ok[slice] && wr_req[b].line < last_line[slice] &&
+                last_line[slice] - wr_req[b].line < NumBanks)
+              out_of_order++;
+            last_line[slice] = wr_req[b].line;
+            last_line_ok[slice] = 1'b1;
+          end
+          if (forced_bank[b]) wr_forced++;
+        end
+        if (rd_gnt[b]) begin
+          if (rd_req[b].write) fail("outbound stream request is a write");
+          rd_pipe_valid_q[0] <= 1'b1;
+          rd_pipe_data_q[0]  <= dmem[rd_req[b].line];
+          rd_grants++;
+          rd_bank_grants[b]++;
+          read_cycle[rd_req[b].line] = now;
+          if (forced_bank[b]) rd_forced++;
         end
       end
-      if (rd_gnt && rd_req.write) fail("outbound stream request is a write");
-      rd_pipe_valid_q <= {rd_pipe_valid_q[0], rd_gnt};
-      rd_pipe_data_q  <= {rd_pipe_data_q[0], dmem[rd_req.line]};
+      rd_pipe_data_q[1] <= rd_pipe_data_q[0];
+      if (agent_rd_valid != rd_pipe_valid_q[1])
+        fail("the arbiter's read return does not match the grants");
+    end
+  end
+
+  // Channel state seen from outside
+  logic [DmaChannels-1:0] chan_abort;
+  logic [DmaChannels-1:0] chan_done;
+
+  for (genvar c = 0; c < DmaChannels; c++) begin : g_chan_state
+    assign chan_abort[c] = dut.g_chan[c].u_chan.abort;
+    assign chan_done[c]  = dut.g_chan[c].u_chan.done_q;
+  end
+
+  // Lines held at a stop, and the longest wait of a line in its place
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic held;
+      held = dut.u_rx.held_q != '0 || dut.u_tx.place_q != '0 || dut.u_tx.alloc_count_q != '0;
+      for (int c = 0; c < DmaChannels; c++) begin
+        if ((dut.chan_error[c] || chan_abort[c]) && held) stops_with_lines++;
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        if (wr_req[b].valid) begin
+          place_wait[0][b]++;
+          if (place_wait[0][b] > longest_write_wait) longest_write_wait = place_wait[0][b];
+        end
+        if (!wr_req[b].valid || wr_gnt[b]) place_wait[0][b] = 0;
+        if (rd_req[b].valid) begin
+          place_wait[1][b]++;
+          if (place_wait[1][b] > longest_read_wait) longest_read_wait = place_wait[1][b];
+        end
+        if (!rd_req[b].valid || rd_gnt[b]) place_wait[1][b] = 0;
+      end
     end
   end
 
@@ -437,7 +539,8 @@ module tb_gj_dma
       if (axi_req.r_ready || axi_req.b_ready) fail("manager ready high in reset");
       if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid)
         fail("manager valid high in reset");
-      if (wr_req.valid || rd_req.valid) fail("bank request in reset");
+      for (int b = 0; b < NumBanks; b++)
+      if (wr_req[b].valid || rd_req[b].valid) fail("bank request in reset");
       if (evt != '0) fail("event in reset");
     end
   end
@@ -447,6 +550,97 @@ module tb_gj_dma
     if (rst_n) begin
       for (int t = 0; t < Threads; t++) begin
         for (int c = 0; c < DmaChannels; c++) if (evt[t][c]) evt_count[t][c]++;
+      end
+    end
+  end
+
+  // Local lines a descriptor writes or reads, first and one past the last
+  function automatic void desc_lines(desc_t d, output int unsigned lo, output int unsigned hi);
+    lo = d.local_addr / LineBytes;
+    hi = (d.local_addr + (d.rows - 1) * d.local_stride + d.row_len + LineBytes - 1) / LineBytes;
+  endfunction
+
+  // Check an ended transfer against the memories at its event
+  // Every line of a completed transfer is in place when its event arrives, whatever the order
+  // in which the banks were granted.
+  int unsigned evt_checked = 0;
+  int unsigned evt_bytes = 0;
+
+  function automatic void check_at_event(int unsigned c);
+    desc_t        d;
+    byte unsigned want    [int unsigned];
+    int unsigned  bad = 0;
+    d = chan_desc[c];
+    if (!d.outbound) begin
+      for (int unsigned r = 0; r < d.rows; r++) begin
+        for (int unsigned j = 0; j < d.row_len; j++) begin
+          addr_t s = d.sys + addr_t'(r) * d.sys_stride + j;
+          want[d.local_addr+r*d.local_stride+j] = exp_smem.exists(s) ? exp_smem[s] : fill_byte(s);
+        end
+      end
+      foreach (want[l]) if (local_byte(l) != want[l]) bad++;
+    end else begin
+      // Bytes that two rows send to one system address may arrive in either order
+      if (d.rows > 1 && d.sys_stride < d.row_len) return;
+      for (int unsigned r = 0; r < d.rows; r++) begin
+        for (int unsigned j = 0; j < d.row_len; j++) begin
+          addr_t s = d.sys + addr_t'(r) * d.sys_stride + j;
+          if (!smem.exists(s) || smem[s] != local_byte(d.local_addr + r * d.local_stride + j))
+            bad++;
+          want[r*d.row_len+j] = 8'h0;
+        end
+      end
+    end
+    evt_checked++;
+    evt_bytes += want.num();
+    if (bad != 0)
+      fail($sformatf("channel %0d: %0d bytes not in place at its completion event", c, bad));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && event_check) begin
+      for (int c = 0; c < DmaChannels; c++) begin
+        for (int t = 0; t < Threads; t++) begin
+          if (evt[t][c] && chan_desc_valid[c] && chan_done[c]) check_at_event(c);
+        end
+      end
+    end
+  end
+
+  // No line of a channel is written or read after the channel went idle
+  logic        [DmaChannels-1:0] busy_q;
+  bit                            ended          [DmaChannels];
+  int unsigned                   late_lines = 0;
+
+  always @(posedge clk) begin
+    busy_q <= dut.chan_busy;
+    if (rst_n) begin
+      for (int c = 0; c < DmaChannels; c++) begin
+        if (busy_q[c] && !dut.chan_busy[c]) ended[c] = 1'b1;
+      end
+      for (int b = 0; b < NumBanks; b++) begin
+        if (wr_gnt[b] || rd_gnt[b]) begin
+          int unsigned line;
+          bit          live;
+          bit          over;
+          line = wr_gnt[b] ? wr_req[b].line : rd_req[b].line;
+          live = 1'b0;
+          over = 1'b0;
+          for (int c = 0; c < DmaChannels; c++) begin
+            int unsigned lo;
+            int unsigned hi;
+            if (!chan_desc_valid[c]) continue;
+            desc_lines(chan_desc[c], lo, hi);
+            if (line >= lo && line < hi) begin
+              if (dut.chan_busy[c] || !ended[c]) live = 1'b1;
+              else over = 1'b1;
+            end
+          end
+          if (over && !live) begin
+            late_lines++;
+            fail($sformatf("line %0h moved after its channel ended", line));
+          end
+        end
       end
     end
   end
@@ -547,6 +741,7 @@ module tb_gj_dma
   task automatic program_channel(input int unsigned ch, input desc_t d, input bit via_crw);
     logic [31:0] words[8];
     max_len[ch] = d.max_len;
+    ended[ch] = 1'b0;
     chan_desc[ch] = d;
     chan_desc_valid[ch] = 1'b1;
     first_cause[ch] = 0;
@@ -870,8 +1065,12 @@ module tb_gj_dma
 
   always @(posedge clk) begin
     if (rst_n && prot_watch) begin
-      if (rd_gnt && rd_req.line >= prot_line_lo && rd_req.line < prot_line_hi) prot_reads++;
-      if (wr_gnt && wr_req.line >= prot_line_lo && wr_req.line < prot_line_hi) prot_writes++;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (rd_gnt[b] && rd_req[b].line >= prot_line_lo && rd_req[b].line < prot_line_hi)
+          prot_reads++;
+        if (wr_gnt[b] && wr_req[b].line >= prot_line_lo && wr_req[b].line < prot_line_hi)
+          prot_writes++;
+      end
     end
   end
 
@@ -1080,8 +1279,8 @@ module tb_gj_dma
     for (int same = 0; same < 2; same++) begin
       @(negedge clk);
       crw.valid = 1'b1;
-      crw.crn = CrDmaBase + 8'(7 * 8 + 6);
-      crw.data = 32'h1234;
+      crw.crn   = CrDmaBase + 8'(7 * 8 + 6);
+      crw.data  = 32'h1234;
       @(negedge clk);
       crw = '0;
       reg_req.valid = 1'b1;
@@ -1169,6 +1368,116 @@ module tb_gj_dma
     run_round("after reset", d, via_crw, active);
   endtask
 
+  // First line of a transfer held behind a busy bank while the rest are written
+  task automatic test_held();
+    desc_t              d;
+    logic        [31:0] status;
+    int unsigned        first;
+    int unsigned        evt_prior;
+    bank_free_pct = 100;
+    for (int dir = 0; dir < 2; dir++) begin
+      d = random_desc(3, dir == 1, 256);
+      d.row_len = 16 * LineBytes;
+      d.rows = 2;
+      d.local_stride = 16 * LineBytes;
+      d.sys_stride = 32 * LineBytes;
+      d.local_addr = 3 * SliceBytes + 5 * LineBytes;
+      d.evt_en = 1'b1;
+      first = d.local_addr / LineBytes;
+      hog_bank = first % NumBanks;
+      evt_prior = evt_checked;
+      $display("[%0t] %s transfer with bank %0d taken in every cycle", $time,
+               dir ? "outbound" : "inbound", hog_bank);
+      program_channel(3, d, 1'b0);
+      wait_idle(3, status);
+      if (status[4:1] != 4'b0001) fail($sformatf("held transfer status %b", status[4:0]));
+      repeat (2) @(posedge clk);
+      apply_expected(d);
+      if (dir == 0 && !(write_cycle[first] > write_cycle[first+1] &&
+                        write_cycle[first] > write_cycle[first+2]))
+        fail("the first line was not written after the lines behind it");
+      if (dir == 1 && !(read_cycle[first] > read_cycle[first+1]))
+        fail("the first line was not read after the lines behind it");
+      $display("  first line moved in cycle %0d, the next two in %0d and %0d",
+               dir ? read_cycle[first] : write_cycle[first],
+               dir ? read_cycle[first+1] : write_cycle[first+1],
+               dir ? read_cycle[first+2] : write_cycle[first+2]);
+      if (evt_checked != evt_prior + 1) fail("the completion event was not checked");
+      check_memories(dir ? "held outbound" : "held inbound");
+    end
+    hog_bank = -1;
+  endtask
+
+  // One bank taken in every cycle while one channel's rows avoid it and another's line needs it
+  task automatic test_starve();
+    desc_t                  a;
+    desc_t                  b;
+    desc_t                  o;
+    logic            [31:0] status;
+    longint unsigned        b_done;
+    real                    share;
+    bank_free_pct = 100;
+    hog_bank = 0;
+    a = random_desc(1, 1'b0, 256);
+    a.row_len = 7 * LineBytes;
+    a.rows = 63;
+    a.local_addr = 1 * SliceBytes + LineBytes;
+    a.local_stride = 8 * LineBytes;
+    a.sys_stride = a.row_len;
+    a.max_len = 15;
+    a.evt_en = 1'b1;
+    b = random_desc(2, 1'b0, 256);
+    b.row_len = 8 * LineBytes;
+    b.rows = 1;
+    b.local_addr = 2 * SliceBytes;
+    b.evt_en = 1'b1;
+    b.max_len = 15;
+    $display("[%0t] bank 0 taken in every cycle, channel 1 avoids it, channel 2 needs it", $time);
+    longest_write_wait = 0;
+    program_channel(1, a, 1'b0);
+    repeat (20) @(posedge clk);
+    program_channel(2, b, 1'b0);
+    wait_idle(2, status);
+    b_done = now;
+    if (status[4:1] != 4'b0001) fail($sformatf("channel 2 status %b", status[4:0]));
+    reg_read(1, 1, status);
+    if (!status[0]) fail("channel 1 ended before channel 2, so the case proves nothing");
+    wait_idle(1, status);
+    if (status[4:1] != 4'b0001) fail($sformatf("channel 1 status %b", status[4:0]));
+    apply_expected(a);
+    apply_expected(b);
+    $display("  channel 2 done in cycle %0d, longest inbound line wait %0d cycles", b_done,
+             longest_write_wait);
+    if (longest_write_wait > NumBanks + 6)
+      fail($sformatf("an inbound line waited %0d cycles for its bank", longest_write_wait));
+
+    // Outbound row under the same contention
+    o = random_desc(4, 1'b1, 256);
+    o.row_len = 64 * BeatBytes;
+    o.rows = 16;
+    o.local_addr = 4 * SliceBytes;
+    o.local_stride = o.row_len;
+    o.sys_stride = o.row_len;
+    o.max_len = 63;
+    o.evt_en = 1'b1;
+    clear_stats();
+    longest_read_wait = 0;
+    w_ready_pct = 100;
+    aw_ready_pct = 100;
+    b_valid_pct = 100;
+    program_channel(4, o, 1'b0);
+    wait_idle(4, status);
+    if (status[4:1] != 4'b0001) fail($sformatf("channel 4 status %b", status[4:0]));
+    apply_expected(o);
+    share = 100.0 * real'(w_beats) / real'(w_last - w_first + 1);
+    $display("  PERF starve W: %0d beats in %0d cycles, %5.1f%% busy, longest line wait %0d",
+             w_beats, w_last - w_first + 1, share, longest_read_wait);
+    if (longest_read_wait > NumBanks + 6)
+      fail($sformatf("an outbound line waited %0d cycles for its bank", longest_read_wait));
+    check_memories("starve");
+    hog_bank = -1;
+  endtask
+
   // Share of busy beats on long 2D transfers
   task automatic measure(input bit outbound, input int unsigned len, input bit rows_of_burst,
                          output real share);
@@ -1220,8 +1529,7 @@ module tb_gj_dma
     w_ready_pct = 100;
     r_valid_pct = 100;
     b_valid_pct = 100;
-    wr_gnt_pct = 100;
-    rd_gnt_pct = 100;
+    bank_free_pct = 100;
     interleave = 1'b0;
     lens = '{4, 8, 16, 64};
     mean = (latency_min + latency_max) / 2.0;
@@ -1268,8 +1576,8 @@ module tb_gj_dma
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "basic";
-    void'($value$plusargs("wr_gnt_pct=%d", wr_gnt_pct));
-    void'($value$plusargs("rd_gnt_pct=%d", rd_gnt_pct));
+    void'($value$plusargs("bank_free_pct=%d", bank_free_pct));
+    void'($value$plusargs("hog_bank=%d", hog_bank));
     $display("tb_gj_dma: test %s, %0d-bit AXI, %0d KiB local memory", test, DataBits,
              MemBytes / 1024);
     for (int c = 0; c < DmaChannels; c++) max_len[c] = 15;
@@ -1287,9 +1595,19 @@ module tb_gj_dma
       "perf": test_perf();
       "order": test_order();
       "prot": test_prot();
+      "held": test_held();
+      "starve": test_starve();
       default: fail($sformatf("unknown test %s", test));
     endcase
     repeat (10) @(posedge clk);
+    $display("  %0d lines written before an older line of their row, %0d stops with lines held",
+             out_of_order, stops_with_lines);
+    $display("  %0d completion events checked against the memories over %0d bytes", evt_checked,
+             evt_bytes);
+    if (test == "basic" && out_of_order == 0) fail("no line was written out of order");
+    if (hog_bank >= 0 && (test == "errors" || test == "prot" || test == "abort") &&
+        stops_with_lines == 0)
+      fail("no channel stopped with lines held in the streams");
     if (errors != 0) $fatal(1, "tb_gj_dma: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

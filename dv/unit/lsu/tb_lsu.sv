@@ -35,6 +35,12 @@ module tb_lsu;
   logic                                           dma_wr_gnt;
   gj_bank_req_t                                   dma_rd_req;
   logic                                           dma_rd_gnt;
+  gj_bank_req_t [   NumBanks-1:0]                 dma_wr_place;
+  logic         [   NumBanks-1:0][  VecBytes-1:0] dma_wr_place_mask;
+  logic         [   NumBanks-1:0][   VecBits-1:0] dma_wr_place_data;
+  logic         [   NumBanks-1:0]                 dma_wr_place_gnt;
+  gj_bank_req_t [   NumBanks-1:0]                 dma_rd_place;
+  logic         [   NumBanks-1:0]                 dma_rd_place_gnt;
   logic                                           dma_rd_valid;
   logic         [    VecBits-1:0]                 dma_rd_data;
   gj_bank_req_t                                   host_req;
@@ -60,12 +66,14 @@ module tb_lsu;
       .lane_data_o   (lane_data),
       .credit_ret_o  (credit_ret),
       .replay_empty_o(replay_empty),
-      .dma_wr_req_i  (dma_wr_req),
-      .dma_wr_mask_i (dma_wr_mask),
-      .dma_wr_data_i (dma_wr_data),
-      .dma_wr_gnt_o  (dma_wr_gnt),
-      .dma_rd_req_i  (dma_rd_req),
-      .dma_rd_gnt_o  (dma_rd_gnt),
+      .dma_wr_req_i  (dma_wr_place),
+      .dma_wr_mask_i (dma_wr_place_mask),
+      .dma_wr_data_i (dma_wr_place_data),
+      .dma_wr_oldest_i(bank_of_line(dma_wr_req.line)),
+      .dma_wr_gnt_o  (dma_wr_place_gnt),
+      .dma_rd_req_i  (dma_rd_place),
+      .dma_rd_oldest_i(bank_of_line(dma_rd_req.line)),
+      .dma_rd_gnt_o  (dma_rd_place_gnt),
       .dma_rd_valid_o(dma_rd_valid),
       .dma_rd_data_o (dma_rd_data),
       .host_req_i    (host_req),
@@ -77,6 +85,21 @@ module tb_lsu;
       .perf_clear_i  (perf_clear),
       .perf_o        (perf)
   );
+
+  // Each DMA stream of this testbench holds one line, in the place of its bank
+  always_comb begin
+    dma_wr_place = '0;
+    dma_wr_place_mask = '0;
+    dma_wr_place_data = '0;
+    dma_rd_place = '0;
+    dma_wr_place[bank_of_line(dma_wr_req.line)] = dma_wr_req;
+    dma_wr_place_mask[bank_of_line(dma_wr_req.line)] = dma_wr_mask;
+    dma_wr_place_data[bank_of_line(dma_wr_req.line)] = dma_wr_data;
+    dma_rd_place[bank_of_line(dma_rd_req.line)] = dma_rd_req;
+  end
+
+  assign dma_wr_gnt = |dma_wr_place_gnt;
+  assign dma_rd_gnt = |dma_rd_place_gnt;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
