@@ -3,7 +3,7 @@
 set -uo pipefail
 
 build_dir=${1:-build/formal}
-jobs=(sched lsu ctrl dec_sb dma fifo rr_arb)
+jobs=(sched lsu ctrl dec_sb dma dma_streams fifo rr_arb)
 task_timeout=${GJ_FORMAL_TIMEOUT:-1800}
 parallel=${GJ_FORMAL_JOBS:-$(nproc)}
 
