@@ -195,6 +195,15 @@ module gj_lsu_agents
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_gnt & ~rd_want) == '0)
   else $error("DMA outbound stream granted a bank it did not ask for");
 
+  a_write_free_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wr_want & ~used_bank) != '0 |-> wr_gnt != '0)
+  else $error("DMA inbound stream left a free bank it asked for");
+  a_threads_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((wr_gnt | rd_gnt) & thread_bank_i & ~forced_bank) == '0)
+  else $error("DMA stream granted a thread's bank without force");
+
   // One bank cycle in four while a line needs a bank, one in five for the outbound stream
   // when it meets a forced inbound grant on the same bank
   a_write_bound :
