@@ -33,17 +33,18 @@ module gj_wait_mon
       "other (queue turnover, second line)"
   };
 
-  int unsigned     lost_q      [Entries][CauseCount];
-  longint unsigned total_cycles[2][CauseCount];
-  longint unsigned total_waits [2][CauseCount];
-  longint unsigned long_waits  [2];
-  longint unsigned touched     [2];
-  bit              forced_q    [Entries];
-  longint unsigned all_waits   [2];
+  int unsigned     lost_q                 [Entries] [CauseCount];
+  longint unsigned total_cycles           [      2] [CauseCount];
+  longint unsigned total_waits            [      2] [CauseCount];
+  longint unsigned long_waits             [      2];
+  longint unsigned touched                [      2];
+  bit              forced_q               [Entries];
+  longint unsigned all_waits              [      2];
   bit              enabled = 1'b1;
   longint unsigned forced_grants = 0;
   longint unsigned forced_over_replay = 0;
   longint unsigned cycles = 0;
+  longint unsigned force_kind             [      4];
 
   function automatic void clear();
     for (int e = 0; e < Entries; e++) begin
@@ -53,7 +54,7 @@ module gj_wait_mon
     for (int k = 0; k < 2; k++) begin
       long_waits[k] = 0;
       touched[k] = 0;
-      all_waits[k]  = 0;
+      all_waits[k] = 0;
       for (int c = 0; c < CauseCount; c++) begin
         total_cycles[k][c] = 0;
         total_waits[k][c]  = 0;
@@ -109,11 +110,13 @@ module gj_wait_mon
   function automatic bit bank_forced(int unsigned e);
     bit hit;
     hit = 1'b0;
-    if (u_dut.u_lsu.entry[e].pend0 &&
-        u_dut.u_lsu.forced_bank[bank_of_line(u_dut.u_lsu.entry[e].span.line0)])
+    if (u_dut.u_lsu.entry[e].pend0 && u_dut.u_lsu.forced_bank[bank_of_line(
+            u_dut.u_lsu.entry[e].span.line0
+        )])
       hit = 1'b1;
-    if (u_dut.u_lsu.entry[e].pend1 &&
-        u_dut.u_lsu.forced_bank[bank_of_line(u_dut.u_lsu.entry[e].span.line1)])
+    if (u_dut.u_lsu.entry[e].pend1 && u_dut.u_lsu.forced_bank[bank_of_line(
+            u_dut.u_lsu.entry[e].span.line1
+        )])
       hit = 1'b1;
     return hit;
   endfunction
@@ -122,6 +125,10 @@ module gj_wait_mon
   always @(posedge clk_i) begin
     if (rst_ni && enabled) begin
       cycles++;
+      if (u_dut.u_lsu.u_agents.force_wr && u_dut.u_lsu.u_agents.wr_lost_q >= 3) force_kind[0]++;
+      else if (u_dut.u_lsu.u_agents.force_wr) force_kind[1]++;
+      if (u_dut.u_lsu.u_agents.force_rd && u_dut.u_lsu.u_agents.rd_lost_q >= 3) force_kind[2]++;
+      else if (u_dut.u_lsu.u_agents.force_rd) force_kind[3]++;
       for (int b = 0; b < NumBanks; b++) begin
         if (u_dut.u_lsu.forced_bank[b]) begin
           forced_grants++;
@@ -161,9 +168,12 @@ module gj_wait_mon
   final begin
     $display("wait_mon: %0d forced agent grants in %0d cycles, %0d of them over a waiting replay",
              forced_grants, cycles, forced_over_replay);
+    $display(
+        "wait_mon: forced by the stream bound %0d in, %0d out; by the oldest line bound %0d in, %0d out",
+        force_kind[0], force_kind[2], force_kind[1], force_kind[3]);
     for (int k = 0; k < 2; k++) begin
-      $display("wait_mon: %s: %0d replays, %0d waited more than %0d cycles", k == 0 ? "loads" :
-               "stores", all_waits[k], long_waits[k], ShortWait);
+      $display("wait_mon: %s: %0d replays, %0d waited more than %0d cycles",
+               k == 0 ? "loads" : "stores", all_waits[k], long_waits[k], ShortWait);
       $display("wait_mon: %s: %0d of these saw a forced grant on a bank they needed",
                k == 0 ? "loads" : "stores", touched[k]);
       for (int c = 0; c < CauseCount; c++) begin
