@@ -623,6 +623,50 @@ At the top level, ``kern_replay`` with seed 1 reports 0 issue-stall cycles
 and a longest wait of 5 cycles, and 1,079 of its 1,086 replays wait 3 cycles
 or less (99.4%), so it meets the targets.
 
+Replay waits under both DMA streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kern_replay_full`` and ``kern_replay_full_small`` run random vector
+traffic on every thread beside an inbound and an outbound DMA stream at full
+rate. The testbench's wait monitor (``dv/tb/gj_wait_mon.sv``) files every
+replay that waits more than three cycles under what took its bank in each
+cycle it lost: a forced DMA or host grant, an older replay at the head of the
+bank's queue, an older entry of its own thread, a new access or a missing
+return lane. A wait is filed under the cause of most of its lost cycles. The
+monitor also notes whether a forced grant fell on a bank that the replay
+still needed at any time during its wait, and it counts the forced grants.
+The table gives the replayed loads of one seed per build, before the DMA's
+line buffers (one line per stream) and with them.
+
+.. table:: Replayed loads that wait more than three cycles, by cause (``kern_replay_full`` seed 1, ``kern_replay_full_small`` seed 2)
+
+   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
+   Build and DMA streams Replayed Over 3 Forced Older  Own   Saw a  Forced grants   DMA    99th
+                         loads    cycles DMA    replay entry forced (over a replay) beats  pctl.
+   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
+   Large, one line       8,450    217    26     191    0     128    4,060 (1,432)   22,293 4
+   Large, line buffers   7,990    201    17     184    0     158    2,311 (880)     35,342 4
+   Small, one line       9,076    436    41     395    0     273    4,608 (1,972)   21,560 5
+   Small, line buffers   8,719    273    20     253    0     180    2,844 (1,173)   34,537 4
+   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
+
+No wait was filed under a new access or a missing lane in any of these runs.
+Forced grants are not the main cause. The replay in front of the waiting one
+at the head of the bank's queue is the last thing in the way of nine long
+waits in ten, because the traffic keeps several replays queued on a bank.
+Forced grants still lie behind most of them, since a forced grant delays the
+head of a queue by a cycle and every entry behind it: between 59% and 79% of
+the long waits saw a forced grant on a bank they needed. The line buffers cut
+the forced grants by 38% to 43% while the DMA moved 58% to 60% more beats,
+and in the small build the long waits fell from 436 to 273. The 99th
+percentile of the replayed loads stays at 4 cycles, against the
+specification's 3.
+
+With the buffers, most forced grants come from the oldest-line bound of the
+DMA chapter, not from the stream bound. In the small build with seed 2, the
+oldest line's bound gave 1,124 inbound and 1,115 outbound forced grants and
+the stream bound 66 and 539.
+
 Directed tests
 --------------
 
