@@ -216,7 +216,9 @@ data and address come straight from the stream's registers.
 The inbound stream takes the lines of the rotate stage in R order. A line
 enters only when the place of its bank is empty, and a beat that can spill
 into the next line waits until both places are empty, so the R channel is
-held while they are full. Row edges stay partial writes, and the two-beat
+held while they are full. The first line of a burst may also join the line
+that the channel's previous burst left in the same place (two bursts of a
+row share their boundary line), and its words are then merged into it. Row edges stay partial writes, and the two-beat
 merge of a line that spans two R beats happens before the line enters. Two
 writes of one line (overlapping rows, or two channels) share one place, so
 the later one enters only after the earlier one has been written, and the
@@ -231,16 +233,14 @@ protection miss takes a position with no read.
 
 .. table:: Bank grants of one stream
 
-   ============================================== ===============================================
-   Case                                           Bank granted
-   ============================================== ===============================================
-   some held banks are free                       the oldest held line's bank when it is free,
-                                                  otherwise the next free held bank above it
-   three cycles running with a held line and no   the oldest held line's bank, by force, in the
-   bank won                                       fourth cycle
-   the oldest held line lost five cycles running  the oldest held line's bank, by force, in the
-                                                  sixth cycle
-   ============================================== ===============================================
+   =========================================== ==================================================
+   Case                                        Bank granted
+   =========================================== ==================================================
+   no forced grant due                         the oldest line's bank if free, else the next free
+                                               held bank above it
+   a line held and no bank won for 3 cycles    the oldest line's bank, by force, in the 4th cycle
+   the oldest line lost 5 cycles running       the oldest line's bank, by force, in the 6th cycle
+   =========================================== ==================================================
 
 A forced grant takes the bank from a replay or a new access. A cycle counts
 toward the bound of three only while the stream holds a line that still
