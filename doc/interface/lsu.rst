@@ -667,6 +667,15 @@ DMA chapter, not from the stream bound. In the small build with seed 2, the
 oldest line's bound gave 1,124 inbound and 1,115 outbound forced grants and
 the stream bound 66 and 539.
 
+A trial with the oldest-line bound raised from five lost cycles to twelve, on
+the same small-build run, cut the forced grants to 898 (74 of them from the
+oldest-line bound) and the long waits of replayed loads to 101 of 8,177, but
+the 99th percentile stayed at 4 cycles, and the DMA moved 32,637 beats
+instead of 34,537. A bound of eight left 297 of 16,427 replays waiting more
+than three cycles, also with a 99th percentile of 4. The bound is kept at
+five, as the DMA chapter gives, because neither trial meets the target and
+both let one line hold the W channel longer.
+
 Directed tests
 --------------
 
