@@ -394,15 +394,13 @@ module gj_dma_rx
   always_ff @(posedge clk_i) begin
     if (push_main) begin
       held_line_q[main_bank] <= rot_line_q;
-      held_ch_q[main_bank]   <= rot_ch_q;
+      held_ch_q[main_bank] <= rot_ch_q;
+      // Only the mask sees the late grant. The words outside the mask are never written, so
+      // the data keeps them without looking at it.
+      held_mask_q[main_bank] <= merge_mask |
+          (held_mask_q[main_bank] & {Words{join_held[main_bank]}});
       for (int w = 0; w < Words; w++) begin
-        if (!join_held[main_bank]) begin
-          held_mask_q[main_bank][w] <= merge_mask[w];
-          held_data_q[main_bank][32*w+:32] <= merge_data[32*w+:32];
-        end else if (merge_mask[w]) begin
-          held_mask_q[main_bank][w] <= 1'b1;
-          held_data_q[main_bank][32*w+:32] <= merge_data[32*w+:32];
-        end
+        if (merge_mask[w]) held_data_q[main_bank][32*w+:32] <= merge_data[32*w+:32];
       end
     end
     if (push_spill) begin
