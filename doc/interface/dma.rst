@@ -229,7 +229,10 @@ the line's request, up to 8 positions ahead of the W channel. A line read
 waits in the place of its bank, is read in any bank order, and its data is
 written to its position two cycles after the grant. The beat assembler takes
 the lines in position order, so W beats leave in order. A line skipped by a
-protection miss takes a position with no read.
+protection miss takes a position with no read. When a burst starts in the
+line where the channel's previous burst ended and the earlier read of that
+line still waits for its bank, the new position joins that read and takes
+the same data.
 
 .. table:: Bank grants of one stream
 
@@ -382,10 +385,13 @@ outbound transfers whose rows are 64 beats or longer.
 The same tests also measure 4 KiB rows that start 4 bytes past a bus word, so
 that every burst is rotated and each row is cut at a 4 KiB boundary, which
 leaves a short burst in every row. With 16-beat bursts, R is 96.8% busy and W
-74.3% in the large build, and 99.4% and 77.1% in the small one. Two bursts of
-a row share their boundary line, and the first beat of the later burst joins
-that line in its place while it waits for its bank, so the R channel does not
-wait for the earlier write.
+72.3% in the large build, and 99.4% and 78.2% in the small one. Two bursts of
+a row share their boundary line. Inbound, the first beat of the later burst
+joins that line in its place, so the R channel does not wait for the earlier
+write, and outbound the later burst shares the earlier read of that line.
+The W figure moves by about two points with the random latencies: over three
+further seeds of the same case (31 to 33), W averaged 74.3% in the large
+build and 77.6% in the small one.
 
 The ``dma_starve`` and ``dma_starve_small`` tests take bank 0 in every cycle
 and run an outbound transfer of 64-beat rows against it with no AXI

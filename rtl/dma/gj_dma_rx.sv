@@ -359,23 +359,39 @@ module gj_dma_rx
 
   // Count each channel's held lines
   // The grant arrives late, so both counts are formed ahead of it and the grant only picks one.
-  // A line that joins a held line written in the same cycle replaces it in the count, because
-  // a line joins only a line of its own channel.
+  // The lines that enter, at most two, all belong to the rotate stage's channel, and their
+  // number picks among counts formed from the registers alone. A line that joins a held line
+  // written in the same cycle replaces it in the count, because a line joins only a line of
+  // its own channel.
+  logic [            1:0]             come;
   logic [DmaChannels-1:0]             gone;
   logic [DmaChannels-1:0][BankBits:0] lines_more;
   logic [DmaChannels-1:0][BankBits:0] lines_less;
 
+  assign come = 2'(push_main && !held_q[main_bank]) + 2'(push_spill);
+
   always_comb begin
     for (int c = 0; c < DmaChannels; c++) begin
-      logic [BankBits:0] come;
-      come = '0;
+      logic [1:0] mine;
+      mine = rot_ch_q == DmaIdBits'(c) ? come : 2'd0;
       gone[c] = 1'b0;
       for (int b = 0; b < NumBanks; b++) begin
-        if (enter[b] && !held_q[b] && rot_ch_q == DmaIdBits'(c)) come = come + 1'b1;
         if (leave[b] && !(enter[b] && held_q[b]) && held_ch_q[b] == DmaIdBits'(c)) gone[c] = 1'b1;
       end
-      lines_more[c] = chan_lines_q[c] + come;
-      lines_less[c] = chan_lines_q[c] + come - 1'b1;
+      case (mine)
+        2'd0: begin
+          lines_more[c] = chan_lines_q[c];
+          lines_less[c] = chan_lines_q[c] - 1'b1;
+        end
+        2'd1: begin
+          lines_more[c] = chan_lines_q[c] + 1'b1;
+          lines_less[c] = chan_lines_q[c];
+        end
+        default: begin
+          lines_more[c] = chan_lines_q[c] + (BankBits + 1)'(2);
+          lines_less[c] = chan_lines_q[c] + 1'b1;
+        end
+      endcase
     end
   end
 

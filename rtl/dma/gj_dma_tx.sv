@@ -80,10 +80,15 @@ module gj_dma_tx
   logic      [   NumBanks-1:0][ LineBits-1:0] place_line_q;
   pos_t      [   NumBanks-1:0]                place_pos_q;
   logic      [   NumBanks-1:0][ NumBanks-1:0] older_q;
+  logic      [   NumBanks-1:0]                twin_q;
+  logic                                       next_twin;
+  logic      [   NumBanks-1:0]                joined;
   logic      [   NumBanks-1:0]                leave;
   logic      [            1:0]                grant_pipe_q;
   pos_t      [            1:0]                grant_pos_q;
+  logic      [            1:0]                grant_twin_q;
   pos_t                                       grant_pos;
+  logic                                       grant_twin;
   logic      [DmaChannels-1:0][    PtrBits:0] chan_lines_q;
 
   // Line data, in W order
@@ -147,7 +152,11 @@ module gj_dma_tx
   assign next_bank = next_line[BankBits-1:0];
   assign read_chan = job_chan_q[read_job];
   assign read_next = job_read_q != job_wr_q && alloc_count_q < (PtrBits + 1)'(Depth);
-  assign read_load = read_next && (next_skip || !place_q[next_bank]);
+  // A burst that starts inside the line where the last burst ended reads that line again. When
+  // the earlier read still waits in its place, the new position joins it and takes the same data.
+  assign next_twin = place_q[next_bank] && !twin_q[next_bank] &&
+      place_line_q[next_bank] == next_line && place_pos_q[next_bank] + 1'b1 == alloc_q;
+  assign read_load = read_next && (next_skip || !place_q[next_bank] || next_twin);
 
   // Check the next line before it is requested
   gj_dma_prot #(
@@ -179,10 +188,17 @@ module gj_dma_tx
 
   assign leave = rd_gnt_i & place_q;
 
+  // A line that joins its place in the cycle of the grant takes the data as well
   always_comb begin
-    grant_pos = '0;
+    joined = '0;
+    if (read_load && !next_skip && next_twin) joined[next_bank] = 1'b1;
+    grant_pos  = '0;
+    grant_twin = 1'b0;
     for (int b = 0; b < NumBanks; b++) begin
-      if (leave[b]) grant_pos = place_pos_q[b];
+      if (leave[b]) begin
+        grant_pos  = place_pos_q[b];
+        grant_twin = twin_q[b] || joined[b];
+      end
     end
   end
 
@@ -193,13 +209,15 @@ module gj_dma_tx
       job_asm_q    <= '0;
       read_line_q  <= '0;
       place_q      <= '0;
+      twin_q       <= '0;
       grant_pipe_q <= '0;
     end else begin
       if (push_i) job_wr_q <= job_wr_q + 1'b1;
       grant_pipe_q <= {grant_pipe_q[0], leave != '0};
       place_q <= place_q & ~leave;
+      twin_q <= (twin_q | joined) & ~leave;
       if (read_load) begin
-        if (!next_skip) place_q[next_bank] <= 1'b1;
+        if (!next_skip && !next_twin) place_q[next_bank] <= 1'b1;
         if (read_line_q + 9'd1 == job_lines_q[read_job]) begin
           read_line_q <= '0;
           job_read_q  <= job_read_q + 1'b1;
@@ -212,8 +230,9 @@ module gj_dma_tx
   end
 
   always_ff @(posedge clk_i) begin
-    grant_pos_q <= {grant_pos_q[0], grant_pos};
-    if (read_load && !next_skip) begin
+    grant_pos_q  <= {grant_pos_q[0], grant_pos};
+    grant_twin_q <= {grant_twin_q[0], grant_twin};
+    if (read_load && !next_skip && !next_twin) begin
       place_line_q[next_bank] <= next_line;
       place_pos_q[next_bank]  <= alloc_q;
     end
@@ -222,7 +241,8 @@ module gj_dma_tx
   // Keep the age order of the waiting lines
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < NumBanks; b++) begin
-      if (read_load && !next_skip && next_bank == bank_t'(b)) older_q[b] <= place_q & ~leave;
+      if (read_load && !next_skip && !next_twin && next_bank == bank_t'(b))
+        older_q[b] <= place_q & ~leave;
       else older_q[b] <= older_q[b] & ~leave;
     end
   end
@@ -254,6 +274,7 @@ module gj_dma_tx
       if (asm_fire && pops == 2'd2) line_ready_q[line_rd_q+PtrBits'(1)] <= 1'b0;
       if (read_load && next_skip) line_ready_q[alloc_q] <= 1'b1;
       if (rd_valid_i) line_ready_q[grant_pos_q[1]] <= 1'b1;
+      if (rd_valid_i && grant_twin_q[1]) line_ready_q[grant_pos_q[1]+PtrBits'(1)] <= 1'b1;
       alloc_q <= alloc_q + PtrBits'(read_load);
       line_rd_q <= line_rd_q + PtrBits'(asm_fire ? pops : 2'd0);
       alloc_count_q <= alloc_count_q + (PtrBits + 1)'(read_load) -
@@ -269,6 +290,7 @@ module gj_dma_tx
   always_ff @(posedge clk_i) begin
     if (read_load) line_skip_q[alloc_q] <= next_skip;
     if (rd_valid_i) line_q[grant_pos_q[1]] <= rd_data_i;
+    if (rd_valid_i && grant_twin_q[1]) line_q[grant_pos_q[1]+PtrBits'(1)] <= rd_data_i;
   end
 
   always_comb begin
@@ -340,6 +362,8 @@ module gj_dma_tx
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i == grant_pipe_q[1]);
   a_oldest_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) place_q != '0 |-> place_q[rd_oldest_o]);
+  a_twin_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (twin_q & ~place_q) == '0);
   a_lines_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       asm_fire && last |-> used_q + 9'(pops) == job_lines_q[asm_job]);
