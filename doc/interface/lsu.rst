@@ -25,8 +25,8 @@ Ports
    ``lane_data_o[3:0]``  out    lane data (scalar loads extended in bits 31:0)
    ``credit_ret_o[t]``   out    credits returned to thread t in this cycle (registered), see Credits
    ``replay_empty_o[t]`` out    thread t holds no entry (registered)
-   ``dma_wr_*``          in/out DMA inbound line write, granted in the request cycle
-   ``dma_rd_*``          in/out DMA outbound line read, data two cycles after the grant, from the macros
+   ``dma_wr_*``          in/out DMA inbound lines, one per bank, one granted per cycle and written then
+   ``dma_rd_*``          in/out DMA outbound line reads, one per bank, one granted per cycle, data two cycles later
    ``host_*``            in/out host line access, read data two cycles after the grant, from the macros
    ``perf_clear_i``      in     clears ``perf_o``
    ``perf_o``            out    replay counters
@@ -120,10 +120,17 @@ Each bank is granted to one requester per cycle in this order:
 #. new accesses, physical M0 first,
 #. the DMA write stream, the DMA read stream and the host.
 
-A DMA stream that has lost three cycles running wins on the fourth, and the
-host wins after losing 15 cycles running. When both DMA streams reach their
-bound on one bank in the same cycle, the read stream waits one more cycle.
-Each line of an unaligned access is arbitrated on its own.
+Each DMA stream holds up to 8 lines, one in the place of each bank, and asks
+for every bank it holds a line for. It is granted at most one bank per cycle,
+its oldest line's bank when that is free, otherwise the next free bank above
+it, and the read stream takes only a bank that the write stream did not take.
+A DMA stream that holds a line and wins no bank for three cycles running is
+given its oldest line's bank on the fourth, and so is a stream whose oldest
+line has lost five cycles running. The host wins after losing 15 cycles
+running. When both DMA streams reach their bound on one bank in the same
+cycle, the read stream waits one more cycle. The DMA chapter gives the
+streams and their guarantee. Each line of an unaligned access is arbitrated
+on its own.
 
 Each bank keeps a replay queue of the entries that still need a line in it.
 The queue is a ring of entry numbers, each with a flag for the entry's
@@ -161,10 +168,12 @@ them. This keeps ``kill_i`` and the ordering checks out of the arbitration
 path. The cost is an unused bank cycle, which the other requesters of that
 bank see as a loss.
 
-Every starvation bound is taken from the requester's lost count and its line
-of the previous cycle. A requester that loses holds its request and line
-until it is granted, and an assertion checks this, so the forced bank is the
-one the requester asks for. The DMA and host requests therefore reach only
+Every starvation bound is taken from the requester's lost counts and, for a
+DMA stream, the bank of its oldest line in the previous cycle, for the host
+its line in the previous cycle. A DMA stream holds every line until it is
+granted and keeps its oldest line the oldest until then, and the host holds
+its request, which assertions check, so the forced bank is one that the
+requester asks for. The DMA and host requests therefore reach only
 their own grants, not the thread grants and the queues.
 
 Return lanes
@@ -698,6 +707,58 @@ the loads over 3 cycles in four of the eight runs. It does not count the
 forced grants that delayed the entries ahead of a load, so fewer forced
 grants would gain more than the row shows. Whether the DMA line buffers
 meet the target must be measured with them in place.
+
+Replay waits under both DMA streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kern_replay_full`` and ``kern_replay_full_small`` run random vector
+traffic on every thread beside an inbound and an outbound DMA stream at full
+rate. The figures below were taken with an
+earlier form of the wait monitor, which filed every replay that waited more
+than three cycles under the cause of most of its lost cycles, noted whether a
+forced grant fell on a bank that the replay still needed at any time during
+its wait, and counted the forced grants. The monitor kept in the testbench
+counts waiting cycles by cause, as in the table above.
+The table gives the replayed loads of one seed per build, before the DMA's
+line buffers (one line per stream) and with them.
+
+.. table:: Replayed loads that wait more than three cycles, by cause (``kern_replay_full`` seed 1, ``kern_replay_full_small`` seed 2)
+
+   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
+   Build and DMA streams Replayed Over 3 Forced Older  Own   Saw a  Forced grants   DMA    99th
+                         loads    cycles DMA    replay entry forced (over a replay) beats  pctl.
+   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
+   Large, one line       8,450    217    26     191    0     128    4,060 (1,432)   22,293 4
+   Large, line buffers   7,990    201    17     184    0     158    2,311 (880)     35,342 4
+   Small, one line       9,076    436    41     395    0     273    4,608 (1,972)   21,560 5
+   Small, line buffers   8,719    273    20     253    0     180    2,844 (1,173)   34,537 4
+   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
+
+No wait was filed under a new access or a missing lane in any of these runs.
+Forced grants are not the main cause. The replay in front of the waiting one
+at the head of the bank's queue is the last thing in the way of nine long
+waits in ten, because the traffic keeps several replays queued on a bank.
+Forced grants still lie behind most of them, since a forced grant delays the
+head of a queue by a cycle and every entry behind it: between 59% and 79% of
+the long waits saw a forced grant on a bank they needed. The line buffers cut
+the forced grants by 38% to 43% while the DMA moved 58% to 60% more beats,
+and in the small build the long waits fell from 436 to 273. The 99th
+percentile of the replayed loads stays at 4 cycles, against the
+specification's 3.
+
+With the buffers, most forced grants come from the oldest-line bound of the
+DMA chapter, not from the stream bound. In the small build with seed 2, the
+oldest line's bound gave 1,124 inbound and 1,115 outbound forced grants and
+the stream bound 66 and 539.
+
+A trial with the oldest-line bound raised from five lost cycles to twelve, on
+the same small-build run, cut the forced grants to 898 (74 of them from the
+oldest-line bound) and the long waits of replayed loads to 101 of 8,177, but
+the 99th percentile stayed at 4 cycles, and the DMA moved 32,637 beats
+instead of 34,537. A bound of eight left 297 of 16,427 replays waiting more
+than three cycles, also with a 99th percentile of 4. The bound is kept at
+five, as the DMA chapter gives, because neither trial meets the target and
+both let one line hold the W channel longer.
 
 Directed tests
 --------------

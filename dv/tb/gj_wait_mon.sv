@@ -116,8 +116,7 @@ module gj_wait_mon
 
   // Tell whether an agent took bank b without force
   function automatic bit agent_on(int unsigned b);
-    return (u_dut.u_lsu.u_agents.wr_gnt && int'(u_dut.u_lsu.u_agents.wr_bank) == b) ||
-        (u_dut.u_lsu.u_agents.rd_gnt && int'(u_dut.u_lsu.u_agents.rd_bank) == b) ||
+    return u_dut.u_lsu.u_agents.wr_gnt[b] || u_dut.u_lsu.u_agents.rd_gnt[b] ||
         (u_dut.u_lsu.u_agents.host_gnt && int'(u_dut.u_lsu.u_agents.host_bank) == b);
   endfunction
 
