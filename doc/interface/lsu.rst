@@ -760,6 +760,29 @@ than three cycles, also with a 99th percentile of 4. The bound is kept at
 five, as the DMA chapter gives, because neither trial meets the target and
 both let one line hold the W channel longer.
 
+With the line buffers in place, the monitor kept in the testbench gives the
+waiting cycles of the replayed loads over 3 cycles by cause as below
+(``kern_replay_full`` with seed 1 and ``kern_replay_full_small`` with seed 2,
+run in the simulator on the merged design).
+
+.. table:: Waiting cycles of the loads over 3 cycles with the DMA line buffers, by cause
+
+   ================================== ====== ======
+   Cause                              L1     S2
+   ================================== ====== ======
+   older replay of the bank           641    914
+   forced DMA grant                   225    272
+   new access                         18     30
+   order wait                         15     18
+   younger replay ahead in the queue  2      4
+   unforced DMA or host grant         0      1
+   all causes                         901    1,239
+   loads over 3 cycles                201    283
+   ================================== ====== ======
+
+Older replays still lead with about 72% of the cycles, and forced DMA grants
+take about 23%. The loads' 99th percentile is 4 cycles in both runs.
+
 Directed tests
 --------------
 
