@@ -411,6 +411,13 @@ module gj_lsu
   assign dma_rd_gnt_o = rd_gnt;
   assign host_gnt_o   = host_gnt;
 
+  // Pad the entries to every index a head can hold, so that no read passes their end
+  localparam int unsigned EntrySpan = 2 ** EntryBits;
+
+  record_t [EntrySpan-1:0] entry_pad;
+
+  assign entry_pad = (EntrySpan * $bits(record_t))'(entry);
+
   // Thread access of each bank
   logic  [NumBanks-1:0]                 bank_use;
   logic  [NumBanks-1:0]                 bank_we;
@@ -425,9 +432,9 @@ module gj_lsu
       bank_use[b] = use_bank[b];
       bank_we[b] = head_store[b];
       bank_thread[b] = thread_of(e);
-      bank_line[b] = head[b].line1 ? entry[e].span.line1 : entry[e].span.line0;
-      bank_mask[b] = head[b].line1 ? entry[e].span.mask1 : entry[e].span.mask0;
-      bank_data[b] = entry[e].data;
+      bank_line[b] = head[b].line1 ? entry_pad[e].span.line1 : entry_pad[e].span.line0;
+      bank_mask[b] = head[b].line1 ? entry_pad[e].span.mask1 : entry_pad[e].span.mask0;
+      bank_data[b] = entry_pad[e].data;
       for (int s = 0; s < 2; s++) begin
         if (new_use0[s] && bank_of_line(new_span[s].line0) == bank_t'(b)) begin
           bank_use[b] = 1'b1;

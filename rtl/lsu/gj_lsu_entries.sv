@@ -15,6 +15,7 @@ module gj_lsu_entries
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
     localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned EntrySpan = 2 ** EntryBits,
     localparam int unsigned ThreadSel = (Threads > 1) ? $clog2(Threads) : 1
 ) (
     input  logic                                    clk_i,
@@ -336,9 +337,14 @@ module gj_lsu_entries
     end
   end
 
+  // Pad the payload to every index the choice can hold, so that no read passes its end
+  data_t  [EntrySpan-1:0] data_pad;
+
+  assign data_pad = (EntrySpan * VecBits)'(data_q);
+
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      fwd_data[s] = fwd_pair_q[s] ? pair_data_q[s] : data_q[fwd_entry_q[s]];
+      fwd_data[s] = fwd_pair_q[s] ? pair_data_q[s] : data_pad[fwd_entry_q[s]];
     end
   end
 

@@ -37,6 +37,11 @@ module gj_lsu_queue #(
   logic              head_valid_q;
   elem_t             head_q;
 
+  // Pad the ring to every index a pointer can hold, so that no read passes its end
+  elem_t [2**PtrBits-1:0] body_pad;
+
+  assign body_pad = ($bits(elem_t) * 2 ** PtrBits)'(body_q);
+
   // Pack the appends in port order
   // The places past the tail are written in every cycle, and only the tail and the count wait
   // for the append enables, which carry the kill and the grants.
@@ -75,7 +80,7 @@ module gj_lsu_queue #(
       if (take) head_valid_q <= refill;
       if (refill) begin
         read_q <= ptr_add(read_q, 1);
-        head_q <= count_q != '0 ? body_q[read_q] : packed_elem[0];
+        head_q <= count_q != '0 ? body_pad[read_q] : packed_elem[0];
       end
     end
   end

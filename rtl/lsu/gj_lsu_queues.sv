@@ -10,6 +10,7 @@ module gj_lsu_queues
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
     localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned EntrySpan = 2 ** EntryBits,
     localparam int unsigned CountBits = $clog2(AllEntries + 1)
 ) (
     input  logic                                     clk_i,
@@ -54,9 +55,14 @@ module gj_lsu_queues
   elem_t [NumBanks-1:0][Ports-1:0] push_elem;
   logic  [NumBanks-1:0]            pop;
 
+  // Pad the flags to every index a head can hold, so that no read passes their end
+  logic [EntrySpan-1:0] blocked_pad;
+
+  assign blocked_pad = EntrySpan'(blocked_i);
+
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      head_blocked[b] = head_valid[b] && blocked_i[head[b].entry];
+      head_blocked[b] = head_valid[b] && blocked_pad[head[b].entry];
     end
   end
 
