@@ -41,6 +41,8 @@ module gj_lsu_check
     input logic     [  NumBanks-1:0][             EntryBits-1:0] head_entry_i,
     input logic     [  NumBanks-1:0]                             head_line1_i,
     input logic     [  NumBanks-1:0][             CountBits-1:0] queue_count_i,
+    input logic     [  NumBanks-1:0][                       1:0] stage_i,
+    input logic     [  NumBanks-1:0][1:0][           EntryBits:0] stage_elem_i,
     input logic     [  NumBanks-1:0][AllEntries+1:0][EntryBits:0] ring_i,
     input logic     [  NumBanks-1:0][$clog2(AllEntries+2)-1:0]   ring_read_i,
     input logic                                                  hold_valid_i,
@@ -48,6 +50,8 @@ module gj_lsu_check
     input logic     [  AllEntries:0][               EntryBits:0] hold_ring_i,
     input logic     [$clog2(AllEntries+1)-1:0]                   hold_read_i,
     input logic     [ CountBits-1:0]                             hold_count_i,
+    input logic     [           1:0]                             hold_stage_i,
+    input logic     [           1:0][               EntryBits:0] hold_stage_elem_i,
     input logic                                                  lanes_full_i,
     input logic     [           1:0]                             new_use0_i,
     input logic     [           1:0]                             new_use1_i,
@@ -254,9 +258,9 @@ module gj_lsu_check
     end
   end
 
-  // Queues: each bank's head and body hold exactly the live entries with a line left on that
-  // bank, each line once, and the lane queue the entries that wait for a lane. With every entry
-  // counted once, no queue holds more than all the entries of the block.
+  // Queues: each bank's head, body and stage hold exactly the live entries with a line left on
+  // that bank, each line once, and the lane queue the entries that wait for a lane. With every
+  // entry counted once, no queue holds more than all the entries of the block.
   function automatic logic needs(input int unsigned e, input int unsigned bank);
     return (todo0_q[e] && 32'(entry_bytes[e].line0[BankBits-1:0]) == bank)
         || (todo1_q[e] && 32'(entry_bytes[e].line1[BankBits-1:0]) == bank);
@@ -287,6 +291,9 @@ module gj_lsu_check
         elem = ring_i[b][place(32'(ring_read_i[b]), i, AllEntries + 2)];
         if (i < 32'(queue_count_i[b])) seen[elem[EntryBits:1]][elem[0]] += 1'b1;
       end
+      for (int k = 0; k < 2; k++) begin
+        if (stage_i[b][k]) seen[stage_elem_i[b][k][EntryBits:1]][stage_elem_i[b][k][0]] += 1'b1;
+      end
       for (int e = 0; e < AllEntries; e++) begin
         logic want0;
         logic want1;
@@ -295,7 +302,8 @@ module gj_lsu_check
         if (seen[e][0] != CountBits'(want0) || seen[e][1] != CountBits'(want1)) queue_ok = 1'b0;
         if (live_q[e] && needs(e, b)) needed[b] += 1'b1;
       end
-      if (32'(queue_count_i[b]) + 32'(head_valid_i[b]) > AllEntries) room_ok = 1'b0;
+      if (32'(queue_count_i[b]) + 32'(head_valid_i[b]) + 32'($countones(stage_i[b])) > AllEntries)
+        room_ok = 1'b0;
     end
 
     waiting = '0;
@@ -304,6 +312,9 @@ module gj_lsu_check
       logic [EntryBits:0] elem;
       elem = hold_ring_i[place(32'(hold_read_i), i, AllEntries + 1)];
       if (i < 32'(hold_count_i)) waiting[elem[EntryBits:1]] += 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (hold_stage_i[k]) waiting[hold_stage_elem_i[k][EntryBits:1]] += 1'b1;
     end
     for (int e = 0; e < AllEntries; e++) begin
       if (waiting[e] != CountBits'(live_q[e] && lane_q[e])) queue_ok = 1'b0;
@@ -756,10 +767,16 @@ module gj_lsu_props
   logic    [  NumBanks-1:0]                                head_line1;
   logic    [  NumBanks-1:0][AllEntries+1:0][$clog2(AllEntries):0] ring;
   logic    [  NumBanks-1:0][$clog2(AllEntries+2)-1:0]      ring_read;
+  logic    [  NumBanks-1:0][$clog2(AllEntries+1)-1:0]      ring_count;
+  logic    [  NumBanks-1:0][1:0]                           stage;
+  logic    [  NumBanks-1:0][1:0][$clog2(AllEntries):0]     stage_elem;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_ring
-    assign ring[b]      = u_dut.u_queues.g_bank[b].u_queue.body_q;
-    assign ring_read[b] = u_dut.u_queues.g_bank[b].u_queue.read_q;
+    assign ring[b]       = u_dut.u_queues.g_bank[b].u_queue.body_q;
+    assign ring_read[b]  = u_dut.u_queues.g_bank[b].u_queue.read_q;
+    assign ring_count[b] = u_dut.u_queues.g_bank[b].u_queue.count_q;
+    assign stage[b]      = u_dut.u_queues.g_bank[b].u_queue.stage_q;
+    assign stage_elem[b] = u_dut.u_queues.g_bank[b].u_queue.stage_elem_q;
   end
 
   always_comb begin
@@ -805,7 +822,9 @@ module gj_lsu_props
       .pop_i         (u_dut.u_queues.pop),
       .head_entry_i  (u_dut.head_entry),
       .head_line1_i  (head_line1),
-      .queue_count_i (u_dut.queue_count),
+      .queue_count_i (ring_count),
+      .stage_i       (stage),
+      .stage_elem_i  (stage_elem),
       .ring_i        (ring),
       .ring_read_i   (ring_read),
       .hold_valid_i  (u_dut.hold_valid),
@@ -813,6 +832,8 @@ module gj_lsu_props
       .hold_ring_i   (u_dut.u_queues.u_hold.body_q),
       .hold_read_i   (u_dut.u_queues.u_hold.read_q),
       .hold_count_i  (u_dut.u_queues.u_hold.count_q),
+      .hold_stage_i  (u_dut.u_queues.u_hold.stage_q),
+      .hold_stage_elem_i(u_dut.u_queues.u_hold.stage_elem_q),
       .lanes_full_i  (32'(u_dut.u_grant.replay_lanes) == ReturnLanes),
       .new_use0_i    (u_dut.new_use0),
       .new_use1_i    (u_dut.new_use1),

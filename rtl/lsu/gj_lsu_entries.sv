@@ -222,94 +222,94 @@ module gj_lsu_entries
     end
   end
 
-  // Entries that will wait for an older entry of their thread in the next cycle
-  // The flag is registered so that a queue head reads one bit. A dependence bit on an entry that
-  // finished is masked by its active flag until the bit is cleared, because the entry can be
-  // taken again by then. An entry depends only on entries held before it, so the held entries'
-  // next state decides the flag, and only the same-bundle dependence looks at a new entry.
-  logic [AllEntries-1:0]             held_next;
-  logic [         1:0][Entries-1:0]  fresh_deps;
-  logic [         1:0]               fresh_wait;
-  logic [AllEntries-1:0]             blocked_q;
+  // Entries that wait for an older entry of their thread
+  // A dependence bit on an entry that finished is masked by its active flag until the bit is
+  // cleared, because the entry can be taken again by then. The flag is formed from registers
+  // only, so that no grant of this cycle reaches the dependence bits through it.
+  logic [         1:0][Entries-1:0] fresh_deps;
+  logic [AllEntries-1:0]            blocked;
 
   always_comb begin
-    for (int e = 0; e < AllEntries; e++) begin
-      held_next[e] = valid_q[e] && (pend0_next[e] || pend1_next[e]);
-    end
     for (int s = 0; s < 2; s++) begin
       fresh_deps[s] = lane_only[s] ? '0 : hazard_i[s];
       if (pair_dep[s] && !lane_only[s]) fresh_deps[s][alloc_local[elder_i]] = 1'b1;
-      fresh_wait[s] = |(hazard_i[s]
-          & held_next[int'(new_thread_i[s][ThreadSel-1:0])*Entries+:Entries])
-          || (pair_dep[s] && alloc[elder_i] && (fresh_pend0[elder_i] || fresh_pend1[elder_i]));
+    end
+    for (int e = 0; e < AllEntries; e++) begin
+      blocked[e] = |(deps_q[e] & active[(e/Entries)*Entries+:Entries]);
     end
   end
 
-  // Write the flag of every chosen entry, because a free entry's flag is never read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blocked_q <= '0;
-    end else begin
-      for (int e = 0; e < AllEntries; e++) begin
-        blocked_q[e] <= |(deps_q[e] & active[(e/Entries)*Entries+:Entries]
-                          & held_next[(e/Entries)*Entries+:Entries]);
-      end
-      for (int s = 0; s < 2; s++) begin
-        if (mreq_i[s].valid) blocked_q[alloc_entry[s]] <= fresh_wait[s];
-      end
-    end
-  end
-
-  assign blocked_o = blocked_q;
+  assign blocked_o = blocked;
 
   // Part-line load data lands in its entry in EX4
+  // A new access's part lines are placed on their banks in EX3, from registers, so that the grants
+  // and the kill of EX2 reach only the slot flags.
+  logic   [         1:0] slot_part0_q;
+  logic   [         1:0] slot_part1_q;
+  entry_t [         1:0] slot_entry_q;
+  bank_t  [         1:0] slot_bank0_q;
+  bank_t  [         1:0] slot_bank1_q;
+  mask_t  [         1:0] slot_mask0_q;
+  mask_t  [         1:0] slot_mask1_q;
+  logic   [NumBanks-1:0] replay_part_q;
+  entry_t [NumBanks-1:0] replay_entry_q;
+  mask_t  [NumBanks-1:0] replay_mask_q;
   logic   [NumBanks-1:0] part_valid;
   entry_t [NumBanks-1:0] part_entry;
   mask_t  [NumBanks-1:0] part_mask;
-  logic   [NumBanks-1:0] part1_valid_q;
-  entry_t [NumBanks-1:0] part1_entry_q;
-  mask_t  [NumBanks-1:0] part1_mask_q;
   logic   [NumBanks-1:0] part2_valid_q;
   entry_t [NumBanks-1:0] part2_entry_q;
   mask_t  [NumBanks-1:0] part2_mask_q;
 
-  always_comb begin
-    for (int b = 0; b < NumBanks; b++) begin
-      part_valid[b] = part_bank_i[b];
-      part_entry[b] = bank_entry_i[b];
-      part_mask[b]  = bank_mask_i[b];
-      for (int s = 0; s < 2; s++) begin
-        if (alloc[s] && !mreq_i[s].store) begin
-          if (new_use0_i[s] && bank_of_line(new_span_i[s].line0) == bank_t'(b)) begin
-            part_valid[b] = 1'b1;
-            part_entry[b] = alloc_entry[s];
-            part_mask[b]  = new_span_i[s].mask0;
-          end
-          if (new_use1_i[s] && bank_of_line(new_span_i[s].line1) == bank_t'(b)) begin
-            part_valid[b] = 1'b1;
-            part_entry[b] = alloc_entry[s];
-            part_mask[b]  = new_span_i[s].mask1;
-          end
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part1_valid_q <= '0;
+      slot_part0_q  <= '0;
+      slot_part1_q  <= '0;
+      replay_part_q <= '0;
       part2_valid_q <= '0;
     end else begin
-      part1_valid_q <= part_valid;
-      part2_valid_q <= part1_valid_q;
+      for (int s = 0; s < 2; s++) begin
+        slot_part0_q[s] <= alloc[s] && !mreq_i[s].store && new_use0_i[s];
+        slot_part1_q[s] <= alloc[s] && !mreq_i[s].store && new_use1_i[s];
+      end
+      replay_part_q <= part_bank_i;
+      part2_valid_q <= part_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    part1_entry_q <= part_entry;
-    part1_mask_q  <= part_mask;
-    part2_entry_q <= part1_entry_q;
-    part2_mask_q  <= part1_mask_q;
+    for (int s = 0; s < 2; s++) begin
+      slot_entry_q[s] <= alloc_entry[s];
+      slot_bank0_q[s] <= bank_of_line(new_span_i[s].line0);
+      slot_bank1_q[s] <= bank_of_line(new_span_i[s].line1);
+      slot_mask0_q[s] <= new_span_i[s].mask0;
+      slot_mask1_q[s] <= new_span_i[s].mask1;
+    end
+    replay_entry_q <= bank_entry_i;
+    replay_mask_q  <= bank_mask_i;
+    part2_entry_q  <= part_entry;
+    part2_mask_q   <= part_mask;
+  end
+
+  // Place the part lines of the previous EX2 on their banks
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      part_valid[b] = replay_part_q[b];
+      part_entry[b] = replay_entry_q[b];
+      part_mask[b]  = replay_mask_q[b];
+      for (int s = 0; s < 2; s++) begin
+        if (slot_part0_q[s] && slot_bank0_q[s] == bank_t'(b)) begin
+          part_valid[b] = 1'b1;
+          part_entry[b] = slot_entry_q[s];
+          part_mask[b]  = slot_mask0_q[s];
+        end
+        if (slot_part1_q[s] && slot_bank1_q[s] == bank_t'(b)) begin
+          part_valid[b] = 1'b1;
+          part_entry[b] = slot_entry_q[s];
+          part_mask[b]  = slot_mask1_q[s];
+        end
+      end
+    end
   end
 
   // Forwarding choice, read in EX3
@@ -465,13 +465,6 @@ module gj_lsu_entries
   end
 
 `ifndef SYNTHESIS
-  // The registered wait flag of an entry with lines to do agrees with its dependence bits
-  for (genvar e = 0; e < AllEntries; e++) begin : g_blocked_sva
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active[e] |-> blocked_q[e] == |(deps_q[e] & active[(e/Entries)*Entries+:Entries]))
-    else $error("entry %0d: registered wait flag disagrees with its dependences", e);
-  end
-
   // Credits cover the entries, so every access of EX2 has a free entry chosen for it
   for (genvar s = 0; s < 2; s++) begin : g_alloc_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_i[s].valid |-> alloc_found[s])

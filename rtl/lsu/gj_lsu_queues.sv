@@ -37,7 +37,6 @@ module gj_lsu_queues
 );
 
   localparam int unsigned BankBits = $clog2(NumBanks);
-  localparam int unsigned Ports = 3;
 
   typedef logic [BankBits-1:0] bank_t;
 
@@ -47,18 +46,18 @@ module gj_lsu_queues
   assign order[0] = !young_i;
   assign order[1] = young_i;
 
-  // Bank queues: the two new accesses, then the head that must wait
-  logic  [NumBanks-1:0]            head_valid;
-  elem_t [NumBanks-1:0]            head;
-  logic  [NumBanks-1:0]            head_blocked;
-  logic  [NumBanks-1:0][Ports-1:0] push;
-  elem_t [NumBanks-1:0][Ports-1:0] push_elem;
-  logic  [NumBanks-1:0]            pop;
-
   // Pad the flags to every index a head can hold, so that no read passes their end
   logic [EntrySpan-1:0] blocked_pad;
 
   assign blocked_pad = EntrySpan'(blocked_i);
+
+  // Bank queues: the two new accesses, and the head that must wait
+  logic  [NumBanks-1:0]      head_valid;
+  elem_t [NumBanks-1:0]      head;
+  logic  [NumBanks-1:0]      head_blocked;
+  logic  [NumBanks-1:0][1:0] push;
+  elem_t [NumBanks-1:0][1:0] push_elem;
+  logic  [NumBanks-1:0]      pop;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -79,8 +78,6 @@ module gj_lsu_queues
         push_elem[b][k].entry = alloc_entry_i[s];
         push_elem[b][k].line1 = !want0;
       end
-      push[b][2] = head_blocked[b];
-      push_elem[b][2] = head[b];
     end
   end
 
@@ -90,12 +87,13 @@ module gj_lsu_queues
     gj_lsu_queue #(
         .elem_t(elem_t),
         .Depth (AllEntries),
-        .Ports (Ports)
+        .Again (1'b1)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_i      (push[b]),
-        .push_elem_i (push_elem[b]),
+        .new_push_i  (push[b]),
+        .new_elem_i  (push_elem[b]),
+        .again_i     (head_blocked[b]),
         .pop_i       (pop[b]),
         .head_valid_o(head_valid[b]),
         .head_o      (head[b]),
@@ -130,12 +128,13 @@ module gj_lsu_queues
   gj_lsu_queue #(
       .elem_t(elem_t),
       .Depth (AllEntries),
-      .Ports (2)
+      .Again (1'b0)
   ) u_hold (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_i      (hold_push),
-      .push_elem_i (hold_elem),
+      .new_push_i  (hold_push),
+      .new_elem_i  (hold_elem),
+      .again_i     (1'b0),
       .pop_i       (hold_pop_i),
       .head_valid_o(hold_valid_o),
       .head_o      (hold_head),
