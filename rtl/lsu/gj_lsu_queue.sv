@@ -81,11 +81,14 @@ module gj_lsu_queue #(
     end
   end
 
-  // Step the pointers from the registered tail with every possible count
-  ptr_t [Ports:0] write_step;
+  // Step the pointers from the registered tail with every count of two bits
+  // The steps cover four counts for either port count, so that no read passes their end.
+  localparam int unsigned StepBits = 2;
+
+  ptr_t [2**StepBits-1:0] write_step;
 
   always_comb begin
-    for (int k = 0; k <= Ports; k++) write_step[k] = ptr_add(write_q, k);
+    for (int k = 0; k < 2 ** StepBits; k++) write_step[k] = ptr_add(write_q, k);
   end
 
   // Refill the head from the body, then from the ring appends, then from a new access
@@ -120,7 +123,7 @@ module gj_lsu_queue #(
       head_q       <= '0;
       stage_q      <= '0;
     end else begin
-      write_q <= write_step[pushed];
+      write_q <= write_step[pushed[StepBits-1:0]];
       count_q <= count_q + pushed - count_t'(refill);
       stage_q <= stage_next;
       if (take) head_valid_q <= refill || direct;
@@ -156,6 +159,10 @@ module gj_lsu_queue #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !head_valid_q |-> stage_q == '0)
   else $error("replay queue stages entries behind an empty head");
+
+  // Every count of appends fits the two bits that step the tail
+  initial assert (Ports < 2 ** StepBits)
+  else $error("replay queue: %0d ring ports need more than %0d step bits", Ports, StepBits);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !Again |-> !again_i)
   else $error("replay queue without a re-append port asked to append its head again");
