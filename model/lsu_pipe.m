@@ -1002,8 +1002,13 @@ ruleset i: input_t; dma_in: boolean; kill1: boolean do
       endif;
     endfor;
 
-    -- Appends at the end of EX2: the older new access, the younger one, then
-    -- the head that waits
+    -- Appends at the end of EX2: the head that waits, then the older new
+    -- access and the younger one, which the RTL stages for a cycle
+    for l: line_t do
+      if rotate[l] then
+        append(queue[l], rotated[l]);
+      endif;
+    endfor;
     for step: slot_t do
       if step = 0 then
         s := first;
@@ -1019,11 +1024,6 @@ ruleset i: input_t; dma_in: boolean; kill1: boolean do
             append(queue[l], placed_entry[s]);
           endif;
         endfor;
-      endif;
-    endfor;
-    for l: line_t do
-      if rotate[l] then
-        append(queue[l], rotated[l]);
       endif;
     endfor;
 
