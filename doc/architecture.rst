@@ -299,10 +299,12 @@ interface chapter.
 No cycle searches the replay entries. Each bank keeps a queue of the entries
 that still need a line in it, in the order in which they were appended, and
 the head of the queue, held in a register, is the bank's replay candidate. A
-new access that loses a line is appended at the end of EX2 (M0 before M1),
-and it is the head in the next cycle when the queue was empty. A head that
-must wait for an older entry of its thread leaves the head and is appended
-again at the tail, so it never holds other threads' replays behind it. Each
+new access that loses a line is appended at the end of EX2 (M0 before M1)
+into a stage of two places, which enters the queue's ring in the next cycle,
+so the outcome of EX2 reaches no ring pointer. It is the head in the next
+cycle when the queue was empty. A head that must wait for an older entry of
+its thread leaves the head and is appended again at the tail, so it never
+holds other threads' replays behind it. Each
 queue holds every entry of the block (72 in the large build, 36 in the small
 one). Entries that wait only for a lane have a queue of their own. Lane
 claims rank the heads by an allocation stamp, so the oldest entry always

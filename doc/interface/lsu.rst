@@ -59,7 +59,8 @@ arrays.
    ``gj_lsu_order.sv``    order and forwarding search against the thread's entries and
                           within the bundle, with its offset checks
    ``gj_lsu_queues.sv``   the bank queues and the lane queue, with their appends
-   ``gj_lsu_queue.sv``    one queue: a ring of entry numbers and a registered head
+   ``gj_lsu_queue.sv``    one queue: a ring of entry numbers, a stage for new accesses
+                          and a registered head
    ``gj_lsu_grant.sv``    replay and new-access bank grants, lane claims and the lane
                           records for the return path
    ``gj_lsu_agents.sv``   DMA and host arbitration and read returns
@@ -132,28 +133,38 @@ candidate for a cycle is known at the start of the cycle. No cycle searches
 the entries, and ``mreq_i`` reaches the queues only through the append
 enables and the entries' valid bits.
 
-.. table:: Appends to one bank queue in a cycle, in order
+.. table:: Appends to one bank queue's ring in a cycle, in order
 
    ===== ==================================================================
    Port  Append
    ===== ==================================================================
-   0     the older new access that lost a line in the bank and took an entry
-   1     the younger one
+   0     the older new access of the previous cycle, from the stage
+   1     the younger new access of the previous cycle, from the stage
    2     the head, when it waits for an older entry of its thread
    ===== ==================================================================
 
-The older new access is the encoded M0 when both belong to one thread and
-physical M0 otherwise. A head leaves when its line is used or when it waits
-for an older entry of its thread. The head is then refilled from the ring,
-or from the first append of the cycle when the ring is empty, so a new
-access that loses in an empty queue is the head in the next cycle. Whether a
-head waits is known from registered state only (its dependence bits and the
-older entries' pending lines). A head that waits goes to the tail, so it
-never holds other threads' replays behind it. Every queue can hold every
-entry of the block (72 in the large build, 36 in the small one), because
-each entry is at most once in a queue, and an assertion checks that no
-queue overflows. The kill gates the appends as it gates the allocation, so
-no killed access enters a queue.
+A new access that loses a line in the bank and takes an entry is written
+into a stage of two places at the end of its EX2, and the stage is appended
+to the ring in the next cycle. The grants, the lane claims and the kill of
+EX2 therefore reach only the stage and the head register, never the ring
+pointers. The older new access is the encoded M0 when both belong to one
+thread and physical M0 otherwise.
+
+A head leaves when its line is used or when it waits for an older entry of
+its thread. The head is then refilled from the ring, or from the first ring
+append of the cycle when the ring is empty. When the ring, its appends and
+the stage are all empty, the head is loaded with the first new access of
+the cycle instead, so a new access that loses in an empty queue is the head
+in the next cycle. Seen as one list of head, ring and stage, a queue takes
+the head that waits first and then the new accesses of the cycle.
+
+Whether a head waits is formed in the cycle from registers only: its
+dependence bits and the older entries' pending lines. A head that waits goes
+to the tail, so it never holds other threads' replays behind it. Every
+queue can hold every entry of the block (72 in the large build, 36 in the
+small one), because each entry is at most once in its head, ring and stage,
+and an assertion checks that no queue overflows. The kill gates the appends
+as it gates the allocation, so no killed access enters a queue.
 
 A new access requests its banks even when it will be placed behind an older
 entry or killed, and a load that gets no lane keeps its banks without using
@@ -386,8 +397,8 @@ the architecture chapter and the queue rules of this chapter. Each queue is
 a list whose first place is the head register. In EX2 a head that must wait
 for an older entry of its thread leaves the head, and any other head is
 granted unless the starving DMA stream takes the bank. At the end of EX2
-the older new access is appended, then the younger one, then the head that
-waits, as in the RTL. A killed access takes no entry and no place in a
+the head that waits is appended, then the older new access and the younger
+one, which is the order of head, ring and stage in the RTL. A killed access takes no entry and no place in a
 queue, and a forwarded load that gets no lane waits in the lane queue,
 which competes with the granted heads for the lane by age. In every state
 each queue must hold exactly the entries that still need its bank, each
@@ -425,8 +436,8 @@ limit unless another reason is given:
   after it is issued, and a thread has as many credits as entries, so the
   split of 18 credits into 8 replay and 10 holding entries is not checked.
   The model checks that an access that loses always finds a free entry.
-* The queue's ring and the refill of the head register. The ``queues``
-  task of the formal job checks them in the RTL.
+* The queue's ring, its stage and the refill of the head register. The
+  ``queues`` task of the formal job checks them in the RTL.
 * The credit timing in the message model, where an access's credit comes
   back when it completes. This returns credits earlier than the unit does,
   so the model explores every allocation that the unit can make and more.
@@ -477,10 +488,9 @@ minutes. That was not measured, and under load the pair runs past the limit.
    A copy of the pipeline model in which a killed    The kill gates the appends as it gates the
    access that would have waited still took its      allocation.
    place in the queues broke the queue invariant
-   The pipeline model passes with either order of    The RTL appends the older new access, the
-   the appends in a cycle (physical M0 first and     younger one and then the waiting head.
-   the waiting head before the new accesses, or
-   the RTL's order)
+   The pipeline model passes with either order of    The RTL appends the waiting head and then
+   the appends in a cycle (the new accesses before   the older and the younger new access,
+   the waiting head, or the waiting head first)      which wait a cycle in the stage.
    ================================================ ==========================================
 
 Proofs
@@ -509,10 +519,11 @@ its properties are concurrent SVA at the build's full size.
              is taken only when free and freed once after its lines, that
              each line reaches its bank once and that the entry state
              follows the allocation and grant history
-   queues    that the head and the ring window of every bank queue hold each
-             live entry's line left on that bank exactly once and nothing
-             else, that the lane queue holds exactly the entries that wait
-             for a lane, and so that no queue holds more than every entry
+   queues    that the head, the ring window and the stage of every bank queue
+             hold each live entry's line left on that bank exactly once and
+             nothing else, that the lane queue holds exactly the entries
+             that wait for a lane, and so that no queue holds more than
+             every entry
    waits     that an entry waits for exactly its older conflicting entries of
              its thread with lines left, and that a head goes to the tail
              exactly then
@@ -693,16 +704,14 @@ Known limits
   of a new entry and into the bank write data, and its small-build layout
   missed setup by 164.7 ps on the same-cycle credit return.
   ``syn/units/README.rst`` gives the figures. The replay queues remove the
-  search, the age matrix and the same-cycle return. The unit run on the
-  queues misses by 769.5 ps (222,292 µm², 991,733 cells of which 76,508
-  registers), on a path from the low address bits of the M1 request through
-  the order search, the new-access grants and lane claims and the
-  allocation into the registered wait flag of an entry
-  (``u_entries.blocked_q``). The flag has since been taken from the held
-  entries' next state and the new accesses' hazards only, so that a new
-  entry's allocation no longer reaches the flags of the held entries. That
-  change has not been through the unit run, so the unit's timing is not
-  closed.
+  search, the age matrix and the same-cycle return. With the new accesses
+  staged in front of the rings and the wait flags formed from registers,
+  the unit run misses by 444.8 ps (232,921 µm²), on a path from the thread
+  of the M1 request through the order search, the new-access grants and the
+  allocation into the part-line mask register of a bank
+  (``u_entries.part1_mask_q``). That register has since been moved behind
+  registered slot flags, and the change has not been through the unit run,
+  so the unit's timing is not closed.
 * At most one entry that waits only for a lane claims a lane per cycle.
 * The order check of a new entry that waits for an older entry is covered by
   the random tests only. A fault that drops that wait for new entries passed
@@ -714,6 +723,7 @@ Known limits
   two forwarding reads. The RAM macros of the PDK have one read port, too
   few to hold it.
 * The group of 18 entries of a thread does not start at a power of two, so
-  the entry number is a sum of the group base and the local index, and the
-  72-entry arrays are read with 7-bit indices that could pass their end.
-  Every index is an entry number, and the allocation keeps it in range.
+  the entry number is a sum of the group base and the local index. Every
+  array that such a number reads, and every queue ring that a pointer reads,
+  is padded with constant places to the next power of two, so that no read
+  can pass its end.
