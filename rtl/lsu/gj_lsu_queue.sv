@@ -164,8 +164,10 @@ module gj_lsu_queue #(
   initial assert (Ports < 2 ** StepBits)
   else $error("replay queue: %0d ring ports need more than %0d step bits", Ports, StepBits);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !Again |-> !again_i)
-  else $error("replay queue without a re-append port asked to append its head again");
+  if (!Again) begin : g_no_again
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !again_i)
+    else $error("replay queue without a re-append port asked to append its head again");
+  end
 `endif
 
 endmodule
