@@ -208,7 +208,11 @@ and run under ``make test``. Timing runs name their own make target.
        event); ``dma_errors_held``, ``dma_prot_held``, ``dma_abort_held``
        and their small lines (stops with lines held); in every DMA unit test,
        each completion event checked against the memories and no line moved
-       after its channel went idle
+       after its channel went idle; at the top level
+       ``verif_dmabuf_first_line``, ``verif_dmabuf_error_stop`` and
+       ``verif_dmabuf_prot_stop`` with their small lines (every byte checked
+       against a copy of memory when the event rises or STATUS first reads
+       not busy)
    * - RC-7
      - The starvation bound counted cycles in which a stream won no bank at
        all. A channel whose lines fall in banks 1 to 7 keeps the stream
@@ -224,7 +228,9 @@ and run under ``make test``. Timing runs name their own make target.
        channel 1 avoiding it and channel 2 needing it, then an outbound row
        with W beats busy measured, every line's wait checked); task
        ``bounds`` of ``dv/formal/dma_streams.sby``; bound assertions in
-       ``gj_lsu_agents`` in every test
+       ``gj_lsu_agents`` in every test; at the top level
+       ``verif_dmabuf_starve_in`` and ``verif_dmabuf_starve_out`` with their
+       small lines (the outbound pair fails on W beats busy, a known issue)
    * - RC-8
      - A queue head that waits for an older entry of its own thread held the
        whole bank queue, so another thread's replay behind it waited for that

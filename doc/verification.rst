@@ -161,7 +161,11 @@ Unit testbenches
                                                                                    reset in mid-traffic
    DMA         ``dv/unit/dma/``                ``dma.list``                        transfers, errors, aborts, bad descriptors,
                                                                                    registers, order, protection, reset, beats busy
-                                                                                   (``dma_perf``)
+                                                                                   (``dma_perf``); lines held in the streams' buffers
+                                                                                   at a stop, an abort and a reset, a held first
+                                                                                   line and a bank taken every cycle (``dma_held``,
+                                                                                   ``dma_starve``, ``dma_*_held``); every event
+                                                                                   checked against memory
    host port   ``dv/unit/host/``               ``dma.list`` (``host_*``)           directed and random bursts, program memory
                                                                                    packets and rate, reset in a burst
    control     ``dv/unit/ctrl/``               ``ctrl.list``                       run control, interrupts, semaphores, barrier,
@@ -333,6 +337,11 @@ REPLAYS. ``kern_replay_full`` also prints the exact 99th percentile of the
 replayed loads, from the loss report to the landing report of the same
 thread and register.
 
+A wait monitor (``dv/tb/gj_wait_mon.sv``) gives every cycle of a replay wait
+its cause. ``kern_replay_full`` and ``kern_replay`` print its table and fail
+when the causes do not add up to the waits, or when its counts disagree with
+the loss and landing reports or the replay counters.
+
 Protection
 ~~~~~~~~~~
 
@@ -382,7 +391,29 @@ sys_dma_thread       ``system.list``         a thread programs transfers with MT
                                              that the host frees on each event
 kern_dma             ``kernels.list``        64 rows of 4 KiB (2 KiB small) in and back out with MAX_LEN 63;
                                              fails under 90% of beats busy in either direction
+dmabuf_first_line    ``verif_dmabuf.list``   a transfer's first line held behind a bank that thread stores
+                                             take every cycle, in and out, aligned and not; every byte in
+                                             place when the event rises or STATUS first reads not busy, no
+                                             burst waiting for B, nothing written afterwards
+dmabuf_error_stop    ``verif_dmabuf.list``   R and B error responses with the first line held, the other
+                                             direction running
+dmabuf_prot_stop     ``verif_dmabuf.list``   an MTCR-started channel stopped at its sixth line with the
+                                             first line held; earlier lines in place, none later written
+dmabuf_starve_in     ``verif_dmabuf.list``   one bank taken every cycle, one channel avoiding it, another
+                                             needing it; each line written within 64 cycles of its R beat
+dmabuf_starve_out    ``verif_dmabuf.list``   64-beat outbound rows with that bank taken; fails under 90% of
+                                             W beats busy
+dmabuf_random        ``verif_dmabuf.list``   two inbound and two outbound transfers at once with random
+                                             partial row edges, strides and burst lengths, beside random
+                                             vector traffic
+dmabuf_abort         ``verif_dmabuf.list``   an abort with lines held, then fresh transfers that complete
+dmabuf_*_reset       ``verif_dmabuf.list``   a soft reset and a block reset with lines held, then fresh
+                                             transfers that complete
 ==================== ======================= =============================================================
+
+The ``dmabuf`` cases keep a copy of the data memory from the bank-write
+trace and follow the DMA port beat by beat, so a transfer's end is checked
+in the cycle its event or STATUS shows it.
 
 ``kern_dma`` reads DMA_BEATS and CYCLE_LO once the first sixteenth of the
 beats has passed and again before the last sixteenth, so the first burst's

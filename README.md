@@ -63,8 +63,10 @@ AXI4 host port, APB4 registers and 32 interrupt lines connect it to the SoC.
   per thread), store-to-load forwarding and four return lanes.
 - An eight-channel 2D DMA with up to 16 read and 8 write bursts in flight,
   one AXI ID per write burst slot so that write responses complete in any
-  order, per-channel error cause and address registers, and a protection
-  check of every line moved by a channel that a thread started.
+  order, a line buffer of up to one line per bank in each stream so that a
+  stream takes any free bank among its lines, per-channel error cause and
+  address registers, and a protection check of every line moved by a channel
+  that a thread started.
 - A host port into both memories, and APB registers for run control, halt,
   single-step with every command defined in every thread state, four
   breakpoints per thread, access to every register of a
@@ -125,20 +127,20 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 276 of 280 pass; the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small` and `kern_replay_small` fail. In a clean-clone run of `.ci/run` on `d907798` 274 passed, and the two issue-stage cases that failed there on the credit count of 18 were then fixed and passed alone | `make test` | `make test` |
+| Tests | all pass | 305 of 310 pass in a clean-clone run of `.ci/run` on `454edde` (2,414 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail, and `kern_smt` ran into the simulator's 900 s limit on that loaded machine after its figures were printed; `kern_replay_small`, listed as a known issue, passed | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved, or bounded with the depth stated | 31 tasks passed in 2,675 s with two jobs beside `make test`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles, two threads unbounded), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in nine layered induction tasks, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks | `make formal` |
-| Mutants | 30 rows, at most two waived | 30 killed, none waived, in 841 s |  `make mutants` |
+| Formal proofs | proved, or bounded with the depth stated | 33 tasks passed in 2,491 s with two jobs beside `make test`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles, two threads unbounded), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds (one bank in four cycles with a line held, five lost cycles for the oldest line), and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks | `make formal` |
+| Mutants | 30 rows, at most two waived | 30 killed, none waived, in 408 s | `make mutants` |
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not measured in full on the present code. A clean-clone run on `d907798` took 64 s for lint, 2,524 s for `make test`, 2,675 s for `make formal` and 841 s for `make mutants` beside it, while `make synth`, the load-store unit's unit run and a layout shared the eight cores, and it stopped after `make test` on the two issue-stage failures, so `make elab` and `make coverage` did not run in it. On such a machine `make test` alone runs past the half-hour aim; on an idle one the run has not been measured. Two cores were not measured | `.ci/run` |
 | Line and branch coverage | at least 90% each, every cover point hit | not measured on the present code: a run on `c83b462` was stopped when every top-level test failed at its first cycle in Verilator, because the new per-cycle credit check ran before the first reset, which the check now waits for; on an earlier commit, before the replay queues, line 98.1%, branch 99.1% and 308 of 308 cover points | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
-| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `dv/run_seeds.sh` |
-| Longest replay | at most 12 cycles | 7 (large, seed 1) and 10 (small, seed 2) under the full conditions; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: 97.2% (16,738 of 17,226) and a 99th percentile of 4 cycles for the replayed loads (large, seed 1), 95.4% and 5 cycles (small, seed 2); over seeds 1 to 9 of the large build 95.93% to 98.72% (99th percentile 4 to 5), over seeds 1 to 20 of the small build 93.61% to 99.52% (3 to 5); with one inbound stream over seeds 1 to 20, 97.86% to 99.91% (3 to 4), 5 seeds under 99% | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `dv/run_seeds.sh` |
+| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 10 (small) under the full conditions over seeds 1 to 10; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 10, 95.40% to 99.29% of replays within 3 cycles (median 97.94%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build, 1 seed passing; 96.70% to 99.72% (median 98.86%) and 3 to 4 cycles in the small build, 2 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). Before the DMA line buffers and the queue stage, over seeds 1 to 20, the full conditions gave 95.93% to 99.00% (large, none passing) and 93.65% to 99.47% (small, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
-| Protocol models | no error within 5 minutes | no error, but not within 5 minutes under load: the message model passed in 285 s (601,997 states), and the pipeline model's compile took 294 s at a load of about 55; run alone, the pipeline model found no error in 132 s (219,201 states) | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | -499.1 ps, 410,016 µm² with the RAM macros, in the load-store unit (a bank queue head into the entries' wait flags); groups below | `make synth` |
+| Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
+| Whole block at 2.5 ns | slack at least 0 | -411.4 ps, 419,838 µm² with the RAM macros, in the load-store unit (a bank queue's head into the count of returned entries); groups below | `make synth` |
 
 `dma_perf` and `dma_perf_small` move rows of one burst each, in each
 direction. The bound is the limit that 16 read and 8 write bursts in flight
@@ -159,15 +161,15 @@ the worst path of each run.
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
 | Front end | +55.1 ps | 31,878 | `make -f syn/units/units.mk UNIT=fetch` |
-| Issue stage (decode and scheduler) | -30.9 ps | 10,990 | `UNIT=issue` |
-| Load-store unit with replay queues | -474.4 ps | 222,743 | `UNIT=lsu` |
-| Vector MAC | +25.5 ps | 50,148 | `UNIT=vmac` |
+| Issue stage (decode and scheduler) | +7.6 ps | 10,961 | `UNIT=issue` |
+| Load-store unit with replay queues | -444.8 ps (before the part-line registers moved to EX3 and before the DMA line buffers; the present RTL was not run) | 232,921 | `UNIT=lsu` |
+| Vector MAC | +44.7 ps | 50,974 | `UNIT=vmac` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
 | Vector ALU and Gold generator | +4.8 ps | 5,031 | `UNIT=valu` |
 | Control unit | +103.7 ps | 4,442 | `UNIT=ctrl` |
-| Scalar unit | -0.7 ps | 11,315 | `UNIT=scalar` |
-| AGU | +69.4 ps | 4,613 | `UNIT=agu` |
-| DMA | +38.1 ps | 13,997 | `UNIT=dma` |
+| Scalar unit | +39.9 ps | 11,755 | `UNIT=scalar` |
+| AGU | +152.3 ps | 5,387 | `UNIT=agu` |
+| DMA with line buffers | +19.3 ps | 15,236 | `UNIT=dma` |
 | Host port | +156.7 ps | 805 | `UNIT=host` |
 
 `make synth` gives the worst setup slack of every unit's path group in the
@@ -177,13 +179,13 @@ unit runs above are the figures to compare.
 
 | Group | Slack to | Slack from | Group | Slack to | Slack from |
 |---|---|---|---|---|---|
-| `u_fetch` | +183.0 ps | +183.0 ps | `u_vmac` | -60.9 ps | -60.9 ps |
-| `u_dec` | +179.8 ps | +124.4 ps | `u_valu` | +123.2 ps | +123.2 ps |
-| `u_sched` | +25.8 ps | +25.8 ps | `u_lsu` | -499.1 ps | -499.1 ps |
-| `u_scalar` | +85.7 ps | +85.7 ps | `u_dma` | -96.7 ps | -96.7 ps |
-| `u_agu` | -147.3 ps | -265.8 ps | `u_host` | +283.8 ps | +374.2 ps |
-| `u_vrf` | +405.1 ps | +939.9 ps | `u_ctrl` | +91.2 ps | +91.2 ps |
-| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +374.2 ps | |
+| `u_fetch` | +7.5 ps | +7.5 ps | `u_vmac` | -119.5 ps | -119.5 ps |
+| `u_dec` | +114.8 ps | +2.9 ps | `u_valu` | +263.6 ps | +263.6 ps |
+| `u_sched` | -130.0 ps | -130.0 ps | `u_lsu` | -411.4 ps | -411.4 ps |
+| `u_scalar` | +191.8 ps | +191.8 ps | `u_dma` | -82.5 ps | -72.0 ps |
+| `u_agu` | +177.2 ps | -280.7 ps | `u_host` | -248.0 ps | +234.4 ps |
+| `u_vrf` | +376.9 ps | +969.4 ps | `u_ctrl` | +310.9 ps | +310.9 ps |
+| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +209.7 ps | |
 
 Layout results at 400 MHz with the slow (WC) and fast (BC) corners, from
 `make pnr-unit PNR_UNIT=...` or `make pnr` as `syn/pnr/README.rst` gives for
@@ -193,15 +195,15 @@ each row. Cells are standard cells after layout without fill.
 |---|---|---|---|---|---|---|---|---|
 | `host` | full | 10,132 | 1,129.1 | +290.2 / +628.6 | +68.7 / +18.9 | 0 | proved | present |
 | `fetch` | full | 94,327 | 10,578.8 + 25,204 macros | +332.2 / +391.4 | +31.7 / +16.1 | 0 | proved | present |
-| `issue` | full | 115,557 | 13,083.3 | +239.7 / +611.4 | +89.5 / +15.2 | 0 | proved | earlier |
-| `sched` | full | 14,616 | 1,542.1 | +290.6 / +628.5 | +55.2 / +15.6 | 0 | proved | earlier |
-| `scalar` | full | 103,358 | 13,211.1 | +39.9 / +117.4 | +53.8 / +18.1 | 0 | proved | present |
-| `agu` | full | 47,512 | 5,419.6 | +408.7 / +688.0 | +58.9 / +16.6 | 0 | proved | present |
+| `issue` | full | 111,064 | 12,644.2 | +228.1 / +639.6 | +61.4 / +13.5 | 0 | proved | present |
+| `sched` | full | 16,096 | 1,665.6 | +188.2 / +586.5 | +57.5 / +19.1 | 0 | proved | present |
+| `scalar` | full | 113,932 | 13,832.2 | +40.7 / +122.0 | +42.6 / +18.7 | 0 | proved | present |
+| `agu` | full | 54,226 | 6,051.9 | +374.4 / +668.3 | +59.3 / +9.0 | 0 | proved | present |
 | `vrf_small` | small | 172,602 | 20,645.0 | +165.6 / +546.2 | +103.3 / +20.8 | 0 | proved | present |
-| `vmac` | full | 512,833 | 62,923.6 | +73.6 / +505.4 | +54.5 / +16.1 | 0 | proved | earlier |
+| `vmac` | full | 491,889 | 60,519.9 | +121.9 / +635.4 | +49.5 / +13.1 | 0 | proved | present |
 | `valu` | full | 47,538 | 5,584.4 | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | present |
-| `lsu_small` | small | 403,657 | 46,063.7 + 44,943 macros | **-164.7** / +183.0 | +58.4 / **-0.9** | 0 | proved | earlier |
-| `dma` | full | 147,365 | 17,734 | +83.4 / +139.9 | +49.9 / +15.7 | 0 | proved | present |
+| `lsu_small` | small | 421,370 | 49,967.8 + macros | +34.5 / +220.4 | +46.6 / **-6.1** | 0 | not proved (the check was stopped before its verdict) | earlier (replay queues before the DMA line buffers) |
+| `dma` | full | 158,779 | 19,210.4 | +77.1 / +139.8 | +50.5 / +12.1 | 0 | not proved (compared against the later RTL, so no verdict) | earlier (line buffers before their last change) |
 | `ctrl` | full | 44,281 | 5,539.4 | +289.5 / +719.0 | +54.2 / +13.3 | 0 | proved | present |
 
 "Earlier" marks a layout of RTL that has changed since. `make pnr` as one
@@ -222,30 +224,45 @@ test runner reads.
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
 - `kern_replay_full`, `kern_replay_full_small`: under the requirements' full
-  conditions the replayed loads' 99th percentile wait is 4 cycles in the
-  large build and 5 in the small one, against 3, with 0 issue-stall cycles.
-  The traffic asks for about 0.74 of the eight banks' capacity, so queueing
-  delays some replays past 3 cycles. The DMA streams' line buffers, which
-  would let a stream take any free bank among its lines instead of forcing
-  one, are not built.
-- `kern_replay_small` passes or fails by the simulator's random streams with
-  its seed (99.15% in the simulator and 98.61% in Verilator), and
-  `kern_replay` misses 99% on 5 of 20 seeds (`dv/run_seeds.sh`), although
-  it passes with the seed of its list line.
-- Timing at 400 MHz is not met everywhere. The load-store unit misses in its
-  unit run (-474.4 ps from the M1 request through the append enables into the write pointer of a bank queue, the better of two runs on the replay queues, where the search before them missed by 600.3 ps). The issue stage misses by 30.9 ps (`mland_i` through
-  readiness and placement into `rd_valid_q`) after several attempts, and the
-  scalar unit by 0.7 ps (`kill_i` into the write enable of its register
-  file) after four. In the whole block (`make synth`) the load-store unit
-  (-499.1 ps), the AGU (-147.3 ps to and -265.8 ps from its registers, its
-  write-back data into itself), the DMA (-96.7 ps, `cur_sys_q` into the
-  burst length) and the vector MAC (-60.9 ps, EX3 into the accumulator)
-  miss. The last three meet in their unit runs, and the whole-block figures
-  move with the worst path elsewhere (`syn/units/README.rst`).
-- Layouts on the present RTL are missing for the load-store unit (whose last
-  layout, before the replay queues, missed setup by 164.7 ps and hold by
-  0.9 ps), the issue stage, the scheduler and the vector MAC. `make pnr` as
-  one run and `make pnr-gate` were not run on the present RTL.
+  conditions the replayed loads' 99th percentile wait is 3 to 5 cycles in the
+  large build and 3 to 4 in the small one over seeds 1 to 10, against 3,
+  with 0 issue-stall cycles, so most seeds fail. The traffic asks for about
+  0.74 of the eight banks' capacity. The wait monitor gives about 72% of the
+  long loads' waiting cycles to older replays at the head of the bank's
+  queue and about 23% to forced DMA grants (LSU chapter). The DMA streams'
+  line buffers cut the forced grants by about 40% while the DMA moved about
+  60% more beats, and the share within 3 cycles rose in the median, but the
+  target is not met.
+- `kern_replay` misses 99% on 6 of 20 seeds (96.59% to 99.90%) and
+  `kern_replay_small` on 4 of 20 (97.20% to 100%), although each passes with
+  the seed of its list line in the simulator. `kern_replay_small` stays
+  listed as a known issue, because it failed in Verilator with its seed
+  before the last changes (96.77%).
+- `verif_dmabuf_starve_out` and its small twin: with one bank taken by
+  thread stores in every cycle, an outbound transfer keeps 80.3% of W beats
+  busy against 90% (73.0% with one line per stream). The stream reads around
+  the busy bank, but the line on it is sent on W in order and waits for its
+  forced grant.
+- Timing at 400 MHz is not met everywhere. The load-store unit misses its
+  unit run by 444.8 ps (before the move of its part-line registers to EX3,
+  which was not run again), from the M1 request's thread through the order
+  search, grants and allocation into the part-line masks. In the whole block
+  (`make synth`) the load-store unit misses by 411.4 ps, and the scheduler
+  (-130.0 ps), the AGU (-280.7 ps from its registers), the vector MAC
+  (-119.5 ps), the DMA (-82.5 ps) and the host port (-248.0 ps) miss as
+  well. The first three meet in their unit runs and carry the relaxation
+  toward the worst path (`syn/units/README.rst`). The DMA's and the host
+  port's paths start in the load-store unit's DMA grant, which steers both
+  agents' grants from the oldest line's bank, and were not in their unit
+  runs.
+- Layouts on the present RTL are missing for the load-store unit and the
+  DMA. The small load-store layout of the replay queues before the DMA line
+  buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both corners
+  (+34.5 ps and +220.4 ps) and missed hold at the fast corner by 6.1 ps,
+  and its routed netlist was not proved. The DMA layout of the line buffers
+  before their last change met both corners, and its proof, run against the
+  later RTL, gave no verdict. `make pnr` as one run and `make pnr-gate` were
+  not run on the present RTL.
 - The replay bound that the LSU chapter derives for the queues is 14,817
   cycles in the large build (3,708 small), against 154 for the search before
   them, because it lets every entry ahead of every oldest entry and every
@@ -259,11 +276,12 @@ test runner reads.
   channels and single-beat bursts, with every region open, so no DMA
   protection stop is proved. The stamp order of the lane ranks rests on the
   replay bound and is checked only in simulation.
-- Synthesis warns that 7-bit indices into the load-store unit's arrays of
-  72 entries could pass their end (`gj_lsu_entries.sv`, `gj_lsu_return.sv`,
-  `gj_lsu.sv`). No test reaches such an index, but the layout's equivalence
-  check refuses a reference with such reads, so the arrays must be padded or
-  the reads bounded before the unit is laid out again.
+- The small build's block reset case (`verif_small_dmabuf_block_reset`)
+  found no line held in the streams at the reset, so only the large case
+  resets with lines held, and the DMA unit case `dma_reset_held` does not
+  check that lines were held at the reset.
+- The scalar unit's load lanes (`lane_data_i`) still drive about 70 loads
+  without a buffer or register stage; its unit run meets with them.
 - `make model` runs past its five minutes on a loaded machine, because the
   compile of the generated C is part of the time. The models hold no
   protection or faults, kill only one access of thread 1, and leave out the
