@@ -127,13 +127,13 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 305 of 310 pass in a clean-clone run of `.ci/run` on `454edde` (2,414 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail, and `kern_smt` ran into the simulator's 900 s limit on that loaded machine after its figures were printed; `kern_replay_small`, listed as a known issue, passed | `make test` |
+| Tests | all pass | 305 of 310 pass in a clean-clone run of `.ci/run` on `454edde` (2,414 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail, and `kern_smt` ran into the simulator's 900 s limit on that loaded machine after its figures were printed | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | Formal proofs | proved, or bounded with the depth stated | 33 tasks passed in 2,491 s with two jobs beside `make test`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles, two threads unbounded), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds (one bank in four cycles with a line held, five lost cycles for the oldest line), and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived, in 408 s | `make mutants` |
-| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not measured in full on the present code. A clean-clone run on `d907798` took 64 s for lint, 2,524 s for `make test`, 2,675 s for `make formal` and 841 s for `make mutants` beside it, while `make synth`, the load-store unit's unit run and a layout shared the eight cores, and it stopped after `make test` on the two issue-stage failures, so `make elab` and `make coverage` did not run in it. On such a machine `make test` alone runs past the half-hour aim; on an idle one the run has not been measured. Two cores were not measured | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | not measured on the present code: a run on `c83b462` was stopped when every top-level test failed at its first cycle in Verilator, because the new per-cycle credit check ran before the first reset, which the check now waits for; on an earlier commit, before the replay queues, line 98.1%, branch 99.1% and 308 of 308 cover points | `make coverage` |
+| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not met: 64.5 minutes on 8 cores for a clean-clone run on `454edde` (lint 57 s, `make test` 2,414 s, `make elab` 14 s, `make coverage` 1,385 s, with `make formal` 2,491 s and `make mutants` 408 s beside them), while `make synth`, a unit run, a layout and a seed sweep shared the machine; an idle machine and two cores were not measured | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,125 of 1,144), branch 99.0% (1,263 of 1,276), 308 of 308 cover points, with every test passing in Verilator but the five known issues, in the clean-clone run on `454edde` | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 10 (small) under the full conditions over seeds 1 to 10; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
@@ -235,9 +235,7 @@ test runner reads.
   target is not met.
 - `kern_replay` misses 99% on 6 of 20 seeds (96.59% to 99.90%) and
   `kern_replay_small` on 4 of 20 (97.20% to 100%), although each passes with
-  the seed of its list line in the simulator. `kern_replay_small` stays
-  listed as a known issue, because it failed in Verilator with its seed
-  before the last changes (96.77%).
+  the seed of its list line in both simulators.
 - `verif_dmabuf_starve_out` and its small twin: with one bank taken by
   thread stores in every cycle, an outbound transfer keeps 80.3% of W beats
   busy against 90% (73.0% with one line per stream). The stream reads around
