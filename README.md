@@ -162,7 +162,7 @@ the worst path of each run.
 |---|---|---|---|
 | Front end | +55.1 ps | 31,878 | `make -f syn/units/units.mk UNIT=fetch` |
 | Issue stage (decode and scheduler) | +7.6 ps | 10,961 | `UNIT=issue` |
-| Load-store unit with replay queues | -444.8 ps (before the part-line registers moved to EX3 and before the DMA line buffers; the present RTL was not run) | 232,921 | `UNIT=lsu` |
+| Load-store unit with replay queues | -739.4 ps (-444.8 ps, 232,921 µm², before the part-line registers moved to EX3 and before the DMA line buffers) | 228,651 | `UNIT=lsu` |
 | Vector MAC | +44.7 ps | 50,974 | `UNIT=vmac` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
 | Vector ALU and Gold generator | +4.8 ps | 5,031 | `UNIT=valu` |
@@ -203,7 +203,7 @@ each row. Cells are standard cells after layout without fill.
 | `vmac` | full | 491,889 | 60,519.9 | +121.9 / +635.4 | +49.5 / +13.1 | 0 | proved | present |
 | `valu` | full | 47,538 | 5,584.4 | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | present |
 | `lsu_small` | small | 421,370 | 49,967.8 + macros | +34.5 / +220.4 | +46.6 / **-6.1** | 0 | not proved (the check was stopped before its verdict) | earlier (replay queues before the DMA line buffers) |
-| `dma` | full | 158,779 | 19,210.4 | +77.1 / +139.8 | +50.5 / +12.1 | 0 | not proved (compared against the later RTL, so no verdict) | earlier (line buffers before their last change) |
+| `dma` | full | 166,488 | 19,837.8 | +83.6 / +140.5 | +46.5 / +14.7 | 0 | proved | present |
 | `ctrl` | full | 44,281 | 5,539.4 | +289.5 / +719.0 | +54.2 / +13.3 | 0 | proved | present |
 
 "Earlier" marks a layout of RTL that has changed since. `make pnr` as one
@@ -242,9 +242,13 @@ test runner reads.
   the busy bank, but the line on it is sent on W in order and waits for its
   forced grant.
 - Timing at 400 MHz is not met everywhere. The load-store unit misses its
-  unit run by 444.8 ps (before the move of its part-line registers to EX3,
-  which was not run again), from the M1 request's thread through the order
-  search, grants and allocation into the part-line masks. In the whole block
+  unit run by 739.4 ps on the present RTL, from a bank queue's head through
+  the lane claims' stamp ranking, the finished replays and the freed
+  entries into the count of returned entries (`returned_q`). Before the
+  part-line registers moved to EX3 and the DMA line buffers, the run missed
+  by 444.8 ps on the M1 request's path into the part-line masks. Counting
+  the freed entries a cycle later, from a register, is the next step, and
+  it moves the credit return by a cycle. In the whole block
   (`make synth`) the load-store unit misses by 411.4 ps, and the scheduler
   (-130.0 ps), the AGU (-280.7 ps from its registers), the vector MAC
   (-119.5 ps), the DMA (-82.5 ps) and the host port (-248.0 ps) miss as
@@ -253,14 +257,12 @@ test runner reads.
   port's paths start in the load-store unit's DMA grant, which steers both
   agents' grants from the oldest line's bank, and were not in their unit
   runs.
-- Layouts on the present RTL are missing for the load-store unit and the
-  DMA. The small load-store layout of the replay queues before the DMA line
+- The layout on the present RTL is missing for the load-store unit. The
+  small load-store layout of the replay queues before the DMA line
   buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both corners
   (+34.5 ps and +220.4 ps) and missed hold at the fast corner by 6.1 ps,
-  and its routed netlist was not proved. The DMA layout of the line buffers
-  before their last change met both corners, and its proof, run against the
-  later RTL, gave no verdict. `make pnr` as one run and `make pnr-gate` were
-  not run on the present RTL.
+  and its routed netlist was not proved. `make pnr` as one run and
+  `make pnr-gate` were not run on the present RTL.
 - The replay bound that the LSU chapter derives for the queues is 14,817
   cycles in the large build (3,708 small), against 154 for the search before
   them, because it lets every entry ahead of every oldest entry and every
