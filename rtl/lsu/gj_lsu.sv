@@ -287,6 +287,13 @@ module gj_lsu
   lane_ctl_t [ReturnLanes-1:0] claim;
   gj_mdest_t [ReturnLanes-1:0] land_now;
 
+  // Pad the entries to every index a head, claim or lane can hold, so that no read passes their end
+  localparam int unsigned EntrySpan = 2 ** EntryBits;
+
+  record_t [EntrySpan-1:0] entry_pad;
+
+  assign entry_pad = (EntrySpan * $bits(record_t))'(entry);
+
   gj_lsu_grant #(
       .Cfg       (Cfg),
       .span_t    (span_t),
@@ -297,7 +304,7 @@ module gj_lsu
   ) u_grant (
       .mreq_i        (mreq_i),
       .new_span_i    (new_span),
-      .entry_i       (entry),
+      .entry_i       (entry_pad),
       .new_req_i     (new_req),
       .killed_i      (killed),
       .new_thread_i  (new_thread),
@@ -415,13 +422,6 @@ module gj_lsu
   assign dma_rd_gnt_o = rd_gnt;
   assign host_gnt_o   = host_gnt;
 
-  // Pad the entries to every index a head can hold, so that no read passes their end
-  localparam int unsigned EntrySpan = 2 ** EntryBits;
-
-  record_t [EntrySpan-1:0] entry_pad;
-
-  assign entry_pad = (EntrySpan * $bits(record_t))'(entry);
-
   // Thread access of each bank
   logic  [NumBanks-1:0]                 bank_use;
   logic  [NumBanks-1:0]                 bank_we;
@@ -535,7 +535,7 @@ module gj_lsu
       .rst_ni     (rst_ni),
       .claim_i    (claim),
       .fwd_data_i (fwd_data),
-      .entry_i    (entry),
+      .entry_i    (entry_pad),
       .ram_rdata_i(ram_rdata),
       .lane_o     (lane_o),
       .lane_next_o(lane_next_o),

@@ -12,13 +12,14 @@ module gj_lsu_grant
     localparam int unsigned Threads = Cfg.threads,
     localparam int unsigned Entries = MemCredits,
     localparam int unsigned AllEntries = Threads * Entries,
-    localparam int unsigned EntryBits = $clog2(AllEntries)
+    localparam int unsigned EntryBits = $clog2(AllEntries),
+    localparam int unsigned EntrySpan = 2 ** EntryBits
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     // The grants read the fields of a request and of an entry that a lane carries
     input  gj_mreq_t  [            1:0]                 mreq_i,
     input  span_t     [            1:0]                 new_span_i,
-    input  record_t   [ AllEntries-1:0]                 entry_i,
+    input  record_t   [  EntrySpan-1:0]                 entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [            1:0]                 new_req_i,
     input  logic      [            1:0]                 killed_i,
@@ -64,13 +65,6 @@ module gj_lsu_grant
     return thread;
   endfunction
 
-  // Pad the entries to every index a head or a claim can hold, so that no read passes their end
-  localparam int unsigned EntrySpan = 2 ** EntryBits;
-
-  record_t [EntrySpan-1:0] entry_pad;
-
-  assign entry_pad = (EntrySpan * $bits(record_t))'(entry_i);
-
   // Read the heads' entries
   entry_t [NumBanks-1:0] head_entry;
   logic   [NumBanks-1:0] head_line1;
@@ -81,8 +75,8 @@ module gj_lsu_grant
     for (int b = 0; b < NumBanks; b++) begin
       head_entry[b] = head_i[b].entry;
       head_line1[b] = head_i[b].line1;
-      head_both[b]  = entry_pad[head_entry[b]].pend0 && entry_pad[head_entry[b]].pend1;
-      head_store[b] = entry_pad[head_entry[b]].store;
+      head_both[b]  = entry_i[head_entry[b]].pend0 && entry_i[head_entry[b]].pend1;
+      head_store[b] = entry_i[head_entry[b]].store;
     end
   end
 
@@ -131,7 +125,7 @@ module gj_lsu_grant
     claim_entry[NumBanks] = hold_entry_i;
 
     // Stamps compare by the sign of their difference
-    for (int i = 0; i < Claimers; i++) claim_stamp[i] = entry_pad[claim_entry[i]].stamp;
+    for (int i = 0; i < Claimers; i++) claim_stamp[i] = entry_i[claim_entry[i]].stamp;
     for (int i = 0; i < Claimers; i++) begin
       for (int j = 0; j < Claimers; j++) begin
         stamp_t diff;
@@ -251,25 +245,25 @@ module gj_lsu_grant
         if (claim_ok[i] && claim_rank[i][LaneBits-1:0] == LaneBits'(l)) begin
           claim_o[l].valid = 1'b1;
           claim_o[l].thread = thread_of(e);
-          claim_o[l].vector = entry_pad[e].vector;
-          claim_o[l].dest = entry_pad[e].dest;
-          claim_o[l].size = entry_pad[e].size;
-          claim_o[l].sign = entry_pad[e].sign;
-          claim_o[l].off = entry_pad[e].span.off;
+          claim_o[l].vector = entry_i[e].vector;
+          claim_o[l].dest = entry_i[e].dest;
+          claim_o[l].size = entry_i[e].size;
+          claim_o[l].sign = entry_i[e].sign;
+          claim_o[l].off = entry_i[e].span.off;
           if (i < NumBanks) begin
             claim_o[l].use0 = !head_line1[i];
             claim_o[l].use1 = head_line1[i] || head_both[i];
           end
-          claim_o[l].bank0 = bank_of_line(entry_pad[e].span.line0);
-          claim_o[l].bank1 = bank_of_line(entry_pad[e].span.line1);
-          claim_o[l].mask0 = entry_pad[e].span.mask0;
-          claim_o[l].mask1 = entry_pad[e].span.mask1;
+          claim_o[l].bank0 = bank_of_line(entry_i[e].span.line0);
+          claim_o[l].bank1 = bank_of_line(entry_i[e].span.line1);
+          claim_o[l].mask0 = entry_i[e].span.mask0;
+          claim_o[l].mask1 = entry_i[e].span.mask1;
           claim_o[l].from_entry = 1'b1;
           claim_o[l].entry = e;
           land_o[l].valid = 1'b1;
           land_o[l].thread = thread_of(e);
-          land_o[l].vector = entry_pad[e].vector;
-          land_o[l].dest = entry_pad[e].dest;
+          land_o[l].vector = entry_i[e].vector;
+          land_o[l].dest = entry_i[e].dest;
         end
       end
       for (int s = 0; s < 2; s++) begin

@@ -5,7 +5,8 @@ module gj_lsu_return
 #(
     parameter gj_cfg_t Cfg        = GjLargeCfg,
     parameter type     record_t   = logic,
-    parameter type     lane_ctl_t = logic
+    parameter type     lane_ctl_t = logic,
+    localparam int unsigned EntrySpan = 2 ** $clog2(Cfg.threads * MemCredits)
 ) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
@@ -13,7 +14,7 @@ module gj_lsu_return
     input  logic      [                       1:0][Cfg.vec_bits-1:0] fwd_data_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The merge reads an entry's data only
-    input  record_t   [Cfg.threads*MemCredits-1:0]                   entry_i,
+    input  record_t   [             EntrySpan-1:0]                   entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [              NumBanks-1:0][Cfg.vec_bits-1:0] ram_rdata_i,
     output gj_lane_t  [           ReturnLanes-1:0]                   lane_o,
@@ -47,26 +48,12 @@ module gj_lsu_return
     end
   end
 
-  // Pad the entries' payload to every index a lane can hold, so that no read passes its end
-  localparam int unsigned AllEntries = Cfg.threads * MemCredits;
-  localparam int unsigned EntrySpan = 2 ** $clog2(AllEntries);
-
-  data_t [EntrySpan-1:0] entry_data;
-
-  for (genvar e = 0; e < EntrySpan; e++) begin : g_entry_data
-    if (e < AllEntries) begin : g_held
-      assign entry_data[e] = entry_i[e].data;
-    end else begin : g_pad
-      assign entry_data[e] = '0;
-    end
-  end
-
   // EX4: merge bank data over what the entry or the forwarding store holds
   data_t [ReturnLanes-1:0] merged;
 
   always_comb begin
     for (int l = 0; l < ReturnLanes; l++) begin
-      merged[l] = ex4_q[l].from_entry ? entry_data[ex4_q[l].entry] : ex4_base_q[l];
+      merged[l] = ex4_q[l].from_entry ? entry_i[ex4_q[l].entry].data : ex4_base_q[l];
       for (int k = 0; k < VecBytes; k++) begin
         if (ex4_q[l].use0 && ex4_q[l].mask0[k])
           merged[l][8*k+:8] = ram_rdata_i[ex4_q[l].bank0][8*k+:8];
