@@ -42,8 +42,8 @@
 #define GJ_EVENT_ENABLE      0x024u
 #define GJ_SYS_CAUSE         0x028u
 #define GJ_SYS_ENABLE        0x02cu
-#define GJ_ISSUE_SHARE       0x030u
-#define GJ_WAIT_BOUND        0x034u
+#define GJ_ISSUE_SHARE       0x030u  /* bits 7:0 */
+#define GJ_WAIT_BOUND        0x034u  /* bits 7:0 */
 #define GJ_PERF_BUNDLES      0x040u
 #define GJ_PERF_OPS          0x044u
 #define GJ_PERF_SB_STALL     0x048u

@@ -145,8 +145,8 @@ Offset         Name             Access Reset       Contents
 0x024          EVENT_ENABLE     R/W    0           enables of EVENT_CAUSE onto ``event_o``
 0x028          SYS_CAUSE        R/W1C  0           bit 0 thread halted by itself, bits 15:8 DMA channel events
 0x02c          SYS_ENABLE       R/W    0           enables of SYS_CAUSE onto ``event_o``
-0x030          ISSUE_SHARE      R/W    0           minimum bundles per 256-cycle window
-0x034          WAIT_BOUND       R/W    16          wait bound in cycles
+0x030          ISSUE_SHARE      R/W    0           minimum bundles per 256-cycle window, bits 7:0
+0x034          WAIT_BOUND       R/W    16          wait bound in cycles, bits 7:0
 0x040          PERF_BUNDLES     R      0           issued bundles
 0x044          PERF_OPS         R      0           issued operations
 0x048          PERF_SB_STALL    R      0           scoreboard stall cycles
@@ -458,8 +458,9 @@ one cycle even when the thread was Halted. It then sets the PC to START_PC,
 clears the loops, IRQ_PENDING, the interrupt enable (STATUS bit 3) and the
 fault cause, drops a barrier release that the thread has not used, and
 leaves the thread Halted with reason soft reset. FAULT_PC, EPC, CAUSE,
-IRQ_ENABLE, the breakpoints, EVENT_CAUSE, SYS_CAUSE, the registers and the
-counters keep their values.
+IRQ_ENABLE, the breakpoints, EVENT_CAUSE, SYS_CAUSE, the other architectural
+registers, the counters and every other register of the thread block keep
+their values.
 
 During a step, issue is opened for one cycle and then held closed for one
 or two cycles in turn, until the bundle reaches RD. The changing gap keeps
