@@ -27,8 +27,8 @@ when it reaches its commit point:
 * every operation is defined, and every register field of it is in range
   (vector register fields below 16, accumulator, address and modifier fields
   below 8, predicate destinations below 8),
-* predicate source fields (``a`` and ``b`` of PAND to PNOT) are below 8,
-  and VRD's shift is 39 or less,
+* predicate source fields (``a`` of PAND to PNOT, ``b`` of PAND to PANDN)
+  are below 8, and VRD's shift is 39 or less,
 * it holds no more than eight operations. A ninth word without an earlier
   stop bit makes the bundle illegal.
 
@@ -244,6 +244,8 @@ for VRD, where ``d`` names a vector register.
    0x11   VACLR    R      ACCd[i] = 0
    0x12   VAMOV    R      ACCd[i] = sign-extended Va[i]
    ====== ======== ====== ===============================================================
+
+``Rb[15:0]`` is signed.
 
 Complex operations work on half ``h = c[0]`` of each source, lanes
 ``h*N/2`` to ``h*N/2 + N/2 - 1`` for N lanes, as N/4 complex elements with the
