@@ -180,10 +180,10 @@ commit. Every redirect reloads it from the committed copy, including taken
 branches and returns from interrupts, so a branch inside a loop body never
 loses an iteration.
 
-A taken branch costs its thread the cycles from IS to EX2 and the front-end
-refill, 8 cycles from the branch's issue to the target's issue when the
-target's bundle sits in one packet. A control operation that is not taken
-costs 3 cycles. Other threads use the free slots.
+A taken branch costs its thread 8 cycles, so the target issues 9 cycles
+after the branch when its bundle sits in one packet. A control operation that
+is not taken costs 3 cycles, and the next bundle issues 4 cycles after it.
+Other threads use the free slots.
 
 Scoreboard
 ----------
