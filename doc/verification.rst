@@ -680,7 +680,9 @@ Assumptions
 
 The assumptions are the interface rules of each module and nothing else.
 
-* ``gj_fifo``: no push while full and no pop while empty.
+* ``gj_fifo``: no push while full, also with a pop in the same cycle, and
+  no pop while empty. ``flush_i`` empties it at the clock edge and drops a
+  push of the same cycle.
 * ``gj_sched``: every valid operation carries its own thread and encoded
   slot, ``share`` and ``wait_bound`` stay constant after reset, the LSU
   returns only credits that have passed EX1 without a kill, and
