@@ -77,7 +77,8 @@ an error register.
    Bits    Name       Meaning
    ======= ========== ========================================================================
    0       START      write 1 to start the channel, reads 0
-   1       ABORT      write 1 to abort a busy channel, reads 0
+   1       ABORT      write 1 to abort a busy channel, ignored on an idle channel, also in a
+                      write that sets START, reads 0
    2       DIR        0 inbound (system to data memory), 1 outbound (data memory to system)
    3       EVT_EN     raise the event when the transfer ends
    5:4     EVT_THREAD thread that receives the event
@@ -112,17 +113,17 @@ start clears them.
 
 .. table:: ERR_CAUSE values
 
-   ===== ======================================== ==================================================
+   ===== ======================================== =========================================================
    Value Cause                                    ERR_ADDR holds
-   ===== ======================================== ==================================================
+   ===== ======================================== =========================================================
    0     no error                                 0
    1     SLVERR on R                              AxADDR of the failing read burst
    2     DECERR on R                              AxADDR of the failing read burst
    3     SLVERR on B                              AxADDR of the failing write burst
    4     DECERR on B                              AxADDR of the failing write burst
-   5     protection, outbound local line read     data memory byte address of the failing line
-   6     protection, inbound local line write     data memory byte address of the failing line
-   ===== ======================================== ==================================================
+   5     protection, outbound local line read     data memory address of the first byte of the failing line
+   6     protection, inbound local line write     data memory address of the first byte of the failing line
+   ===== ======================================== =========================================================
 
 The first error of a transfer is kept, and later errors of the same transfer
 leave both registers unchanged. When two errors of one channel arrive in the
@@ -160,25 +161,30 @@ overlapping rows are written in row order, so the later row's bytes remain in
 the data memory. On an outbound transfer each write burst has its own AWID,
 so the order in which overlapping bytes reach system memory is free.
 
-When you start a channel, it checks the descriptor for three cycles and refuses
-it with CFG_ERROR if any of these holds:
+When you start a channel, it checks the descriptor in the three cycles after
+it takes the write that sets START, and refuses it with CFG_ERROR if any of
+these holds:
 
 - SYS_ADDR, LOCAL_ADDR, the row length or either stride is not a multiple of 4,
 - the row length or the row count is zero,
 - ``LOCAL_ADDR + (row count - 1) * LOCAL_STRIDE + row length`` is larger than
   the data memory (256 KiB in the large build, 128 KiB in the small one).
 
-A refused channel issues no AXI or bank request and raises its event like
-any other ending.
+With W the cycle in which ``PREADY`` is asserted for an APB write that sets
+START, the channel takes the write in cycle W - 1, STATUS reads BUSY in
+cycles W to W + 2, and a refused descriptor reads CFG_ERROR with BUSY low
+from cycle W + 3. A refused channel issues no AXI or bank request and raises
+its event like any other ending.
 
 Transfers
 ---------
 
 Each row is cut into INCR bursts of full bus width. A burst ends at the end of
 the row, at a 4 KiB boundary of the system address, or after ``MAX_LEN + 1``
-beats, whichever comes first. The first beat of a burst may start inside a
-bus word, and its WSTRB (outbound) or its unused bytes (inbound) cover only the
-row. Up to 16 read bursts and 8 write bursts are in flight over all channels.
+beats, whichever comes first. AxADDR is the system byte address of the
+burst's first byte. The first beat of a burst may start inside a bus word,
+and its WSTRB (outbound) or its unused bytes (inbound) cover only the row. Up
+to 16 read bursts and 8 write bursts are in flight over all channels.
 Among channels that have a burst ready, the AR and AW channels each take them
 in round-robin order. A burst is taken only into an empty address register,
 so each direction takes at most one burst every second cycle. A channel
@@ -311,8 +317,9 @@ to the lines checked after it. The check keeps up with one line per cycle on
 each stream and adds no cycle to the transfer.
 
 The first line that fails stops the channel like an error response. ERROR is
-set, ERR_CAUSE and ERR_ADDR take the cause and the line's byte address, the
-channel issues no new bursts, and the bursts already issued complete on AXI.
+set, ERR_CAUSE and ERR_ADDR record the line as for ERR_CAUSE values 5 and
+6, the channel issues no new bursts, and the bursts already issued complete
+on AXI.
 
 - Inbound, the failing line and every later line of the transfer are not
   written to the data memory. Lines that entered the inbound stream before
