@@ -317,9 +317,9 @@ to the lines checked after it. The check keeps up with one line per cycle on
 each stream and adds no cycle to the transfer.
 
 The first line that fails stops the channel like an error response. ERROR is
-set, ERR_CAUSE and ERR_ADDR record the line as for ERR_CAUSE values 5 and
-6, the channel issues no new bursts, and the bursts already issued complete
-on AXI.
+set, ERR_CAUSE takes the cause, ERR_ADDR takes the data memory address of
+the first byte of the failing line, the channel issues no new bursts, and
+the bursts already issued complete on AXI.
 
 - Inbound, the failing line and every later line of the transfer are not
   written to the data memory. Lines that entered the inbound stream before
