@@ -1499,6 +1499,379 @@ package gj_sys_tests_pkg;
     end
   endtask
 
+  // VRD shift legality -------------------------------------------------------
+
+  localparam logic [15:0] RegPcValue = 16'h010;
+  localparam logic [15:0] RegDebugAddr = 16'h060;
+  localparam logic [15:0] RegDebugData = 16'h064;
+  localparam logic [15:0] RegDebugCtrl = 16'h068;
+  localparam int unsigned VrdLastShift = 39;
+  localparam logic [31:0] VrdOldR5 = 32'd7;
+  localparam logic [15:0] VrdOldLane = 16'h0155;
+
+  // Read one word of a register of a halted thread through the debug registers
+  task automatic peek_register(input gj_sys_env env, input int unsigned thread,
+                               input int unsigned class_id, input int unsigned index,
+                               input int unsigned word, output logic [31:0] value);
+    logic [31:0] ctrl = '0;
+    reg_wr(env, treg(thread, RegDebugAddr), (32'(word) << 16) | (32'(class_id) << 8) | 32'(index));
+    reg_wr(env, treg(thread, RegDebugCtrl), 32'h1);
+    for (int unsigned poll = 0; poll < 50 && !ctrl[2]; poll++)
+      reg_rd(env, treg(thread, RegDebugCtrl), ctrl);
+    if (!ctrl[2])
+      env.fail($sformatf("thread %0d debug read of class %0d index %0d word %0d never done",
+                         thread, class_id, index, word));
+    reg_rd(env, treg(thread, RegDebugData), value);
+  endtask
+
+  // Fill ACC1 from two loaded vectors and V1 and R5 with known values, then read ACC1 into V1
+  // beside MOVI R5, 99 and halt. The padding moves the tested bundle, so that a FAULT_PC left
+  // by an earlier run cannot match.
+  function automatic gj_program vrd_program(gj_cfg_t cfg, int unsigned shift, int unsigned pad,
+                                            output int unsigned bundle_pc);
+    gj_program   prog = new(code_base(0));
+    int unsigned vec_bytes = cfg.vec_bits / 8;
+    set_areg(prog, 0, data_base(0));
+    void'(prog.bundle('{s_movi(5, int'(VrdOldR5)), s_movi(6, int'(VrdOldLane), SlotS1)}));
+    void'(prog.bundle('{
+        m_mem(MemLdv, 2, 0, 0), m_mem(MemLdv, 3, 0, int'(vec_bytes / 2), SlotM1),
+        v_alu(ValSplat, 1, 6)
+    }));
+    nops(prog, 3);
+    void'(prog.bundle('{v_mac(MacMul, 1, 2, 3)}));
+    void'(prog.bundle('{v_mac(MacMac, 1, 2, 3)}));
+    void'(prog.bundle('{v_mac(MacMac, 1, 3, 3)}));
+    nops(prog, 2 + pad);
+    bundle_pc = prog.bundle('{v_rd(1, 1, shift), s_movi(5, 99)});
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  // Compare the tested words with the fields of the ISA chapter's operation word
+  function automatic void check_vrd_words(gj_sys_env env, gj_program prog, int unsigned at,
+                                          int unsigned shift);
+    logic [31:0] expected[3];
+    string       names   [3] = '{"VRD V1, ACC1", "MOVI R5, 99", "HALT"};
+    expected[0] = {1'b0, 3'd0, 1'b0, 3'd0, 6'h10, 5'd1, 5'd1, 8'(shift)};
+    expected[1] = {1'b1, 3'd5, 1'b0, 3'd0, 6'h18, 5'd5, 13'd99};
+    expected[2] = {1'b1, 3'd7, 1'b0, 3'd0, 6'h13, 18'd0};
+    for (int unsigned k = 0; k < 3; k++)
+      if (prog.words[(at-prog.base)/4+k] !== expected[k])
+        env.fail($sformatf("%s with shift %0d encodes as %h, the ISA gives %h", names[k], shift,
+                           prog.words[(at-prog.base)/4+k], expected[k]));
+  endfunction
+
+  task automatic case_vrd_shift(gj_sys_env env);
+    int unsigned shifts[] = '{0, 39, 40, 47, 63, 64, 255};
+    int unsigned vec_words = env.cfg.vec_bits / 32;
+    int unsigned failed_runs = 0;
+
+    foreach (shifts[i]) begin
+      int unsigned  shift = shifts[i];
+      bit           illegal = shift > VrdLastShift;
+      int unsigned  errors_before = env.errors;
+      gj_program    prog;
+      gj_image      image = new();
+      gj_ref_thread model;
+      int unsigned  at;
+      int unsigned  state;
+      int unsigned  reason;
+      int unsigned  cause;
+      logic  [31:0] fault_pc;
+      logic  [31:0] pc;
+      logic  [31:0] sys_cause;
+      logic  [31:0] r5;
+      int unsigned  bad_words = 0;
+
+      // Build the run and hold the model to the bundle rules
+      prog = vrd_program(env.cfg, shift, i, at);
+      check_vrd_words(env, prog, at, shift);
+      image.add_random(data_base(0), 2 * env.cfg.vec_bits / 8, 50 + shift);
+      model = model_alone(env.cfg, 0, prog, image);
+      if (illegal && !(model.state == RunFaulted && model.fault == FaultIllegal &&
+                       model.fault_pc == 16'(at)))
+        env.fail($sformatf(
+                 "shift %0d: the model ends in state %0d, fault %0d at %h, not illegal at %h",
+                 shift, model.state, model.fault, model.fault_pc, at));
+      if (!illegal && model.state != RunHalted)
+        env.fail($sformatf("shift %0d: the model ends in state %0d, fault %0d, not on its HALT",
+                           shift, model.state, model.fault));
+
+      // Clear the fault cause of the run before by a soft reset
+      if (i != 0) begin
+        bit reached;
+        run_cmd(env, 0, RunSoftReset);
+        env.clocks(10);
+        wait_state(env, 0, StateHalted, 2000, reached);
+        expect_halt(env, 0, ReasonSoftReset, FaultNone, "soft reset before the run");
+      end
+      reg_wr(env, treg(0, RegSysCause), 32'h1);
+      reg_expect(env, treg(0, RegSysCause), 32'h0, "SYS_CAUSE before the run", 32'h1);
+
+      // Run thread 0 alone
+      env.load_program(prog);
+      load_image(env, image);
+      env.trace_clear();
+      start_thread(env, 0, 16'(prog.base));
+      wait_halted(env, 1, 20000);
+
+      // Read the status registers
+      thread_status(env, 0, state, reason, cause);
+      reg_rd(env, treg(0, RegFaultPc), fault_pc);
+      reg_rd(env, treg(0, RegPcValue), pc);
+      reg_rd(env, treg(0, RegSysCause), sys_cause);
+      $display("sys: VRD shift %0d at PC %h: state %0d, halt reason %0d, cause %0d", shift, at,
+               state, reason, cause);
+      $display("sys: VRD shift %0d: FAULT_PC %h, PC %h, SYS_CAUSE %h", shift, fault_pc, pc,
+               sys_cause);
+      if (illegal) begin
+        if (state != StateHalted || reason != ReasonFault || cause != FaultIllegal)
+          env.fail($sformatf(
+                   "shift %0d: state %0d reason %0d cause %0d, expected state 0 reason %0d cause %0d",
+                   shift, state, reason, cause, ReasonFault, FaultIllegal));
+        if (fault_pc != at)
+          env.fail($sformatf("shift %0d: FAULT_PC %h, expected %h", shift, fault_pc, at));
+        if (pc != at) env.fail($sformatf("shift %0d: PC %h, expected %h", shift, pc, at));
+      end else begin
+        if (state != StateHalted || reason != ReasonHaltOp || cause != FaultNone)
+          env.fail($sformatf("shift %0d: state %0d, reason %0d, cause %0d, expected a halt on HALT",
+                             shift, state, reason, cause));
+      end
+      if (!sys_cause[0]) env.fail($sformatf("shift %0d: SYS_CAUSE bit 0 is clear", shift));
+
+      // Check that R5 and V1 keep their values past an illegal bundle
+      peek_register(env, 0, 0, 5, 0, r5);
+      if (r5 !== (illegal ? VrdOldR5 : 32'd99))
+        env.fail($sformatf("shift %0d: R5 reads %h, expected %h", shift, r5,
+                           illegal ? VrdOldR5 : 32'd99));
+      for (int unsigned w = 0; w < vec_words; w++) begin
+        logic [31:0] value;
+        logic [31:0] expected = illegal ? {VrdOldLane, VrdOldLane} : model.v[1][32*w+:32];
+        peek_register(env, 0, 4, 1, w, value);
+        if (value !== expected) begin
+          bad_words++;
+          if (bad_words <= 2)
+            env.fail($sformatf("shift %0d: V1 word %0d reads %h, expected %h", shift, w, value,
+                               expected));
+        end
+      end
+      $display("sys: VRD shift %0d: R5 %h, %0d of %0d V1 words differ from the expected", shift,
+               r5, bad_words, vec_words);
+
+      void'(compare_thread(env, 0, model));
+      if (env.errors != errors_before) failed_runs++;
+    end
+    $display("sys: VRD shifts run %0d, runs with a mismatch %0d", shifts.size(), failed_runs);
+  endtask
+
+  // Issue share and wait bound -------------------------------------------------
+
+  localparam logic [15:0] RegPerfSbStall = 16'h048;
+  localparam logic [15:0] RegPerfCreditStall = 16'h04c;
+  localparam int unsigned ShareWindow = 256;
+  localparam int unsigned ShareResetBound = 16;
+  // MFCR reads CYCLE in EX1, two cycles after the issue cycle. The windows are taken to start
+  // where CYCLE is a multiple of 256, because both count from the block reset.
+  localparam int unsigned CycleReadDelay = 2;
+
+  function automatic logic [31:0] share_out(int unsigned thread);
+    return 32'h1_0000 + 32'h1000 * thread;
+  endfunction
+
+  // Two-bundle loop body on V0, V1, C and M0 that stores the CYCLE value of every bundle. Each
+  // bundle stores what the bundle before it read, so the first word is R11's start value and
+  // one bundle after the loop stores the last reading.
+  function automatic gj_program share_program(int unsigned thread, int unsigned count);
+    gj_program   prog = new(code_base(thread));
+    int unsigned at;
+    set_areg(prog, 0, share_out(thread));
+    void'(prog.bundle('{s_movi(1, 4), s_movi(2, 300 + thread, SlotS1)}));
+    void'(prog.bundle('{
+        m_mmov(0, 1), v_alu(ValSplat, 1, 2), s_movi(11, -1), v_mac(MacClr, 0, 0, 0),
+        v_mac(MacClr, 1, 0, 0, 0, SlotV1)
+    }));
+    void'(prog.bundle('{v_alu(ValSplat, 2, 1)}));
+    void'(prog.bundle('{v_alu(ValSplat, 3, 2)}));
+    void'(prog.bundle('{v_alu(ValSplat, 4, 1)}));
+    prog.load_const(3, count);
+    at = prog.bundle('{c_loop(0, 3, 0)});
+    void'(prog.bundle('{
+        v_mac(MacMac, 0, 1, 2), v_mac(MacMac, 1, 3, 4, 0, SlotV1), c_mfcr(10, CrCycle),
+        m_post(MemStwp, 11, 0, AmodLinear)
+    }));
+    void'(prog.bundle('{
+        v_mac(MacMac, 0, 1, 2), v_mac(MacMac, 1, 3, 4, 0, SlotV1), c_mfcr(11, CrCycle),
+        m_post(MemStwp, 10, 0, AmodLinear)
+    }));
+    close_loop(prog, at, 0, 3);
+    void'(prog.bundle('{m_post(MemStwp, 11, 0, AmodLinear)}));
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  // Run every thread with the given shares and check the share and wait rows of the issue
+  // chapter's guarantees from the stored issue cycles
+  task automatic share_run(gj_sys_env env, int unsigned shares[], int unsigned count);
+    int unsigned     threads = env.cfg.threads;
+    int unsigned     bundles = 2 * count;
+    gj_run           run = new();
+    longint unsigned issue[MaxThreads][$];
+    longint unsigned steady_from = 0;
+    longint unsigned steady_to = '1;
+    longint unsigned first_window;
+    longint unsigned last_window;
+    int unsigned     wait_bound[MaxThreads];
+    int unsigned     checked = 0;
+    int unsigned     short_windows = 0;
+    string           label = "";
+
+    foreach (shares[t]) label = {label, $sformatf("%s%0d", t == 0 ? "" : "/", shares[t])};
+    $display("sys: issue shares %s, %0d loop passes of 2 bundles per thread", label, count);
+
+    // Load the programs, set the shares and read the wait bounds
+    for (int unsigned t = 0; t < threads; t++) run.add(t, share_program(t, count));
+    run.model_all(env.cfg);
+    load_run(env, run);
+    for (int unsigned t = 0; t < threads; t++) begin
+      logic [31:0] value;
+      reg_wr(env, treg(t, RegIssueShare), 32'(shares[t]));
+      reg_rd(env, treg(t, RegWaitBound), value);
+      wait_bound[t] = value;
+      if (value != ShareResetBound)
+        env.fail($sformatf("thread %0d WAIT_BOUND reads %0d, reset value %0d", t, value,
+                           ShareResetBound));
+    end
+
+    // Start the threads within a few cycles of each other
+    env.trace_clear();
+    for (int unsigned t = 0; t < threads; t++)
+      reg_wr(env, treg(t, RegStartPc), 32'(run.progs[t].base));
+    for (int unsigned t = 0; t < threads; t++) run_cmd(env, t, RunStart);
+    wait_halted(env, run.mask, 50000);
+
+    // Check each thread's halt, trace and stall counters, and collect its issue cycles
+    for (int unsigned t = 0; t < threads; t++) begin
+      byte unsigned back[$];
+      logic [31:0]  sb_stall;
+      logic [31:0]  credit_stall;
+      logic [31:0]  words[$];
+      expect_halt(env, t, ReasonHaltOp, FaultNone, "share run");
+      void'(compare_thread(env, t, run.models[t], 32'h0000_0c00));
+      reg_rd(env, treg(t, RegPerfSbStall), sb_stall);
+      reg_rd(env, treg(t, RegPerfCreditStall), credit_stall);
+      $display("sys: thread %0d scoreboard stalls %0d, credit stalls %0d", t, sb_stall,
+               credit_stall);
+      if (sb_stall != 0 || credit_stall != 0)
+        env.fail($sformatf(
+                 "thread %0d stalled (scoreboard %0d, credits %0d), so it was not always eligible",
+                 t, sb_stall, credit_stall));
+      env.read_data(share_out(t), 4 * (bundles + 1), back);
+      for (int unsigned k = 0; k + 3 < back.size(); k += 4)
+        words.push_back({back[k+3], back[k+2], back[k+1], back[k]});
+      if (words.size() != bundles + 1 || words[0] !== 32'hffff_ffff) begin
+        env.fail($sformatf("thread %0d stored %0d words starting %h, expected %0d from ffffffff",
+                           t, words.size(), words.size() ? words[0] : 32'h0, bundles + 1));
+        return;
+      end
+      for (int unsigned k = 1; k <= bundles; k++) begin
+        if (words[k] < CycleReadDelay || (k > 1 && words[k] <= words[k-1])) begin
+          env.fail($sformatf("thread %0d bundle %0d read CYCLE %0d after %0d", t, k - 1, words[k],
+                             words[k-1]));
+          return;
+        end
+        issue[t].push_back(longint'(words[k] - CycleReadDelay));
+      end
+
+      // Take the thread as eligible in every cycle from its fifth bundle, when the body plays
+      // from the loop buffer, to the issue of its last loop bundle
+      if (issue[t][3] + 1 > steady_from) steady_from = issue[t][3] + 1;
+      if (issue[t][bundles-1] < steady_to) steady_to = issue[t][bundles-1];
+    end
+
+    // Check that one thread issues a cycle, since every bundle needs V0 and V1
+    begin
+      bit          seen[longint unsigned];
+      int unsigned shared = 0;
+      for (int unsigned t = 0; t < threads; t++)
+        foreach (issue[t][k]) begin
+          if (seen.exists(issue[t][k])) shared++;
+          seen[issue[t][k]] = 1'b1;
+        end
+      if (shared != 0)
+        env.fail($sformatf("%0d issue cycles hold two bundles that both need V0 and V1", shared));
+    end
+
+    // Count each thread's bundles in every window
+    first_window = issue[0][0] / ShareWindow;
+    last_window  = issue[0][bundles-1] / ShareWindow;
+    for (int unsigned t = 1; t < threads; t++) begin
+      if (issue[t][0] / ShareWindow < first_window) first_window = issue[t][0] / ShareWindow;
+      if (issue[t][bundles-1] / ShareWindow > last_window)
+        last_window = issue[t][bundles-1] / ShareWindow;
+    end
+    $display("sys: every thread eligible from cycle %0d to %0d", steady_from, steady_to);
+    for (longint unsigned w = first_window; w <= last_window; w++) begin
+      longint unsigned lo = w * ShareWindow;
+      longint unsigned hi = lo + ShareWindow - 1;
+      bit              whole = lo >= steady_from && hi <= steady_to;
+      string           counts = "";
+      bit              short_one = 1'b0;
+      for (int unsigned t = 0; t < threads; t++) begin
+        int unsigned n = 0;
+        foreach (issue[t][k]) if (issue[t][k] >= lo && issue[t][k] <= hi) n++;
+        counts = {counts, $sformatf(" %0d", n)};
+        if (whole && n < shares[t]) begin
+          short_one = 1'b1;
+          env.fail($sformatf(
+                   "shares %s: thread %0d issued %0d in window %0d (cycles %0d to %0d), share %0d",
+                   label, t, n, w, lo, hi, shares[t]));
+        end
+      end
+      if (whole) checked++;
+      if (short_one) short_windows++;
+      $display("sys: shares %s, window %0d (cycles %0d to %0d), bundles per thread%s%s", label,
+               w, lo, hi, counts, whole ? ", checked" : ", not every thread eligible throughout");
+    end
+    if (checked == 0)
+      env.fail($sformatf("shares %s: no whole window with every thread eligible, no share checked",
+                         label));
+
+    // Check each wait, from the bundle's first eligible cycle to its issue, against wait_bound + T
+    for (int unsigned t = 0; t < threads; t++) begin
+      longint unsigned longest = 0;
+      int unsigned     at = 0;
+      int unsigned     over = 0;
+      for (int unsigned k = 4; k < bundles; k++) begin
+        longint unsigned waited = issue[t][k] - issue[t][k-1] - 1;
+        if (waited > longest) begin
+          longest = waited;
+          at = k;
+        end
+        if (waited > wait_bound[t] + threads) over++;
+      end
+      $display("sys: shares %s, thread %0d longest wait %0d (bundle %0d in cycle %0d), bound %0d",
+               label, t, longest, at, issue[t][at], wait_bound[t] + threads);
+      if (over != 0)
+        env.fail($sformatf("shares %s: thread %0d waited over %0d cycles %0d times, longest %0d",
+                           label, t, wait_bound[t] + threads, over, longest));
+    end
+    $display("sys: shares %s, %0d windows checked, %0d short", label, checked, short_windows);
+
+    for (int unsigned t = 0; t < threads; t++) reg_wr(env, treg(t, RegIssueShare), 32'h0);
+  endtask
+
+  task automatic case_issue_share(gj_sys_env env);
+    int unsigned first[] = '{60, 110, 20, 40};
+    int unsigned second[] = '{110, 40, 60, 20};
+    int unsigned pair[] = '{230, 20};
+    if (env.cfg.threads == 4) begin
+      share_run(env, first, 250);
+      share_run(env, second, 250);
+    end else begin
+      share_run(env, pair, 500);
+    end
+  endtask
+
   // Semaphores and barrier -------------------------------------------------
 
   task automatic case_sem_barrier(gj_sys_env env);
@@ -2177,6 +2550,14 @@ package gj_sys_tests_pkg;
       gj_sys_tests_pkg::case_faults(env);
     endtask
 
+    static task case_vrd_shift(gj_sys_env env);
+      gj_sys_tests_pkg::case_vrd_shift(env);
+    endtask
+
+    static task case_issue_share(gj_sys_env env);
+      gj_sys_tests_pkg::case_issue_share(env);
+    endtask
+
     static task case_host_bursts(gj_sys_env env, int unsigned seed);
       gj_sys_tests_pkg::case_host_bursts(env, seed);
     endtask
@@ -2224,6 +2605,8 @@ package gj_sys_tests_pkg;
       "sys_irq_multi": gj_sys_cases::case_irq_multi(env);
       "sys_fault_mac": gj_sys_cases::case_fault_mac(env);
       "sys_faults": gj_sys_cases::case_faults(env);
+      "sys_vrd_shift": gj_sys_cases::case_vrd_shift(env);
+      "sys_issue_share": gj_sys_cases::case_issue_share(env);
       "sys_sem_barrier": gj_sys_cases::case_sem_barrier(env);
       "sys_wait_irq": gj_sys_cases::case_wait_irq(env);
       "sys_barrier_sleep": gj_sys_cases::case_barrier_sleep(env);
