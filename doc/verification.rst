@@ -247,6 +247,12 @@ requests of its cycle and the scheduler's credit stall reports.
 ====================== ======================= =============================================================
 Case                   List                    What it checks
 ====================== ======================= =============================================================
+sys_issue_share        ``system.list``         every thread runs a buffered loop of two bundles that each need
+                                               V0 and V1 and store their CYCLE reading. Each thread's bundles
+                                               in every window with all threads eligible throughout are held
+                                               to its ISSUE_SHARE, and each wait to ``wait_bound`` + T, with no
+                                               scoreboard or credit stall. The shares are 60, 110, 20 and 40,
+                                               then 110, 40, 60 and 20, and 230 and 20 in the small build
 credit_kill_storm      ``verif_credit.list``   kill loops with withdrawn BARRIER bundles and rounds ending in
                                                data, illegal and misaligned faults; a stretch on free banks
                                                with no credit stall; every credit back in a final round
@@ -275,6 +281,13 @@ queue_appends          ``verif_queue.list``    two losses of one bundle on a ban
                                                dependence, an unaligned store that loses both lines, and a
                                                load behind a store of its line; each reached every round
 ====================== ======================= =============================================================
+
+``sys_issue_share`` takes a bundle's issue cycle as its CYCLE reading less
+two, because MFCR reads CYCLE in EX1, and takes the windows to start where
+CYCLE is a multiple of 256, since both count from the block reset. A thread
+counts as eligible in every cycle from its fifth bundle, when the body plays
+from the loop buffer, to its last loop bundle, and a wait is the number of
+cycles from the cycle after the thread's previous issue to the issue.
 
 The queue cases take each access's EX2 cycle, loss report, landing report
 and bank writes from ``dv/tb/gj_queue_mon.sv``, and fail when a report
@@ -359,6 +372,10 @@ sys_fault_mac        ``system.list``         a data fault after VRD readouts in 
                                              replay loads into one bank, large build only
 sys_faults           ``system.list``         illegal bundle, misaligned load, fetch past program memory and
                                              a branch out of the only execute region, large build only
+sys_vrd_shift        ``system.list``         VRD with shifts 40, 47, 63, 64 and 255 beside MOVI R5 faults as
+                                             illegal with FAULT_PC, PC, SYS_CAUSE and the halt status of the
+                                             control chapter, R5 and V1 read back unchanged through the debug
+                                             registers, while shifts 0 and 39 commit and match the model
 ==================== ======================= =============================================================
 
 DMA
@@ -765,7 +782,8 @@ These behaviors are checked by no test:
 * the DMA protection check with unaligned system and local offsets, and the
   first error of two B responses (they return in any order),
 * the fault address, which the register map does not hold,
-* the system cases in the small build, and the four kernels, ``kern_all4``
+* the system cases in the small build other than ``sys_vrd_shift`` and
+  ``sys_issue_share``, and the four kernels, ``kern_all4``
   and ``kern_smt`` in the small build, whose data layouts assume 64-byte
   vectors.
 * a step onto a bundle that faults or holds HALT, and a soft reset in the
