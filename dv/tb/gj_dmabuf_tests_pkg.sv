@@ -656,14 +656,16 @@ package gj_dmabuf_tests_pkg;
     reg_wr(env, dreg(c, DmaLocalStride), job.local_stride);
   endtask
 
-  // Arm the watch, enable the event and start over APB
-  task automatic start_job(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job);
+  // Arm the watch, enable the event and start over APB. A restart on an unchanged descriptor
+  // can leave the descriptor out, so that only the CTRL write separates the two transfers.
+  task automatic start_job(gj_sys_env env, gj_dmabuf_watch watch, gj_dmabuf_job job,
+                           bit write_descriptor = 1'b1);
     bit event_enable = job.evt_thread >= 0;
     if (event_enable) begin
       reg_wr(env, treg(job.evt_thread, RegSysCause), 32'hffff_ff00);
       reg_wr(env, treg(job.evt_thread, RegSysEnable), 32'(1) << (8 + job.channel));
     end
-    program_job(env, job);
+    if (write_descriptor) program_job(env, job);
     job.armed = 1'b1;
     watch.add(job);
     reg_wr(env, dreg(job.channel, DmaCtrl), job.ctrl(event_enable) | DmaStart);
@@ -1369,6 +1371,272 @@ package gj_dmabuf_tests_pkg;
     hot_stop(env, all_threads(cfg), "block reset case");
   endtask
 
+  // Replay tail: random vector traffic of every thread beside restarted transfers ------------
+
+  localparam int unsigned TailRounds = 40;
+  localparam int unsigned TailBody = 16;
+  localparam int unsigned TailRows = 4;
+  localparam int unsigned TailRowBeats = 64;
+  localparam int unsigned TailMaxLen = 63;
+  localparam int unsigned TailStorePercent = 40;
+  localparam int unsigned TailShortPercent = 99;
+  localparam int unsigned TailCycleLimit = 200000;
+
+  // Each thread owns one sixteenth of the data memory: 16 KiB large, 8 KiB small
+  function automatic int unsigned tail_area(gj_cfg_t cfg);
+    return cfg.dmem_bytes / 16;
+  endfunction
+
+  // Two circular buffers of a quarter area each, A6 stepping up and A7 down, with random vector
+  // registers loaded, stored and added
+  function automatic gj_program tail_program(gj_cfg_t cfg, int unsigned thread,
+                                             int unsigned seed);
+    gj_program   prog = new(code_base(thread));
+    int unsigned area = tail_area(cfg);
+    int unsigned ring = area / 4;
+    logic [31:0] base = thread * area;
+    logic [31:0] state = 32'h5be0_cd19 ^ (seed * 32'd2654435761) ^ (thread * 32'd40503);
+    int unsigned up;
+    int unsigned down;
+    int unsigned at;
+
+    // Draw both steps and start offsets
+    state = state * 32'd1664525 + 32'd1013904223;
+    up    = 402 + 4 * (state[31:16] % 200);
+    state = state * 32'd1664525 + 32'd1013904223;
+    down  = 300 + 2 * (state[31:16] % 400);
+    prog.load_const(30, {16'(ring / 4), 16'(up)});
+    void'(prog.bundle('{m_mmov(6, 30)}));
+    prog.load_const(30, {16'(ring / 4), -16'(down)});
+    void'(prog.bundle('{m_mmov(7, 30)}));
+    state = state * 32'd1664525 + 32'd1013904223;
+    set_areg(prog, 6, base + 4 * (state[31:16] % (ring / 4)));
+    state = state * 32'd1664525 + 32'd1013904223;
+    set_areg(prog, 7, base + area / 2 + 4 * (state[31:16] % (ring / 4)));
+
+    // Point A0 at the vector dump between the buffers
+    set_areg(prog, 0, base + 3 * area / 8);
+    prog.load_const(30, 32'(cfg.vec_bits / 8));
+    void'(prog.bundle('{m_mmov(0, 30)}));
+
+    // Fill every vector register from the upward buffer
+    for (int unsigned v = 0; v < NumVregs; v++)
+      void'(prog.bundle('{m_post(MemLdvp, v, 6, AmodCircular, SlotM0)}));
+
+    // Loop body of load, load or store, and add, on distinct registers
+    at = prog.bundle('{c_loopi(0, TailRounds, 0)});
+    for (int unsigned b = 0; b < TailBody; b++) begin
+      int unsigned v;
+      int unsigned w;
+      int unsigned d;
+      bit          store;
+      state = state * 32'd1664525 + 32'd1013904223;
+      v     = state[19:16];
+      w     = (v + 1 + state[23:20] % 15) % 16;
+      d     = state[27:24];
+      while (d == v || d == w) d = (d + 1) % 16;
+      state = state * 32'd1664525 + 32'd1013904223;
+      store = state[31:16] % 100 < TailStorePercent;
+      void'(prog.bundle(
+          '{m_post(MemLdvp, v, 6, AmodCircular, SlotM0),
+            m_post(store ? MemStvp : MemLdvp, w, 7, AmodCircular, SlotM1),
+            v_alu(ValAdd, d, v, w)}
+      ));
+    end
+    close_loopi(prog, at, 0, TailRounds);
+
+    // Store every vector register and halt
+    for (int unsigned v = 0; v < NumVregs; v++)
+      void'(prog.bundle('{m_post(MemStvp, v, 0, AmodLinear, SlotM0)}));
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  // The next run of a channel on the same descriptor, with fresh bytes on the far side so that
+  // every transfer has to move its own data
+  function automatic gj_dmabuf_job tail_restart(gj_sys_env env, gj_dmabuf_job last,
+                                                int unsigned count, inout logic [31:0] state);
+    gj_dmabuf_job job = new($sformatf("%s transfer %0d", last.outbound ? "outbound" : "inbound",
+                                      count), env.cfg, last.channel, last.outbound,
+                            last.sys_addr, last.local_addr, last.row_bytes, last.rows,
+                            last.sys_stride, last.local_stride);
+    job.max_len = last.max_len;
+    if (job.outbound) begin
+      job.source = last.source;
+      for (longint s = job.sys_lo(); s < job.sys_hi(); s++) begin
+        state = state * 32'd1664525 + 32'd1013904223;
+        env.sys_poke(40'(s), state[23:16]);
+        job.prior[s] = state[23:16];
+      end
+    end else begin
+      foreach (last.prior[a]) job.prior[a] = last.source.exists(a) ? last.source[a] : last.prior[a];
+      for (int unsigned r = 0; r < job.rows; r++)
+        for (int unsigned k = 0; k < job.row_bytes; k++) begin
+          state = state * 32'd1664525 + 32'd1013904223;
+          env.sys_poke(40'(job.sys_of(r, k)), state[23:16]);
+          job.source[job.local_of(r, k)] = state[23:16];
+        end
+    end
+    return job;
+  endfunction
+
+  task automatic replay_tail(gj_sys_env env, gj_dmabuf_probe probe, gj_dmabuf_watch watch,
+                             int unsigned seed);
+    gj_cfg_t         cfg = env.cfg;
+    int unsigned     threads = cfg.threads;
+    int unsigned     area = tail_area(cfg);
+    int unsigned     row_bytes = TailRowBeats * cfg.axi_data_bits / 8;
+    int unsigned     job_beats = TailRows * TailRowBeats;
+    logic [31:0]     state = 32'h3c6e_f372 ^ (seed * 32'd2246822519);
+    gj_run           run = new();
+    gj_dmabuf_job    jobs[2];
+    gj_dmabuf_job    ended[$];
+    int unsigned     transfers[2] = '{0, 0};
+    longint unsigned beats_at_halt[2] = '{0, 0};
+    logic [MaxThreads-1:0] halted = '0;
+    int unsigned     turn = 0;
+    longint unsigned first;
+    longint unsigned ran;
+    longint unsigned moved = 0;
+    logic [31:0]     status;
+    logic [31:0]     stall;
+    logic [31:0]     replays;
+    logic [31:0]     wait_short;
+    logic [31:0]     wait_mid;
+    logic [31:0]     wait_long;
+    logic [31:0]     wait_max;
+    logic [31:0]     beats;
+    longint unsigned binned;
+    string           what = "replay tail";
+
+    // Threads in their own areas, every byte they can reach loaded
+    for (int unsigned t = 0; t < threads; t++) begin
+      run.add(t, tail_program(cfg, t, seed));
+      run.image.add_random(t * area, area, seed * 16 + t);
+    end
+    run.model_all(cfg);
+    load_run(env, run);
+
+    // Four rows of 64 beats in and out, above the threads' areas
+    jobs[0] = new("inbound transfer 0", cfg, 0, 1'b0, sys_slot(0), local_slot(cfg, 0), row_bytes,
+                  TailRows, row_bytes, row_bytes);
+    jobs[1] = new("outbound transfer 0", cfg, 1, 1'b1, sys_slot(1), local_slot(cfg, 2), row_bytes,
+                  TailRows, row_bytes, row_bytes);
+    foreach (jobs[c]) begin
+      jobs[c].max_len = TailMaxLen;
+      prepare(env, watch, jobs[c], seed + c);
+    end
+    probe.memory_pace(1, 4, 100);
+
+    // Start both channels and every thread from cleared counters
+    reg_wr(env, RegPerfCtrl, 32'h1);
+    first = env.now();
+    foreach (jobs[c]) start_job(env, watch, jobs[c]);
+    start_run(env, run);
+
+    // Restart each channel as soon as STATUS shows it ended, and look at one thread a pass
+    while ((halted & run.mask) != run.mask && env.now() - first < TailCycleLimit) begin
+      int unsigned t = turn % threads;
+      int unsigned thread_state;
+      int unsigned reason;
+      int unsigned cause;
+      for (int unsigned c = 0; c < 2; c++) begin
+        reg_rd(env, dreg(c, DmaStatus), status);
+        if (status[0]) continue;
+        if (status != 32'h2)
+          env.fail($sformatf("%s: %s ended with STATUS %h", what, jobs[c].name, status));
+        if (!jobs[c].reported)
+          env.fail($sformatf("%s: %s ended and the watch saw no report", what, jobs[c].name));
+        ended.push_back(jobs[c]);
+        watch.drop(jobs[c]);
+        transfers[c]++;
+        jobs[c] = tail_restart(env, jobs[c], transfers[c], state);
+        start_job(env, watch, jobs[c], 1'b0);
+      end
+      turn++;
+      if (halted[t]) continue;
+      thread_status(env, t, thread_state, reason, cause);
+      if (thread_state == StateHalted) begin
+        halted[t] = 1'b1;
+        $display("dmabuf: %s, thread %0d halted after %0d cycles", what, t, env.now() - first);
+      end
+    end
+    ran = env.now() - first;
+    foreach (ended[i]) beats_at_halt[ended[i].outbound] += ended[i].r_beats + ended[i].w_beats;
+    foreach (jobs[c]) beats_at_halt[c] += jobs[c].r_beats + jobs[c].w_beats;
+    if ((halted & run.mask) != run.mask)
+      env.fail($sformatf("%s: threads %b still running after %0d cycles", what,
+                         run.mask & ~halted, TailCycleLimit));
+    $display("dmabuf: %s, %0d threads ran %0d cycles beside %0d inbound and %0d outbound transfers that ended",
+             what, threads, ran, transfers[0], transfers[1]);
+    $display("dmabuf: %s, DMA beats over the run: %0d R (%.1f%% of cycles), %0d W (%.1f%%)", what,
+             beats_at_halt[0], 100.0 * real'(beats_at_halt[0]) / real'(ran), beats_at_halt[1],
+             100.0 * real'(beats_at_halt[1]) / real'(ran));
+    for (int unsigned c = 0; c < 2; c++)
+      if (transfers[c] == 0)
+        env.fail($sformatf("%s: no %s transfer ended while the threads ran", what,
+                           c ? "outbound" : "inbound"));
+
+    // Read the replay counters once the bins hold every replay
+    for (int unsigned poll = 0; poll < 100; poll++) begin
+      reg_rd(env, RegReplays, replays);
+      reg_rd(env, gj_stream_tests_pkg::RegWaitShort, wait_short);
+      reg_rd(env, gj_stream_tests_pkg::RegWaitMid, wait_mid);
+      reg_rd(env, gj_stream_tests_pkg::RegWaitLong, wait_long);
+      binned = longint'(wait_short) + wait_mid + wait_long;
+      if (binned == replays) break;
+      env.clocks(10);
+    end
+    reg_rd(env, gj_stream_tests_pkg::RegWaitMax, wait_max);
+    reg_rd(env, RegIssueStall, stall);
+    if (binned != replays)
+      env.fail($sformatf("%s: the wait bins hold %0d of %0d replays long after every thread halted",
+                         what, binned, replays));
+    if (replays == 0) env.fail($sformatf("%s: no access replayed", what));
+
+    // Let both last transfers end and check them
+    foreach (jobs[c]) begin
+      close_job(env, watch, jobs[c]);
+      ended.push_back(jobs[c]);
+      watch.drop(jobs[c]);
+    end
+    env.clocks(4);
+    reg_rd(env, RegDmaBeats, beats);
+    foreach (ended[i]) begin
+      moved += ended[i].r_beats + ended[i].w_beats;
+      if (ended[i].r_beats + ended[i].w_beats != job_beats)
+        env.fail($sformatf("%s: %s moved %0d R and %0d W beats, expected %0d", what,
+                           ended[i].name, ended[i].r_beats, ended[i].w_beats, job_beats));
+    end
+    $display("dmabuf: %s, %0d transfers moved %0d beats, DMA_BEATS %0d", what, ended.size(),
+             moved, beats);
+    if (beats != moved)
+      env.fail($sformatf("%s: DMA_BEATS %0d, the port saw %0d beats", what, beats, moved));
+
+    // Each thread against the model of it alone
+    foreach (run.models[t]) begin
+      if (run.models[t] == null) continue;
+      expect_halt(env, t, ReasonHaltOp, 0, $sformatf("thread %0d", t));
+      void'(compare_thread(env, t, run.models[t]));
+      compare_memory(env, run.models[t], t * area, (t + 1) * area, run.image);
+    end
+
+    // Targets of the specification
+    $display("dmabuf: %s, ISSUE_STALL %0d, REPLAYS %0d, WAIT_SHORT %0d, WAIT_MID %0d, WAIT_LONG %0d, WAIT_MAX %0d",
+             what, stall, replays, wait_short, wait_mid, wait_long, wait_max);
+    $display("dmabuf: %s, %.2f%% of replays within 3 cycles (%0d of %0d), target %0d%%", what,
+             replays == 0 ? 0.0 : 100.0 * real'(wait_short) / real'(binned), wait_short, binned,
+             TailShortPercent);
+    if (stall != 0)
+      env.fail($sformatf("%s: %0d issue-stall cycles, the specification allows none", what, stall));
+    if (wait_max > gj_stream_tests_pkg::WaitLimit)
+      env.fail($sformatf("%s: a replay waited %0d cycles, the specification allows %0d", what,
+                         wait_max, gj_stream_tests_pkg::WaitLimit));
+    if (100 * longint'(wait_short) < TailShortPercent * binned)
+      env.fail($sformatf("%s: %0d of %0d replays within 3 cycles, under the specification's %0d%%",
+                         what, wait_short, binned, TailShortPercent));
+  endtask
+
   // Dispatch ---------------------------------------------------------------------
 
   class gj_dmabuf_cases;
@@ -1388,6 +1656,7 @@ package gj_dmabuf_tests_pkg;
         "dmabuf_abort": abort_cases(env, probe, watch, seed);
         "dmabuf_soft_reset": soft_reset_case(env, watch, seed);
         "dmabuf_block_reset": block_reset_case(env, watch, seed);
+        "dmabuf_replay_tail": replay_tail(env, probe, watch, seed);
         default: known = 1'b0;
       endcase
       $display("dmabuf: %s, %0d watch errors, %0d stray DMA writes", name, watch.errors,
