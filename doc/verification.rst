@@ -337,6 +337,25 @@ REPLAYS. ``kern_replay_full`` also prints the exact 99th percentile of the
 replayed loads, from the loss report to the landing report of the same
 thread and register.
 
+``kern_replay_tail`` (``stream.list``, case ``dmabuf_replay_tail`` in
+``dv/tb/gj_dmabuf_tests_pkg.sv``) measures the same targets under a short,
+dense form of that traffic. Each thread works in its own sixteenth of the
+data memory (16 KiB large, 8 KiB small) with two circular buffers of a
+quarter of it. A6 steps up by 402 to 1,198 bytes (2 modulo 4) and A7 down
+by an even 300 to 1,098 bytes, each from a random word offset. A thread
+fills V0 to V15 from A6, then runs LOOPI 40 over 16 bundles, each an M0
+load on A6, an M1 load on A7 (a store with probability 0.4) and a VADD, on
+three distinct random registers, and at the end stores every vector
+register. Channel 0 moves 4 rows of 64 beats inbound and channel 1 the same
+outbound, with MAX_LEN 63 and 1 to 4 cycles of memory latency. The case
+restarts a channel as soon as its STATUS reads not busy, with fresh bytes
+on the far side, until every thread has halted. It reads the counters once
+the three wait bins add up to REPLAYS, prints them with the share within 3
+cycles, and fails on the three targets above. It also fails when a thread's
+trace or area differs from its model alone, when the DMA watch of the
+``dmabuf`` cases finds a transfer's bytes wrong, when a transfer moves other
+than 256 beats, or when DMA_BEATS differs from the beats seen at the port.
+
 A wait monitor (``dv/tb/gj_wait_mon.sv``) gives every cycle of a replay wait
 its cause. ``kern_replay_full`` and ``kern_replay`` print its table and fail
 when the causes do not add up to the waits, or when its counts disagree with

@@ -135,9 +135,9 @@ requirements' figures.
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not met: 64.5 minutes on 8 cores for a clean-clone run on `454edde` (lint 57 s, `make test` 2,414 s, `make elab` 14 s, `make coverage` 1,385 s, with `make formal` 2,491 s and `make mutants` 408 s beside them), while `make synth`, a unit run, a layout and a seed sweep shared the machine; an idle machine and two cores were not measured | `.ci/run` |
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,125 of 1,144), branch 99.0% (1,263 of 1,276), 308 of 308 cover points, with every test passing in Verilator but the five known issues, in the clean-clone run on `454edde` | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
-| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
-| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 3 to 10 (large) and 1 to 6 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 20; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20, 85.64% to 100% (median 98.75%, 8 seeds pass) and 91.04% to 100% small (median 100%, 18 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -411.4 ps, 419,838 µm² with the RAM macros, in the load-store unit (a bank queue's head into the count of returned entries); groups below | `make synth` |
@@ -234,6 +234,15 @@ test runner reads.
   60% more beats, and the share within 3 cycles rose in the median, but the
   target is not met, and the worst small-build seed fell from 93.65% to
   92.93%.
+- `kern_replay_tail`: each thread runs random vector loads and stores on
+  two circular buffers of its own area (16 KiB, 8 KiB small), beside an
+  inbound and an outbound transfer of 4 rows of 64 beats that are restarted
+  as soon as they end, with 1 to 4 cycles of memory latency. Over seeds 1 to
+  20, 85.64% to 100% of replays wait 3 cycles or less (median 98.75%) and 8
+  seeds pass. The list's seed 1 gives 85.64% (1,813 of 2,117) with a longest
+  wait of 10 cycles. `kern_replay_tail_small` passes with its seed 2, and 18
+  of 20 seeds pass (91.04% on seed 10 and 95.67% on seed 19). Issue stalls
+  are 0 in every run. `doc/verification.rst` gives the traffic in full.
 - `kern_replay` misses 99% on 6 of 20 seeds (96.59% to 99.90%) and
   `kern_replay_small` on 4 of 20 (97.20% to 100%), although each passes with
   the seed of its list line in both simulators.
