@@ -429,7 +429,7 @@ package gj_ref_pkg;
         SlotV0, SlotV1: begin
           if (!(op.opc inside {[MacNop : MacMsus], [MacCmul : MacCmulj], [MacRd : MacMov]}))
             return 1'b0;
-          if (op.opc == MacRd) return op.d < NumVregs && op.a < NumAccs;
+          if (op.opc == MacRd) return op.d < NumVregs && op.a < NumAccs && w[7:0] <= 8'd39;
           if (op.opc == MacNop) return 1'b1;
           if (op.d >= NumAccs) return 1'b0;
           if (op.opc == MacClr) return 1'b1;

@@ -44,6 +44,7 @@ module gj_dec_op
   logic d_is_vreg;
   logic d_is_small;
   logic mode_ok;
+  logic shift_ok;
   logic gold_crn;
 
   assign insn        = gj_insn_t'(word_i);
@@ -62,6 +63,7 @@ module gj_dec_op
   assign b_is_vreg   = !insn.b[4];
   assign d_is_vreg   = !insn.d[4];
   assign mode_ok     = insn.c[1:0] != 2'd3;
+  assign shift_ok    = word_i[7:0] <= 8'd39;
   assign gold_crn    = word_i[7:0] == CrGoldX1 || word_i[7:0] == CrGoldX2;
 
   always_comb begin
@@ -253,7 +255,7 @@ module gj_dec_op
           end
           MacRd: begin
             op_o.imm                             = imm8_zext;
-            legal_o                              = d_is_vreg && a_is_small;
+            legal_o                              = d_is_vreg && a_is_small && shift_ok;
             src_late_o[AccBase+32'(insn.a[2:0])] = 1'b1;
             dst_en_o[0]                          = 1'b1;
             dst_idx_o[0]                         = IdxBits'(VregBase + 32'(insn.d[3:0]));

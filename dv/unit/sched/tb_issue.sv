@@ -1281,6 +1281,8 @@ module tb_issue_core
   // Every kind of illegal bundle becomes a fault record
   task automatic directed_illegal();
     int first;
+    int shifts[] = '{VrdShiftMax, VrdShiftMax + 1, 47, 63, 64, 255};
+    string listed;
     first = seq_next;
     for (int kind = 0; kind < BadKinds; kind++) begin
       scripted[0].push_back(make_bad(0, 16'h0, bad_e'(kind)));
@@ -1290,6 +1292,18 @@ module tb_issue_core
     run_script(first, BadKinds + 1);
     $display("[illegal] %0d illegal kinds and a front-end fault checked as fault records",
              BadKinds);
+
+    // Check VRD shifts on both sides of the limit, in both MAC slots
+    first = seq_next;
+    listed = "";
+    foreach (shifts[i]) begin
+      scripted[0].push_back(make_vrd(0, 16'h0, SlotV0, shifts[i]));
+      scripted[0].push_back(make_vrd(0, 16'h0, SlotV1, shifts[i]));
+      listed = {listed, $sformatf(" %0d", shifts[i])};
+    end
+    run_script(first, 2 * shifts.size());
+    $display("[illegal] VRD shifts%s on V0 and V1, fault records above %0d", listed,
+             VrdShiftMax);
   endtask
 
   string test_name;

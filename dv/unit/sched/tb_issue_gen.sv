@@ -19,6 +19,9 @@ package tb_issue_gen_pkg;
   localparam int MaxSrc = 8;
   localparam int MaxDst = 2;
 
+  // Largest VRD shift of the ISA
+  localparam int VrdShiftMax = 39;
+
   // Generation styles
   typedef enum int {
     StyleRandom,
@@ -40,6 +43,7 @@ package tb_issue_gen_pkg;
     BadNoStop,
     BadLoopLevel,
     BadMode,
+    BadVrdShift,
     BadKinds
   } bad_e;
 
@@ -365,7 +369,7 @@ package tb_issue_gen_pkg;
           3, 4: begin
             d   = rv();
             a   = r8();
-            imm = pick(0, 39);
+            imm = pick(0, VrdShiftMax);
             start_op(op, encode(slot, MacRd, d, a, imm >> 3, imm));
             op.expect_op.imm = 32'(imm);
             add_src(op, FileAcc, a, 1);
@@ -662,6 +666,30 @@ package tb_issue_gen_pkg;
     return bundle;
   endfunction
 
+  // Make a VRD V1, ACC1 with the given shift beside a MOVI R5, 99
+  function automatic tb_bundle_t make_vrd(int thread, logic [15:0] pc, int slot, int shift);
+    /*verilator no_inline_task*/
+    tb_bundle_t bundle;
+    tb_op_t     op;
+    bundle = '{default: 0};
+    bundle.thread = thread;
+    bundle.pc = pc;
+    bundle.fe_fault = FaultNone;
+    bundle.illegal = shift > VrdShiftMax;
+    start_op(op, encode(slot, MacRd, 1, 1, shift >> 3, shift));
+    op.expect_op.imm = 32'(shift);
+    add_src(op, FileAcc, 1, 1);
+    add_dst(op, FileV, 1, 3, 0);
+    bundle.ops[0] = op;
+    start_op(op, encode(SlotS0, SopMovi, 5, 0, 99 >> 3, 99));
+    op.expect_op.imm = 32'd99;
+    add_dst(op, FileS, 5, 1, 0);
+    bundle.ops[1]  = op;
+    bundle.num_ops = 2;
+    finish(bundle, 1'b1);
+    return bundle;
+  endfunction
+
   // Make an illegal bundle of one kind
   function automatic tb_bundle_t make_bad(int thread, logic [15:0] pc, bad_e kind);
     /*verilator no_inline_task*/
@@ -781,6 +809,10 @@ package tb_issue_gen_pkg;
         end
         bundle.ops[0]  = op;
         bundle.num_ops = 1;
+      end
+      BadVrdShift: begin
+        bundle = make_vrd(thread, pc, chance(50) ? SlotV0 : SlotV1,
+                          chance(50) ? VrdShiftMax + 1 : pick(VrdShiftMax + 1, 255));
       end
       default: begin
         start_op(op, encode(SlotM0, chance(50) ? MemLdwp : MemStvp, 3, 1, 0, 3));
