@@ -114,6 +114,7 @@ and takes precedence.
 * a register field out of range: vector fields 16 or above, accumulator,
   address, modifier and predicate fields (sources included) 8 or above,
 * a post-update mode of 3,
+* a VRD shift above 39,
 * level 3 in LOOP or LOOPI,
 * eight words without a stop bit.
 

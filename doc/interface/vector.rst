@@ -166,10 +166,8 @@ VRD reads the accumulator in EX2 in the same way and uses it in EX3. The value i
 increment, which equals adding one half LSB before the shift. The result is
 saturated to 16 bits and registered for the write port. The saturation is
 decided from the shifted value's upper bits and the rounding bit, so that only
-the 16-bit result waits for the rounding add. The ISA allows shifts
-of 0 to 39. The hardware ignores the upper two bits of the immediate and
-rounds the same way for counts of 40 to 63, which the testbench does not
-issue.
+the 16-bit result waits for the rounding add. Decode faults a VRD whose
+shift is above 39, so larger counts never reach the unit.
 
 The sticky saturation flag of thread t (``sat[t]``, STATUS bit 0) is
 asserted from the cycle in which a VRD with a saturated lane is on its write
