@@ -12,9 +12,11 @@ set output_budget 0.3
 set grant_output 0.4
 set hold_input 0.05
 
-# Requests, store data, the DMA streams and the host write data come from registers, the DMA's
-# and the host's through their queue selects
-set early_ports [get_ports {mreq_i* mreq_data_i* dma_wr_req_i* dma_wr_mask_i* dma_wr_data_i* dma_rd_req_i* host_wdata_i* perf_clear_i}]
+# Inputs are early unless set below. Requests, store data, the DMA streams and the host write data
+# come from registers through the DMA's and the host's queue selects, and the DMA's oldest-line
+# banks (dma_wr_oldest_i, dma_rd_oldest_i) from the streams' line-order registers through an
+# encoder.
+set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
 
 # Kill follows the commit decision
 set late_ports [get_ports {kill_i*}]
@@ -23,7 +25,6 @@ set late_ports [get_ports {kill_i*}]
 # port's own run holds to the first 40% of the period
 set request_ports [get_ports {host_req_i* host_mask_i*}]
 
-set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i $early_ports
 set_input_delay -max [expr {$late_input * $clock_period}] -clock clk_i $late_ports
 set_input_delay -max [expr {$request_input * $clock_period}] -clock clk_i $request_ports
 set_input_delay -min [expr {$hold_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]
