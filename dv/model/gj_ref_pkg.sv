@@ -422,8 +422,9 @@ package gj_ref_pkg;
           if (op.opc > CopHalt) return 1'b0;
           if (op.opc inside {CopLoop, CopLoopi} && w[17:16] == 2'd3) return 1'b0;
           if (op.opc inside {CopPand, CopPor, CopPxor, CopPandn, CopPnot} &&
-              (op.d >= NumPregs || op.a >= NumPregs || op.b >= NumPregs))
+              (op.d >= NumPregs || op.a >= NumPregs))
             return 1'b0;
+          if (op.opc inside {CopPand, CopPor, CopPxor, CopPandn} && op.b >= NumPregs) return 1'b0;
           return 1'b1;
         end
         SlotV0, SlotV1: begin

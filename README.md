@@ -251,10 +251,6 @@ test runner reads.
   busy against 90% (73.0% with one line per stream). The stream reads around
   the busy bank, but the line on it is sent on W in order and waits for its
   forced grant.
-- `sys_vrd_shift` and `sys_small_vrd_shift`: a VRD whose shift is above 39
-  (40, 47, 63, 64 and 255 were run) commits with the rest of its bundle, where
-  the ISA chapter's bundle rules require the illegal-operation fault. Shift 64
-  reads out like shift 0.
 - `sys_issue_share` and `sys_small_issue_share`: with every thread eligible in
   every cycle and the shares adding up to 230 or 250, a thread issues fewer
   bundles than its share in every whole window. With shares 60, 110, 20 and 40
