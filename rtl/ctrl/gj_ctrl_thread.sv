@@ -206,6 +206,15 @@ module gj_ctrl_thread
   end
   assign irq_request = ie_q && |(pending_q & imask_q);
 
+  // Take the interrupt where a drain ends without a command or event, or where a sleep ends
+  logic              irq_enter;
+  logic [PcBits-1:0] irq_vector;
+
+  assign irq_vector = vector_base_i + PcBits'({irq_number, VectorShift'(0)});
+  assign irq_enter = irq_request && !held[HeldReset] && !held[HeldHalt]
+                  && ((state_q == StStopping && drained && stop_q != StopStep)
+                   || (state_q == StSleeping && !stepping_q));
+
   // Next architectural PC and loop copy at commit
   logic     [    PcBits-1:0] pc_next;
   gj_loop_t [LoopLevels-1:0] loops_next;
@@ -512,20 +521,8 @@ module gj_ctrl_thread
               held_q[HeldHalt] <= 1'b0;
               halt_reason_q    <= HaltHost;
             end else begin
-              // Enter the interrupt if it is still wanted
+              // Run on, entering the interrupt below if it is still wanted
               state_q <= StRunning;
-              if (irq_request) begin
-                epc_q <= commit_early ? pc_next : pc_q;
-                cause_q <= irq_number;
-                ie_q <= 1'b0;
-                pending_q[irq_number] <= 1'b0;
-                pc_q <= vector_base_i + PcBits'({irq_number, VectorShift'(0)});
-                redirect_q <= '{
-                    valid: 1'b1,
-                    pc: vector_base_i + PcBits'({irq_number, VectorShift'(0)}),
-                    loops: loops_q
-                };
-              end
             end
           end
         end
@@ -540,16 +537,6 @@ module gj_ctrl_thread
             held_q[HeldHalt] <= 1'b0;
             halt_reason_q    <= HaltHost;
           end else if (irq_request && !stepping_q) begin
-            epc_q <= pc_q;
-            cause_q <= irq_number;
-            ie_q <= 1'b0;
-            pending_q[irq_number] <= 1'b0;
-            pc_q <= vector_base_i + PcBits'({irq_number, VectorShift'(0)});
-            redirect_q <= '{
-                valid: 1'b1,
-                pc: vector_base_i + PcBits'({irq_number, VectorShift'(0)}),
-                loops: loops_q
-            };
             state_q <= StRunning;
           end else if (wake_i || (|(pending_q & imask_q))) begin
             redirect_q <= '{valid: 1'b1, pc: pc_q, loops: loops_q};
@@ -557,6 +544,17 @@ module gj_ctrl_thread
           end
         end
       endcase
+
+      // Enter an interrupt at the end of its drain or from a sleep. Neither has a bundle in EX2,
+      // so the PC register holds the return PC.
+      if (irq_enter) begin
+        epc_q                 <= pc_q;
+        cause_q               <= irq_number;
+        ie_q                  <= 1'b0;
+        pending_q[irq_number] <= 1'b0;
+        pc_q                  <= irq_vector;
+        redirect_q            <= '{valid: 1'b1, pc: irq_vector, loops: loops_q};
+      end
 
       // Reset a halted thread through Stopping, which waits for the replay buffer. This write and
       // the next stay outside the state case, because writes of different values in exclusive
