@@ -511,6 +511,53 @@ module tb_gj_ctrl;
     redirect_seen[thread] = 1'b0;
   endtask
 
+  // Drive the decoded register write for one cycle, as the APB block does in an access's last
+  // cycle. Two writes at the APB port are at least three cycles apart, so this reaches the cycles
+  // between them.
+  task automatic decoded_write(input int unsigned thread, input logic [9:0] offset,
+                               input logic [31:0] value);
+    force u_dut.write = 1'b1;
+    force u_dut.thread_hit = 1'b1;
+    force u_dut.thread_sel = ThreadBits'(thread);
+    force u_dut.offset = offset;
+    force u_dut.wdata = value;
+    @(posedge clk_i);
+    #1;
+    release u_dut.write;
+    release u_dut.thread_hit;
+    release u_dut.thread_sel;
+    release u_dut.offset;
+    release u_dut.wdata;
+  endtask
+
+  // Issue a plain bundle of the thread in every cycle after one in which it could issue, for a
+  // number of cycles
+  task automatic feed_bundles(input int unsigned thread, input logic [15:0] pc,
+                              input int unsigned count);
+    logic        ran;
+    logic [15:0] at;
+    at = pc;
+    repeat (count) begin
+      ran = run[thread];
+      @(posedge clk_i);
+      #1;
+      rd_info[thread] = '0;
+      if (ran) begin
+        rd_info[thread] = '{
+            valid: 1'b1,
+            pc: at,
+            next_pc: at + 16'h4,
+            fault: FaultNone,
+            ctl: 1'b0,
+            num_mem: '0,
+            num_ops: 4'd1
+        };
+        at = at + 16'h4;
+      end
+    end
+    rd_info[thread] = '0;
+  endtask
+
   initial begin
     logic        [31:0] rdata;
     logic               error;
@@ -1048,6 +1095,77 @@ module tb_gj_ctrl;
     apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_HALT") | reg_of("GJ_RUN_STEP"));
     repeat (4) @(posedge clk_i);
     apb_expect(thread_reg(1, "GJ_STATUS"), status_word(0, 1, 0), 32'h0000_0703);
+
+    // A soft reset in each of the first cycles of a host halt's drain. The halt is written while
+    // bundles are in RD, EX1 and EX2, so the drain takes four cycles (positions 0 to 3).
+    $display("run control: soft reset in the first cycles of a host halt's drain");
+    for (int unsigned busy = 0; busy < 2; busy++) begin
+      for (int unsigned gap = 1; gap <= 4; gap++) begin
+        string       what;
+        logic [1:0]  states[$];
+        int unsigned halted_at;
+        int unsigned bound;
+        int unsigned events;
+        what = $sformatf("soft reset %0d cycles after a host halt%s", gap,
+                         busy ? ", replay buffer busy" : "");
+        states.delete();
+        apb_write(thread_reg(1, "GJ_START_PC"), 32'h0200);
+        apb_write(thread_reg(1, "GJ_SYS_CAUSE"), 32'h1);
+        apb_write(thread_reg(1, "GJ_RUN_CTRL"), reg_of("GJ_RUN_START"));
+        wait_redirect(1, 16'h0200);
+        events = 0;
+        fork
+          feed_bundles(1, 16'h0200, 24);
+          begin
+            // The halt lands in cycle W and the soft reset in cycle W + gap
+            repeat (8) @(posedge clk_i);
+            #1;
+            if (busy) replay_empty[1] = 1'b0;
+            fork
+              begin
+                decoded_write(1, 10'(reg_of("GJ_RUN_CTRL")), reg_of("GJ_RUN_HALT"));
+                repeat (gap - 1) @(posedge clk_i);
+                #1;
+                decoded_write(1, 10'(reg_of("GJ_RUN_CTRL")), reg_of("GJ_RUN_SOFT_RESET"));
+              end
+              begin
+                states.push_back(u_dut.state[1]);
+                for (int unsigned c = 1; c < 20; c++) begin
+                  @(posedge clk_i);
+                  #1;
+                  states.push_back(u_dut.state[1]);
+                  if (u_dut.halt_event[1]) events++;
+                  if (busy && c == 9) replay_empty[1] = 1'b1;
+                end
+              end
+            join
+          end
+        join
+
+        // Stopping from W + 1 through the reset's write, then Halted by the bound and not before
+        halted_at = 0;
+        for (int unsigned c = 1; c < states.size(); c++) begin
+          if (states[c] == 2'd0 && halted_at == 0) halted_at = c;
+          if (halted_at == 0) check(states[c] == 2'd2, $sformatf("%s: state %0d at W + %0d", what,
+                                                                  states[c], c));
+        end
+        bound = gap + 6;
+        if (busy && 9 + 2 > bound) bound = 9 + 2;
+        check(states[0] == 2'd1, $sformatf("%s: state %0d at the halt's write", what, states[0]));
+        check(halted_at > gap, $sformatf("%s: halted at W + %0d, before the soft reset's write",
+                                         what, halted_at));
+        check(halted_at != 0 && halted_at <= bound, $sformatf(
+              "%s: halted at W + %0d, bound W + %0d", what, halted_at, bound));
+        for (int unsigned c = halted_at; c < states.size(); c++)
+          check(states[c] == 2'd0, $sformatf("%s: state %0d at W + %0d after the halt", what,
+                                             states[c], c));
+        check(events == 0, $sformatf("%s: %0d halt events", what, events));
+        $display("  %s: drain position %0d, halted at W + %0d", what, gap - 1, halted_at);
+        apb_expect(thread_reg(1, "GJ_STATUS"), status_word(0, 6, 0), StatusFields);
+        apb_expect(thread_reg(1, "GJ_PC"), 32'h0200);
+        apb_expect(thread_reg(1, "GJ_SYS_CAUSE"), 32'h0, 32'h1);
+      end
+    end
 
     $display("shortest wait from halt to a debug write: %0d cycles", min_halted_for);
     check(min_halted_for == header["GJ_DBG_HALT_CYCLES"] + 1,
