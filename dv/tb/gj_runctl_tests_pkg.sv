@@ -760,6 +760,271 @@ package gj_runctl_tests_pkg;
     if (model.pc_trace.size() == 0) env.fail("command bits: empty model");
   endtask
 
+  typedef enum int unsigned {
+    StepIllegal,
+    StepLoadData,
+    StepStoreData,
+    StepMisalign,
+    StepExec,
+    StepHalt
+  } step_target_e;
+
+  localparam int unsigned StepTargets = 6;
+  localparam int unsigned StepDelays = 5;
+  localparam logic [31:0] GuardBase = 32'h0000_a000;
+  localparam logic [31:0] ContendedLine = 32'h0000_4000;
+  localparam logic [15:0] RegDbgAddr = 16'h060;
+  localparam logic [15:0] RegDbgData = 16'h064;
+  localparam logic [15:0] RegDbgCtrl = 16'h068;
+  localparam int unsigned ClassAcc = 5;
+
+  // Step once and return as soon as STATUS reads Halted again, with older loads still in flight
+  task automatic step_quick(gj_sys_env env, gj_runctl_probe probe, string what);
+    run_cmd(env, 0, RunStep);
+    for (int unsigned c = 0; c < SettleLimit; c++) begin
+      env.clocks(1);
+      if (probe.state(0) == 2'(StateHalted)) return;
+    end
+    env.fail($sformatf("%s: the step did not end within %0d cycles", what, SettleLimit));
+  endtask
+
+  // Wait until the thread's replay buffer has stayed empty for a while, so that the loads of a
+  // halted thread have written back before its trace is compared
+  task automatic wait_loads(gj_sys_env env, gj_runctl_probe probe, int unsigned thread,
+                            string what);
+    int unsigned empty = 0;
+    for (int unsigned c = 0; c < SettleLimit; c++) begin
+      env.clocks(1);
+      empty = probe.replay_empty(thread) ? empty + 1 : 0;
+      if (empty == 8) return;
+    end
+    env.fail($sformatf("%s: thread %0d loads still waiting after %0d cycles", what, thread,
+                       SettleLimit));
+  endtask
+
+  // Read the low word of one accumulator lane through the debug registers
+  task automatic acc_read(input gj_sys_env env, input int unsigned index, input int unsigned lane,
+                          output logic [31:0] value);
+    logic [31:0] ctrl;
+    reg_wr(env, treg(0, RegDbgAddr), (32'(ClassAcc) << 8) | 32'(index) | (32'(2 * lane) << 16));
+    reg_wr(env, treg(0, RegDbgCtrl), 32'h1);
+    for (int unsigned poll = 0; poll < 50; poll++) begin
+      reg_rd(env, treg(0, RegDbgCtrl), ctrl);
+      if (ctrl[2]) break;
+    end
+    if (!ctrl[2]) env.fail("accumulator read never done");
+    reg_rd(env, treg(0, RegDbgData), value);
+  endtask
+
+  // Bundles A and B carry MACs and vector loads on a bank that the other threads keep busy, and
+  // the target T holds a MAC beside its fault or HALT
+  function automatic gj_program step_program(gj_cfg_t cfg, step_target_e target,
+                                             output int unsigned a_pc, output int unsigned t_pc);
+    gj_program   prog = new(code_base(0));
+    int unsigned vb = cfg.vec_bits / 8;
+    logic [31:0] fault_addr = data_base(0) + 32'h40;
+    if (target == StepLoadData) fault_addr = GuardBase + 32'h200;
+    if (target == StepStoreData) fault_addr = GuardBase + 32'h10;
+    set_areg(prog, 0, ContendedLine);
+    set_areg(prog, 1, ContendedLine + 8 * vb);
+    set_areg(prog, 2, fault_addr);
+    set_areg(prog, 3, data_base(0) + 2);
+    set_areg(prog, 4, data_base(0));
+    prog.load_const(1, 32'h0003_0007);
+    prog.load_const(2, 32'hfff9_0005);
+    void'(prog.bundle('{v_alu(ValSplat, 1, 1), s_movi(6, 66)}));
+    void'(prog.bundle('{v_alu(ValSplat, 2, 2)}));
+
+    // Place T on a line boundary, so that an execute region can end just before it
+    while ((prog.pc() + 24) % 64 != 0) void'(prog.bundle('{c_nop()}));
+    a_pc = prog.bundle('{v_mac(MacMul, 0, 1, 2), m_mem(MemLdv, 4, 0, 0, SlotM0),
+                         m_mem(MemStv, 1, 4, 0, SlotM1)});
+    void'(prog.bundle('{v_mac(MacMul, 1, 2, 2), m_mem(MemLdv, 5, 0, 0, SlotM0),
+                        m_mem(MemLdv, 6, 1, 0, SlotM1)}));
+    unique case (target)
+      StepIllegal:   t_pc = prog.bundle('{v_mac(MacMul, 0, 2, 2), s_alui(SopAddi, 7, 6, 1),
+                                          s_alui(SopAddi, 8, 6, 2)});
+      StepLoadData:  t_pc = prog.bundle('{v_mac(MacMul, 0, 2, 2), m_mem(MemLdw, 7, 2, 0)});
+      StepStoreData: t_pc = prog.bundle('{v_mac(MacMul, 0, 2, 2), m_mem(MemStw, 6, 2, 0)});
+      StepMisalign:  t_pc = prog.bundle('{v_mac(MacMul, 0, 2, 2), m_mem(MemLdw, 7, 3, 0)});
+      StepExec:      t_pc = prog.bundle('{v_mac(MacMul, 0, 2, 2), s_movi(7, 5)});
+      default:       t_pc = prog.bundle('{v_mac(MacMul, 0, 2, 2), m_mem(MemLdv, 7, 1, 0),
+                                          c_halt()});
+    endcase
+    void'(prog.bundle('{s_movi(9, 9)}));
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  // Two vector loads on one bank in every bundle of a loop, into registers that nothing reads
+  function automatic gj_program hammer_program(gj_cfg_t cfg, int unsigned thread,
+                                               logic [31:0] line_addr, int unsigned rounds);
+    gj_program   prog = new(code_base(thread));
+    int unsigned vb = cfg.vec_bits / 8;
+    int unsigned at;
+    set_areg(prog, 0, line_addr);
+    set_areg(prog, 1, line_addr + 8 * vb);
+    prog.load_const(2, rounds);
+    at = prog.bundle('{c_loop(0, 2, 0)});
+    for (int unsigned k = 0; k < 14; k += 2)
+      void'(prog.bundle('{m_mem(MemLdv, k, 0, 0, SlotM0), m_mem(MemLdv, k + 1, 1, 0, SlotM1)}));
+    close_loop(prog, at, 0, 2);
+    void'(prog.bundle('{c_halt()}));
+    return prog;
+  endfunction
+
+  // Thread 0's regions: data without execute below the guard, code that can run up to a limit,
+  // and a read-only guard region
+  function automatic void step_regions(gj_ref_thread model, logic [31:0] exec_limit);
+    model.regions[0] = '{enable: 1'b1, read: 1'b1, write: 1'b1, exec: 1'b0, base: 32'h0,
+                         limit: GuardBase - 1};
+    model.regions[1] = '{enable: 1'b1, read: 1'b0, write: 1'b0, exec: 1'b1, base: code_base(0),
+                         limit: exec_limit};
+    model.regions[2] = '{enable: 1'b1, read: 1'b1, write: 1'b0, exec: 1'b0, base: GuardBase,
+                         limit: GuardBase + 32'hff};
+  endfunction
+
+  task automatic write_regions(gj_sys_env env, gj_ref_thread model);
+    for (int unsigned r = 0; r < 3; r++) begin
+      reg_wr(env, treg(0, RegRegionBase + 16'(16 * r)), model.regions[r].base);
+      reg_wr(env, treg(0, RegRegionBase + 16'(16 * r + 4)), model.regions[r].limit);
+      reg_wr(env, treg(0, RegRegionBase + 16'(16 * r + 8)),
+             {28'h0, model.regions[r].exec, model.regions[r].write, model.regions[r].read,
+              model.regions[r].enable});
+    end
+  endtask
+
+  task automatic open_regions(gj_sys_env env);
+    reg_wr(env, treg(0, RegRegionBase + 16'h4), 32'hffff_ffff);
+    reg_wr(env, treg(0, RegRegionBase + 16'h8), 32'hf);
+    reg_wr(env, treg(0, RegRegionBase + 16'h18), 32'h0);
+    reg_wr(env, treg(0, RegRegionBase + 16'h28), 32'h0);
+  endtask
+
+  // Single steps onto a bundle that faults or holds HALT, with the older steps' loads still
+  // waiting on a busy bank when the last step is written
+  task automatic case_step_events(gj_sys_env env, gj_runctl_probe probe);
+    string       names[StepTargets] = '{"illegal operation", "load data permission",
+                                        "store data permission", "misaligned load",
+                                        "execute permission", "HALT"};
+    gj_fault_e   causes[StepTargets] = '{FaultIllegal, FaultData, FaultData, FaultMisalign,
+                                         FaultExec, FaultNone};
+    int unsigned threads = env.cfg.threads;
+    int unsigned vb = env.cfg.vec_bits / 8;
+    for (int unsigned k = 0; k < StepTargets; k++) begin
+      step_target_e target = step_target_e'(k);
+      int unsigned  in_flight = 0;
+      int unsigned  in_flight_event = 0;
+      for (int unsigned d = 0; d < StepDelays; d++) begin
+        string        what = $sformatf("step onto %s, delay %0d", names[k], d);
+        gj_run        run = new();
+        gj_runctl_log log = new();
+        int unsigned  a_pc;
+        int unsigned  t_pc;
+        gj_program    prog = step_program(env.cfg, target, a_pc, t_pc);
+        logic [31:0]  exec_limit = (target == StepExec) ? t_pc - 1 : code_base(0) + 32'h3fff;
+        logic [31:0]  pc;
+        logic [31:0]  value;
+        int           w;
+        int           v;
+        int unsigned  state;
+        int unsigned  reason;
+        int unsigned  cause;
+
+        // Thread 0 runs to a breakpoint at A while the others load from the same bank
+        run.add(0, prog);
+        for (int unsigned t = 1; t < threads; t++)
+          run.add(t, hammer_program(env.cfg, t, ContendedLine + 16 * vb * (t % 2), 40));
+        run.image.add_random(ContendedLine, 32 * vb, 17 + k);
+        run.image.add_random(data_base(0), 256, 23 + k);
+        run.models[0] = new(env.cfg, 0);
+        step_regions(run.models[0], exec_limit);
+        foreach (run.image.addr[i]) run.models[0].load_data(run.image.addr[i], run.image.bytes[i]);
+        run.models[0].load_program(prog.base, prog.words);
+        run.models[0].pc = 16'(prog.base);
+        void'(run.models[0].run(1000));
+        if (run.models[0].state != ((target == StepHalt) ? RunHalted : RunFaulted) ||
+            run.models[0].fault != causes[k] ||
+            (target != StepHalt && run.models[0].fault_pc != 16'(t_pc)))
+          env.fail($sformatf("%s: the model ends in state %0d, cause %0d at %h", what,
+                             run.models[0].state, run.models[0].fault, run.models[0].fault_pc));
+        for (int unsigned t = 1; t < threads; t++)
+          run.models[t] = model_alone(env.cfg, t, run.progs[t], run.image);
+        load_run(env, run);
+        write_regions(env, run.models[0]);
+        reg_wr(env, treg(0, RegBreakBase), a_pc);
+        reg_wr(env, treg(0, RegBreakCtrl), 1);
+        start_run(env, run);
+        for (int unsigned c = 0; c < SettleLimit && probe.state(0) != 2'(StateHalted); c++)
+          env.clocks(1);
+        expect_halt(env, 0, ReasonBreak, 0, {what, ": at A"});
+        reg_wr(env, treg(0, RegSysCause), 32'h1);
+
+        // Step A and B back to back, then T after d more cycles
+        step_quick(env, probe, what);
+        step_quick(env, probe, what);
+        env.clocks(d);
+        command_logged(env, probe, 0, RunStep, log, what);
+        w = log.last_command();
+        v = log.first_after(w, log.events);
+        if (w >= 0 && !log.empties[w]) in_flight++;
+        if (v >= 0 && !log.empties[v]) in_flight_event++;
+        $display("runctl: %s: replay buffer %0s at the write, %0s at the halt event (W + %0d)",
+                 what, (w >= 0 && log.empties[w]) ? "empty" : "busy",
+                 (v >= 0 && log.empties[v]) ? "empty" : "busy", v - w);
+        if (w < 0 || w + 1 >= log.states.size() || log.states[w+1] != 2'(StateRunning))
+          env.fail({what, ": STATUS did not read Running after the step's write"});
+
+        // A fault decides over the step, and so does a HALT that commits
+        thread_status(env, 0, state, reason, cause);
+        reg_rd(env, treg(0, RegPc), pc);
+        if (target == StepHalt) begin
+          expect_halt(env, 0, ReasonHaltOp, 0, what);
+          expect_reg(env, 0, RegFaultPc, a_pc, {what, ": FAULT_PC"});
+          if (pc[15:0] != run.models[0].pc)
+            env.fail($sformatf("%s: PC %h, model %h", what, pc, run.models[0].pc));
+        end else begin
+          expect_halt(env, 0, ReasonFault, causes[k], what);
+          expect_reg(env, 0, RegFaultPc, t_pc, {what, ": FAULT_PC"});
+          if (pc != t_pc) env.fail($sformatf("%s: PC %h, expected %h", what, pc, t_pc));
+        end
+        expect_reg(env, 0, RegSysCause, 32'h1, {what, ": SYS_CAUSE"}, 32'h1);
+
+        // The older bundles completed, and T wrote nothing unless it committed
+        wait_loads(env, probe, 0, what);
+        void'(compare_thread(env, 0, run.models[0]));
+        compare_memory(env, run.models[0], data_base(0), data_base(0) + 32'h100, run.image);
+        for (int unsigned acc = 0; acc < 2; acc++) begin
+          for (int unsigned lane = 0; lane < 2; lane++) begin
+            acc_read(env, acc, lane, value);
+            if (value != run.models[0].acc[acc][lane][31:0])
+              env.fail($sformatf("%s: ACC%0d lane %0d reads %h, model %h", what, acc, lane, value,
+                                 run.models[0].acc[acc][lane][31:0]));
+          end
+        end
+
+        // The other threads finish untouched
+        for (int unsigned t = 1; t < threads; t++) begin
+          bit reached;
+          wait_state(env, t, StateHalted, 20000, reached);
+          expect_halt(env, t, ReasonHaltOp, 0, $sformatf("%s: thread %0d", what, t));
+          wait_loads(env, probe, t, what);
+          void'(compare_thread(env, t, run.models[t]));
+        end
+        reg_wr(env, treg(0, RegBreakCtrl), 0);
+        reg_wr(env, treg(0, RegSysCause), 32'h1);
+        open_regions(env);
+        run_cmd(env, 0, RunSoftReset);
+        settle(env, probe, 0, what);
+      end
+      $display("runctl: step onto %s: loads in flight at %0d of %0d writes and %0d halt events",
+               names[k], in_flight, StepDelays, in_flight_event);
+      // With one other thread the small build's loads have landed by the time T reaches EX2
+      if (in_flight == 0 || (threads > 2 && in_flight_event == 0))
+        env.fail($sformatf("step onto %s: no step met older loads in flight", names[k]));
+    end
+  endtask
+
   // Keep every case in a task of its own
   class gj_runctl_cases;
     static task withdraw(gj_sys_env env, gj_runctl_probe probe);
@@ -785,6 +1050,10 @@ package gj_runctl_tests_pkg;
     static task command_bits(gj_sys_env env, gj_runctl_probe probe);
       case_command_bits(env, probe);
     endtask
+
+    static task step_events(gj_sys_env env, gj_runctl_probe probe);
+      case_step_events(env, probe);
+    endtask
   endclass
 
   // Case by name
@@ -800,6 +1069,7 @@ package gj_runctl_tests_pkg;
       "runctl_drain_events": gj_runctl_cases::drain_events(env, probe);
       "runctl_halt_irq": gj_runctl_cases::halt_irq(env, probe);
       "runctl_command_bits": gj_runctl_cases::command_bits(env, probe);
+      "runctl_step_events": gj_runctl_cases::step_events(env, probe);
       default: known = 1'b0;
     endcase
     $display("runctl: case %s done, %0d errors", name, env.errors);
