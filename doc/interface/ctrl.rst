@@ -520,6 +520,14 @@ bound depends on what the thread's control operations, interrupts and
 faults do meanwhile. A start, resume or step that acts gives Running in
 cycle W + 1.
 
+The drain of a host halt starts in cycle W + 1, and a soft reset written in
+any cycle of it, the first included, is kept and taken last as above. Note
+that two writes at the unit's APB port are at least three cycles apart,
+because every access takes a setup cycle and two access cycles. A soft reset
+written through APB after a host halt therefore lands in the third cycle of
+the halt's drain at the earliest, and only the decoded register write inside
+the unit can place it in the first two.
+
 Interrupts
 ----------
 
@@ -594,11 +602,17 @@ testbench records cycle by cycle. It also sets a DMA event in the cycle of a
 SYS_CAUSE write that clears it. The system cases in ``dv/tests/system.list`` cover
 single-step (``sys_run_control``), interrupts in several threads
 (``sys_irq_multi``) and a soft reset at a barrier (``sys_barrier_sleep``).
-The unit test also checks three run-control rules: a halt and a soft reset
+The unit test also checks four run-control rules: a halt and a soft reset
 against a withdrawn SEMTAKE that reaches EX2 in each of the cycles W to
 W + 3, with the sleep seen and the bound of each command, a soft reset of a
 halted thread that reads Stopping while its replay buffer is not empty and
-Halted two cycles after it empties, and writes with several command bits.
+Halted two cycles after it empties, writes with several command bits, and a
+soft reset in each of the four cycles of a host halt's drain past a bundle
+in RD, EX1 and EX2, with the replay buffer empty and busy. For the last one
+the testbench drives the decoded register write for one cycle in place of
+the APB block, so the reset can land one or two cycles after the halt, and
+it checks that the thread reads Stopping until it halts within the bound
+with reason soft reset, at START_PC and without a halt event.
 The unit test does not check breakpoints, sleeping on SEMGIVE, BARRIER and
 WAIT, RTI, loop stepping at commit, the per-thread counters other than the
 reset values of PERF_BUNDLES and PERF_CREDIT, or the LSU counters, which the
@@ -620,9 +634,8 @@ the thread's state, and fails when a drain position it names was not hit.
                            the withdraw at W to W + 3 and the thread asleep at W, then the rest of the
                            run against the reference model
    ``runctl_stop_reset``   soft reset in each cycle of an interrupt drain, a step and a host halt
-                           (from the third cycle of the halt's drain, because two APB writes are at
-                           least three cycles apart), and SYS_CAUSE bit 0 when the step's bundle
-                           committed
+                           (from the third cycle of the halt's drain), and SYS_CAUSE bit 0 when the
+                           step's bundle committed
    ``runctl_reset_halted`` soft reset of a thread halted by HALT, a host halt, a fault, a breakpoint
                            and a step, with an interrupt pending and interrupts enabled, then a new run
                            against the model
@@ -632,7 +645,23 @@ the thread's state, and fails when a drain position it names was not hit.
                            pending and the interrupt not entered
    ``runctl_command_bits`` all 32 values of RUN_CTRL bits 4:0 in a halted, a running and a sleeping
                            thread, no PSLVERR, and no ignored command acting later
+   ``runctl_step_events``  a step onto a bundle that holds a MAC beside an illegal operation, a load
+                           or a store outside its data regions, a misaligned load, a PC outside the
+                           execute region, or HALT with a vector load, after two steps whose MACs
+                           and vector loads meet the other threads' loads on one bank, with
+                           STATUS, FAULT_PC, SYS_CAUSE, the PC, the accumulators, the commit trace
+                           and the data checked against the model, and the other threads' runs
    ======================= ==========================================================================
+
+In ``runctl_step_events`` the last step is written zero to four cycles after
+the step before it has halted, and each target needs at least one write
+that lands while the older loads still wait in the replay buffer. In the
+large build, where three threads load from the bank, the case also needs
+those loads to be waiting when the target's halt event is raised. In the
+small build, with one other thread, they have landed by then. The MACs of
+the older steps have written their accumulators before the write, because
+it lands no earlier than three cycles after the halt, so only the target's
+own MAC is in flight at its fault or HALT.
 
 The top-level case ``dbg_regs`` (two seeds in ``dv/tests/debug.list``)
 halts a thread inside its loop, reads every register that the program has
@@ -657,8 +686,6 @@ that gap. The case where a debug access waits for the replay buffer, and its
 drop on resume, are checked only in the unit test, because no top-level case
 halts a thread with loads still waiting.
 
-The run-control cases do not step onto a bundle that faults or holds HALT.
-No case lands a soft reset in the first two cycles of a host halt's drain,
-because two APB writes from the testbenches are at least three cycles
-apart. A soft reset that waits for replay entries of a halted thread is
-checked only in the unit test.
+A soft reset that waits for replay entries of a halted thread, and a soft
+reset in the first two cycles of a host halt's drain, are checked only in
+the unit test.
