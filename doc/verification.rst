@@ -461,7 +461,7 @@ dbg_all_t*             ``debug_all.list``      every register word of every clas
                                                buffered loop, compared with the model stepped to the same
                                                bundle, written, resumed and compared again
 runctl_*               ``verif_runctl.list``   each run-control rule of the control chapter, with the write
-                                               in each cycle of the drain (the chapter lists the six cases)
+                                               in each cycle of the drain (the chapter lists the seven cases)
 randctl_commands       below                   random bursts of RUN_CTRL writes (several bits, halts and soft
                                                resets inside drains, steps onto control operations),
                                                semaphores, interrupts and breakpoints while every thread runs

@@ -513,14 +513,22 @@ module tb_gj_ctrl;
 
   // Drive the decoded register write for one cycle, as the APB block does in an access's last
   // cycle. Two writes at the APB port are at least three cycles apart, so this reaches the cycles
-  // between them.
+  // between them. The forced values are module variables, because a force may not read an
+  // automatic one.
+  logic [ThreadBits-1:0] forced_thread;
+  logic [           9:0] forced_offset;
+  logic [          31:0] forced_value;
+
   task automatic decoded_write(input int unsigned thread, input logic [9:0] offset,
                                input logic [31:0] value);
+    forced_thread = ThreadBits'(thread);
+    forced_offset = offset;
+    forced_value  = value;
     force u_dut.write = 1'b1;
     force u_dut.thread_hit = 1'b1;
-    force u_dut.thread_sel = ThreadBits'(thread);
-    force u_dut.offset = offset;
-    force u_dut.wdata = value;
+    force u_dut.thread_sel = forced_thread;
+    force u_dut.offset = forced_offset;
+    force u_dut.wdata = forced_value;
     @(posedge clk_i);
     #1;
     release u_dut.write;
