@@ -683,8 +683,9 @@ Limitations
 MFCR of a DMA control register (0x40 to 0x7f) reads 0, because the DMA's
 registers reach the unit only through the APB window, and no test covers
 that gap. The case where a debug access waits for the replay buffer, and its
-drop on resume, are checked only in the unit test, because no top-level case
-halts a thread with loads still waiting.
+drop on resume, are checked only in the unit test. The one top-level case
+that halts a thread with loads still waiting (``runctl_step_events``) waits
+for them to land before it reads registers.
 
 A soft reset that waits for replay entries of a halted thread, and a soft
 reset in the first two cycles of a host halt's drain, are checked only in
