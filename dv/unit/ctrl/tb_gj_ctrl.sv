@@ -1114,8 +1114,8 @@ module tb_gj_ctrl;
         int unsigned halted_at;
         int unsigned bound;
         int unsigned events;
-        what = $sformatf("soft reset %0d cycles after a host halt%s", gap,
-                         busy ? ", replay buffer busy" : "");
+        what = $sformatf("soft reset at W + %0d after a host halt", gap);
+        if (busy) what = {what, ", replay buffer busy"};
         states.delete();
         apb_write(thread_reg(1, "GJ_START_PC"), 32'h0200);
         apb_write(thread_reg(1, "GJ_SYS_CAUSE"), 32'h1);
