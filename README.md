@@ -166,7 +166,7 @@ the worst path of each run.
 | Vector MAC | +44.7 ps | 50,974 | `UNIT=vmac` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
 | Vector ALU and Gold generator | +4.8 ps | 5,031 | `UNIT=valu` |
-| Control unit | +103.7 ps | 4,442 | `UNIT=ctrl` |
+| Control unit | +120.9 ps | 4,417 | `UNIT=ctrl` |
 | Scalar unit | +39.9 ps | 11,755 | `UNIT=scalar` |
 | AGU | +152.3 ps | 5,387 | `UNIT=agu` |
 | DMA with line buffers | +19.3 ps | 15,236 | `UNIT=dma` |
@@ -204,7 +204,7 @@ each row. Cells are standard cells after layout without fill.
 | `valu` | full | 47,538 | 5,584.4 | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | present |
 | `lsu_small` | small | 421,370 | 49,967.8 + macros | +34.5 / +220.4 | +46.6 / **-6.1** | 0 | not proved (the check was stopped before its verdict) | earlier (replay queues before the DMA line buffers) |
 | `dma` | full | 166,488 | 19,837.8 | +83.6 / +140.5 | +46.5 / +14.7 | 0 | proved | present |
-| `ctrl` | full | 44,281 | 5,539.4 | +289.5 / +719.0 | +54.2 / +13.3 | 0 | proved | present |
+| `ctrl` | full | 44,281 | 5,539.4 | +289.5 / +719.0 | +54.2 / +13.3 | 0 | proved | earlier (before the interrupt entry was merged into one place) |
 
 "Earlier" marks a layout of RTL that has changed since. `make pnr` as one
 uninterrupted run of every unit has not passed, and `make pnr-gate` has not
@@ -264,6 +264,11 @@ test runner reads.
   (+34.5 ps and +220.4 ps) and missed hold at the fast corner by 6.1 ps,
   and its routed netlist was not proved. `make pnr` as one run and
   `make pnr-gate` were not run on the present RTL.
+- The control unit's layout is of the RTL before its interrupt entry was
+  merged into one place. The merge left the logs of the run-control,
+  interrupt and debug test lines unchanged apart from the new unit case,
+  but the unit has not been laid out again and its routed netlist has not
+  been proved.
 - The replay bound that the LSU chapter derives for the queues is 14,817
   cycles in the large build (3,708 small), against 154 for the search before
   them, because it lets every entry ahead of every oldest entry and every
@@ -287,9 +292,6 @@ test runner reads.
   compile of the generated C is part of the time. The models hold no
   protection or faults, kill only one access of thread 1, and leave out the
   host, the DMA read stream and three of the four return lanes.
-- The run-control cases do not step onto a bundle that faults or holds HALT,
-  and cannot land a soft reset in the first two cycles of a host halt's
-  drain, because two APB writes are at least three cycles apart.
 - DMA write bursts of 16 beats, the reset burst length, keep 85.7% of write
   beats busy (84.9% small) against 90%. Longer bursts meet the target, and
   rows shorter than about 14 beats cannot reach it on writes with 8 bursts in
