@@ -13,8 +13,13 @@ set output_budget 0.3
 set block_output 0.6
 set request_output 0.6
 set grant_output 0.4
-set hold_input 0.05
 set hold_output 0.0
+
+# Credit every input with 30 ps at most, the fastest clock-to-Q of a flip-flop at the fast corner
+# (32.2 ps, DFFHQNx1 at the smallest slew and load of its table). The receiving unit then checks
+# the hold of every path from another unit's register, and a driving unit needs no minimum
+# output delay beyond the edge. The RAM macros' outputs change 218 ps after their clock.
+set hold_input 0.012
 
 # Collect the input ports that match the patterns, so that a pattern never reaches an output
 proc inputs_of {patterns} {

@@ -8,7 +8,9 @@ set_clock_uncertainty 50 [get_clocks clk_i]
 set early_input 0.2
 set late_input 0.6
 set output_budget 0.3
-set hold_input 0.05
+
+# Credit inputs with 30 ps, under the fastest clock-to-Q at the fast corner, as the layout does
+set hold_input 0.012
 
 # Every other input comes straight from a register
 set_input_delay -max [expr {$early_input * $clock_period}] -clock clk_i [all_inputs -no_clocks]

@@ -9,7 +9,9 @@ set early_input 0.2
 set request_input 0.4
 set output_budget 0.3
 set grant_output 0.4
-set hold_input 0.05
+
+# Credit inputs with 30 ps, under the fastest clock-to-Q at the fast corner, as the layout does
+set hold_input 0.012
 
 # Redirects, regions and decode's ready come straight from registers, and run from the control
 # unit's thread state through a few gates

@@ -10,7 +10,9 @@ set late_input 0.6
 set request_input 0.4
 set output_budget 0.3
 set grant_output 0.4
-set hold_input 0.05
+
+# Credit inputs with 30 ps, under the fastest clock-to-Q at the fast corner, as the layout does
+set hold_input 0.012
 
 # Requests, store data, the DMA streams and the host write data come from registers, the DMA's
 # and the host's through their queue selects
