@@ -15,8 +15,9 @@ set grant_output 0.4
 set hold_input 0.012
 
 # Requests, store data, the DMA streams and the host write data come from registers, the DMA's
-# and the host's through their queue selects
-set early_ports [get_ports {mreq_i* mreq_data_i* dma_wr_req_i* dma_wr_mask_i* dma_wr_data_i* dma_rd_req_i* host_wdata_i* perf_clear_i}]
+# and the host's through their queue selects. The streams' oldest banks are a priority pick over
+# the DMA's line registers.
+set early_ports [get_ports {mreq_i* mreq_data_i* dma_wr_req_i* dma_wr_mask_i* dma_wr_data_i* dma_rd_req_i* dma_wr_oldest_i* dma_rd_oldest_i* host_wdata_i* perf_clear_i}]
 
 # Kill follows the commit decision
 set late_ports [get_ports {kill_i*}]
