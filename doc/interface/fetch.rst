@@ -26,8 +26,8 @@ Ports
    ``bundle_ready_i``   in     ``logic [threads]``                          decode takes ``bundle_o[t]`` this cycle
    ``pm_req_i``         in     ``gj_pm_req_t``                              host access to one packet
    ``pm_wdata_i``       in     ``logic [256]``                              host write data
-   ``pm_gnt_o``         out    ``logic``                                    host access performed this cycle
-   ``pm_rdata_o``       out    ``logic [256]``                              host read data, the cycle after a read grant
+   ``pm_gnt_o``         out    ``logic``                                    host access granted this cycle
+   ``pm_rdata_o``       out    ``logic [256]``                              host read data, two cycles after a read grant
    ==================== ====== ============================================ ==================================================
 
 Bundle output
@@ -90,8 +90,10 @@ Program memory and the host port
 
 The host port has priority. A request on ``pm_req_i`` is granted in the same
 cycle (``pm_gnt_o``), except while ``rst_ni`` is low and in the first cycle
-after its release, and takes the memory from every thread for that cycle.
-Read data appears on ``pm_rdata_o`` the cycle after a read grant and holds
+after its release. The front end registers the granted access and performs
+it in the next cycle, which it takes from every thread. The threads can still
+use the memory in the grant cycle, so thread fetch timing does not change.
+Read data appears on ``pm_rdata_o`` two cycles after a read grant and holds
 until the next read of the memory. A write replaces the whole packet.
 
 In every other cycle the port serves one thread whose queue has room (counting
@@ -188,6 +190,15 @@ Reset
 bit. Program memory and the loop buffer contents are not reset. After reset
 every thread waits for its first redirect.
 
+The program memory's write enable, address and write data all come from
+registers. Reset clears the write enable at once, while the address and data
+registers have no reset and hold until the next clock edge. A reset that
+arrives during a host write therefore either lets that packet be written or
+drops the write, and every packet that the host did not write keeps its
+contents. Packets written before the reset remain. A host access granted in
+the cycle before the reset is dropped, because it would have been performed
+after it.
+
 Verification
 ------------
 
@@ -231,4 +242,9 @@ In every phase the testbench fails if a thread is granted the program memory
 port while the model says it plays from its buffer, and if a held bundle
 changes. Assertions in the unit check that a held bundle stays stable, that a
 fetch queue never overflows, that at most one packet request is made per
-cycle and that a granted host access always reaches the memory.
+cycle, that a granted host access reaches the memory in the next cycle and
+that the write address and data are stable while the write enable is high.
+The top-level case ``sys_reset_pm_write`` resets the block in host write
+cycles at five offsets within the clock period, checks on the memory's pins
+that the write address and data move only at a rising clock edge, and reads
+the whole memory back after each reset.

@@ -23,8 +23,8 @@ Ports
    ``axi_rsp_o``      out    ``gj_host_rsp_t``         AXI4 responses to the host
    ``pm_req_o``       out    ``gj_pm_req_t``           program memory access to one 256-bit packet
    ``pm_wdata_o``     out    ``logic [256]``           whole packet to write
-   ``pm_gnt_i``       in     ``logic``                 the access is performed in this cycle
-   ``pm_rdata_i``     in     ``logic [256]``           read data, the cycle after a read grant
+   ``pm_gnt_i``       in     ``logic``                 the access is granted in this cycle
+   ``pm_rdata_i``     in     ``logic [256]``           read data, two cycles after a read grant
    ``bank_req_o``     out    ``gj_bank_req_t``         data memory access to one line
    ``bank_mask_o``    out    ``logic [line bytes]``    byte mask of a line write
    ``bank_wdata_o``   out    ``logic [line bits]``     line write data
@@ -128,9 +128,9 @@ Throughput
    data memory write                        16
    data memory read                         16
    program memory read                      16
-   program memory write                     22
+   program memory write                     25
    ======================================== ===============
 
-A program memory write burst loses up to two cycles at each new packet for
-the read of that packet. The cycles count W beats, from the first beat taken
-to the last.
+A program memory write burst loses up to three cycles at each new packet for
+the read of that packet, because the read data arrives two cycles after the
+grant. The cycles count W beats, from the first beat taken to the last.

@@ -24,6 +24,11 @@ module gj_fetch
 
   logic                                          alive_q;
   logic                                          host_take;
+  logic                                          host_q;
+  logic                                          host_we_q;
+  logic                                          host_sel_q;
+  logic [PacketAddrBits-1:0]                     host_packet_q;
+  logic [    PacketBits-1:0]                     host_wdata_q;
   logic [       Threads-1:0]                     fetch_req;
   logic [       Threads-1:0]                     fetch_urgent;
   logic [       Threads-1:0][PacketAddrBits-1:0] fetch_packet;
@@ -50,6 +55,26 @@ module gj_fetch
   assign pm_gnt_o  = host_take;
   assign arb_req   = (|(fetch_req & fetch_urgent)) ? (fetch_req & fetch_urgent) : fetch_req;
 
+  // Present a granted host access to the memory in the next cycle. The address, data and select
+  // have no reset, so a reset drops the write enable while they hold until the next edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_q    <= 1'b0;
+      host_we_q <= 1'b0;
+    end else begin
+      host_q    <= host_take;
+      host_we_q <= host_take && pm_req_i.write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    host_sel_q <= host_take;
+    if (host_take) begin
+      host_packet_q <= pm_req_i.packet;
+      host_wdata_q  <= pm_wdata_i;
+    end
+  end
+
   gj_rr_arb #(
       .N(Threads)
   ) u_arb (
@@ -57,10 +82,10 @@ module gj_fetch
       .rst_ni   (rst_ni),
       .req_i    (arb_req),
       .gnt_o    (arb_gnt),
-      .advance_i(!host_take && alive_q)
+      .advance_i(!host_q && alive_q)
   );
 
-  assign fetch_gnt = (host_take || !alive_q) ? '0 : arb_gnt;
+  assign fetch_gnt = (host_q || !alive_q) ? '0 : arb_gnt;
 
   always_comb begin
     thread_addr = '0;
@@ -72,9 +97,9 @@ module gj_fetch
   end
 
   // Program memory
-  assign ram_req  = host_take || (|fetch_gnt);
-  assign ram_we   = host_take && pm_req_i.write;
-  assign ram_addr = host_take ? pm_req_i.packet : thread_addr;
+  assign ram_req  = host_q || (|fetch_gnt);
+  assign ram_we   = host_we_q;
+  assign ram_addr = host_sel_q ? host_packet_q : thread_addr;
 
   gj_ram_1rw #(
       .Depth    (PmemPackets),
@@ -86,7 +111,7 @@ module gj_fetch
       .we_i   (ram_we),
       .addr_i (ram_addr),
       .be_i   (1'b1),
-      .wdata_i(pm_wdata_i),
+      .wdata_i(host_wdata_q),
       .rdata_o(ram_rdata)
   );
 
@@ -116,13 +141,23 @@ module gj_fetch
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fetch_gnt))
   else $error("gj_fetch: more than one packet request in a cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_take |-> fetch_gnt == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_q |-> fetch_gnt == '0)
   else $error("gj_fetch: thread fetch during a host access");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pm_gnt_o |-> ram_req && ram_we == pm_req_i.write && ram_addr == pm_req_i.packet)
+    pm_gnt_o |=> ram_req && ram_we == $past(pm_req_i.write) && ram_addr == $past(pm_req_i.packet)
+        && (!ram_we || host_wdata_q == $past(pm_wdata_i)))
   else $error("gj_fetch: host lost a granted cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) alive_q && pm_req_i.valid |-> pm_gnt_o)
   else $error("gj_fetch: host request not granted");
+
+  // Check the write address and data over the whole write cycle. Both edges are sampled, so each
+  // rising edge compares the second half of the ending cycle with its first half.
+  assert property (@(clk_i) disable iff (!rst_ni)
+    !clk_i && ram_we |-> $stable(ram_addr) && $stable(host_wdata_q))
+  else $error("gj_fetch: program memory write address or data moved within the cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_we |-> host_sel_q && ram_addr == host_packet_q)
+  else $error("gj_fetch: program memory write not addressed from the host registers");
 `endif
 
 endmodule

@@ -97,6 +97,7 @@ module gj_host
 
   // Program memory packet buffer
   logic                              buf_valid_q;
+  logic                              buf_read_q;
   logic                              buf_fill_q;
   logic    [PacketIdxBits-1:0]       buf_packet_q;
   logic    [   PacketBits-1:0]       buf_data_q;
@@ -115,7 +116,6 @@ module gj_host
   logic                              tag2_valid_q;
   rtag_t                             tag1_q;
   rtag_t                             tag2_q;
-  logic    [             63:0]       pm_word_q;
   logic    [    ReadDepth-1:0]       rq_valid_q;
   rbeat_t  [    ReadDepth-1:0]       rq_q;
   logic    [              1:0]       rq_wr_q;
@@ -248,7 +248,7 @@ module gj_host
   assign w_beat = aw_active_q && w_head_valid && (!w_last || !b_valid_q);
   assign buf_hit = buf_valid_q && buf_packet_q == aw_q.addr[PacketOff+:PacketIdxBits];
   assign w_bank_want = w_beat && w_region == RegionDmem;
-  assign w_pm_want = w_beat && w_region == RegionPmem && !buf_fill_q;
+  assign w_pm_want = w_beat && w_region == RegionPmem && !buf_read_q && !buf_fill_q;
   assign w_done = w_beat && (w_region == RegionNone || w_bank_gnt || (w_pm_gnt && buf_hit));
 
   always_comb begin
@@ -264,6 +264,7 @@ module gj_host
       decerr_q    <= 1'b0;
       b_valid_q   <= 1'b0;
       buf_valid_q <= 1'b0;
+      buf_read_q  <= 1'b0;
       buf_fill_q  <= 1'b0;
     end else begin
       if (axi_req_i.b_ready) b_valid_q <= 1'b0;
@@ -278,14 +279,11 @@ module gj_host
           b_valid_q   <= 1'b1;
         end
       end
-      if (w_pm_gnt && !buf_hit) begin
-        buf_valid_q <= 1'b0;
-        buf_fill_q  <= 1'b1;
-      end
-      if (buf_fill_q) begin
-        buf_valid_q <= 1'b1;
-        buf_fill_q  <= 1'b0;
-      end
+      // Take the packet two cycles after its read grant
+      buf_read_q <= w_pm_gnt && !buf_hit;
+      buf_fill_q <= buf_read_q;
+      if (w_pm_gnt && !buf_hit) buf_valid_q <= 1'b0;
+      if (buf_fill_q) buf_valid_q <= 1'b1;
     end
   end
 
@@ -351,7 +349,6 @@ module gj_host
     tag1_q.id     <= ar_q.id;
     tag1_q.last   <= ar_q.left == '0;
     tag2_q        <= tag1_q;
-    pm_word_q     <= pm_rdata_i[64*tag1_q.word[PacketOff-4:0]+:64];
   end
 
   // Every read beat takes two cycles, so program memory, bank and error beats stay in order
@@ -361,7 +358,7 @@ module gj_host
     r_beat.resp = AxiOkay;
     r_beat.data = '0;
     case (tag2_q.region)
-      RegionPmem: r_beat.data = pm_word_q;
+      RegionPmem: r_beat.data = pm_rdata_i[64*tag2_q.word[PacketOff-4:0]+:64];
       RegionDmem: r_beat.data = bank_rdata_i[64*tag2_q.word+:64];
       default: r_beat.resp = AxiDecErr;
     endcase

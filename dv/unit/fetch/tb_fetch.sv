@@ -62,6 +62,8 @@ module tb_fetch
   longint unsigned                                  cycle = 0;
   bit                                               read_pending = 0;
   logic            [PacketBits-1:0]                 read_expect;
+  bit                                               read_late = 0;
+  logic            [PacketBits-1:0]                 read_late_expect;
   int unsigned                                      host_reads = 0;
   int unsigned                                      host_writes = 0;
   bit                                               host_traffic = 0;
@@ -260,12 +262,14 @@ module tb_fetch
           host_writes++;
         end
       end
-      if (read_pending) begin
+      if (read_late) begin
         host_reads++;
-        if (pm_rdata !== read_expect) begin
+        if (pm_rdata !== read_late_expect) begin
           fail($sformatf("host read data mismatch at cycle %0d", cycle));
         end
       end
+      read_late = read_pending;
+      read_late_expect = read_expect;
       read_pending = pm_req.valid && pm_gnt && !pm_req.write;
       if (read_pending) begin
         read_expect = image[pm_req.packet];

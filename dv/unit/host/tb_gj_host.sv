@@ -314,10 +314,12 @@ module tb_gj_host
     if (region(b.addr) == 0) decerr_bursts++;
   endtask
 
-  // Program memory model, read data the cycle after the grant
+  // Program memory model, access the cycle after the grant and read data the cycle after that
   logic       [           3:0] pm_lost_q;
   logic                        pm_allow_q;
   gj_pm_req_t                  pm_prev_q;
+  gj_pm_req_t                  pm_taken_q;
+  logic       [PacketBits-1:0] pm_wdata_q;
   logic       [PacketBits-1:0] pm_rdata_q;
 
   assign pm_gnt   = pm_req.valid && (pm_allow_q || pm_lost_q == 4'd3);
@@ -328,14 +330,18 @@ module tb_gj_host
       pm_lost_q  <= '0;
       pm_allow_q <= 1'b0;
       pm_prev_q  <= '0;
+      pm_taken_q <= '0;
     end else begin
       pm_allow_q <= chance(pm_gnt_pct);
       pm_lost_q  <= pm_req.valid && !pm_gnt ? pm_lost_q + 4'd1 : 4'd0;
       pm_prev_q  <= pm_req.valid && !pm_gnt ? pm_req : '0;
       if (pm_prev_q.valid && pm_req != pm_prev_q)
         fail("program memory request changed before its grant");
-      if (pm_gnt && pm_req.write) pm[pm_req.packet] <= pm_wdata;
-      pm_rdata_q <= pm_gnt && !pm_req.write ? pm[pm_req.packet] : {PacketBits{1'bx}};
+      pm_taken_q <= pm_gnt ? pm_req : '0;
+      pm_wdata_q <= pm_wdata;
+      if (pm_taken_q.valid && pm_taken_q.write) pm[pm_taken_q.packet] <= pm_wdata_q;
+      pm_rdata_q <= pm_taken_q.valid && !pm_taken_q.write ? pm[pm_taken_q.packet] :
+          {PacketBits{1'bx}};
     end
   end
 
