@@ -134,6 +134,9 @@ package gj_sys_tests_pkg;
     pure virtual task wait_commit(input int unsigned thread, input logic [15:0] pc,
                                   input int unsigned limit, output bit seen);
     pure virtual task set_reset(bit active);
+    pure virtual task reset_in_pm_write(int unsigned nth, int unsigned later,
+                                        int unsigned offset_ps);
+    pure virtual function int unsigned pm_write_count();
     pure virtual function void abandon();
     pure virtual function void host_pace(int unsigned valid_gap_pct, int unsigned ready_pct);
     pure virtual function longint unsigned now();
@@ -2146,6 +2149,141 @@ package gj_sys_tests_pkg;
     end
   endtask
 
+
+  // Reset in a program memory write ---------------------------------------
+
+  localparam int unsigned PmemBytes = PmemPackets * PacketBits / 8;
+  localparam int unsigned SpinStride = 32'h100;
+  localparam int unsigned SpinBundles = 40;
+
+  // Fetch all the time, from a body longer than the loop buffer
+  function automatic gj_program spin_program(int unsigned thread);
+    gj_program prog = new(thread * SpinStride);
+    for (int unsigned k = 0; k < SpinBundles; k++) void'(prog.bundle('{c_nop()}));
+    void'(prog.bundle('{c_br(-int'(SpinBundles))}));
+    return prog;
+  endfunction
+
+  // Read the whole program memory and compare it with the image
+  task automatic check_pmem(gj_sys_env env, byte unsigned image[], string when);
+    int unsigned wrong = 0;
+    for (int unsigned base = 0; base < PmemBytes; base += 128) begin
+      beat_t       back[$];
+      logic  [1:0] resp;
+      env.host_read(base, AxiIncr, 3, 16, back, resp);
+      if (resp != AxiOkay || back.size() != 16) begin
+        env.fail($sformatf("%s: program memory read at %h answered %0d", when, base, resp));
+        continue;
+      end
+      foreach (back[b]) begin
+        for (int unsigned i = 0; i < 8; i++) begin
+          int unsigned at = base + 8 * b + i;
+          if (back[b][8*i+:8] !== image[at]) begin
+            if (wrong < 8)
+              env.fail($sformatf("%s: program memory byte %h is %h, expected %h", when, at,
+                                 back[b][8*i+:8], image[at]));
+            wrong++;
+          end
+        end
+      end
+    end
+    $display("sys: %s, program memory read back, %0d bytes wrong", when, wrong);
+  endtask
+
+  task automatic case_reset_pm_write(gj_sys_env env, int unsigned seed);
+    int unsigned  offsets[5] = '{100, 500, 1000, 1500, 1900};
+    int unsigned  threads = env.cfg.threads;
+    byte unsigned image  [] = new[PmemBytes];
+    void'($urandom(seed));
+    env.host_pace(0, 100);
+
+    // Fill program memory with random bytes, then the spin loops at the bottom
+    for (int unsigned k = 0; k < PmemBytes; k++) image[k] = 8'($urandom);
+    for (int unsigned base = 0; base < PmemBytes; base += 128) begin
+      beat_t            data[$];
+      logic       [7:0] strb[$];
+      logic       [1:0] resp;
+      for (int unsigned b = 0; b < 16; b++) begin
+        beat_t beat;
+        for (int unsigned i = 0; i < 8; i++) beat[8*i+:8] = image[base+8*b+i];
+        data.push_back(beat);
+        strb.push_back(8'hff);
+      end
+      env.host_write(base, AxiIncr, 3, data, strb, resp);
+      if (resp != AxiOkay) env.fail($sformatf("program memory fill at %h answered %0d", base, resp));
+    end
+    for (int unsigned t = 0; t < threads; t++) begin
+      gj_program prog = spin_program(t);
+      packet_t   packets[$];
+      prog.pack(packets);
+      foreach (packets[p])
+        for (int unsigned k = 0; k < PacketBits / 8; k++)
+          image[prog.base / 32 * 32 + 32 * p + k] = packets[p][8*k+:8];
+      env.load_program(prog);
+    end
+    check_pmem(env, image, "after the fill");
+
+    // Cut a write burst by reset at each offset in the clock period, in several of its cycles
+    for (int unsigned round = 0; round < 10; round++) begin
+      int unsigned      offset = offsets[round%5];
+      int unsigned      nth = 1 + round;
+      int unsigned      later = round / 5;
+      logic      [31:0] start;
+      logic      [31:0] read_at;
+      beat_t            data   [$];
+      logic      [ 7:0] strb   [$];
+      int unsigned      count_at_start;
+      int unsigned      written;
+
+      // Keep clear of the spin loops and of the 4 KiB boundary
+      do start = 32'(8 * $urandom_range(threads * SpinStride / 8, PmemBytes / 8 - 16));
+      while (start[11:0] > 12'h1000 - 128);
+      read_at = 32'(128 * $urandom_range(PmemBytes / 128 - 1));
+      for (int unsigned b = 0; b < 16; b++) begin
+        data.push_back({$urandom, $urandom});
+        strb.push_back(($urandom_range(3) == 0) ? 8'($urandom) : 8'hff);
+      end
+      for (int unsigned t = 0; t < threads; t++) start_thread(env, t, 16'(t * SpinStride));
+      env.clocks(20);
+      $display("sys: reset round %0d, burst at %h, write cycle %0d, %0d cycles later, %0d ps",
+               round, start, nth, later, offset);
+
+      // Write and read at once, with the threads fetching, until reset cuts them
+      count_at_start = env.pm_write_count();
+      fork
+        begin
+          fork
+            begin
+              logic [1:0] resp;
+              env.host_write(start, AxiIncr, 3, data, strb, resp);
+              env.fail($sformatf("round %0d: write burst ended before the reset", round));
+            end
+            forever begin
+              beat_t       back[$];
+              logic  [1:0] resp;
+              env.host_read(read_at, AxiIncr, 3, 4, back, resp);
+            end
+          join_none
+          env.reset_in_pm_write(nth, later, offset);
+          disable fork;
+        end
+      join
+      env.abandon();
+      written = env.pm_write_count() - count_at_start;
+      env.clocks(4);
+      env.set_reset(1'b0);
+      env.clocks(4);
+
+      // The beats that reached the memory remain, and nothing else changed
+      if (written > 16)
+        env.fail($sformatf("round %0d: %0d program memory writes before the reset", round, written));
+      for (int unsigned b = 0; b < written && b < 16; b++)
+        for (int unsigned i = 0; i < 8; i++)
+          if (strb[b][i]) image[start+8*b+i] = data[b][8*i+:8];
+      check_pmem(env, image, $sformatf("round %0d, %0d beats written", round, written));
+    end
+  endtask
+
   // Reach each case through a static method, which Verilator compiles as a function of its own
   // where it would copy a package task into the dispatch below
   class gj_sys_cases;
@@ -2197,6 +2335,10 @@ package gj_sys_tests_pkg;
       gj_sys_tests_pkg::case_reset_traffic(env);
     endtask
 
+    static task case_reset_pm_write(gj_sys_env env, int unsigned seed);
+      gj_sys_tests_pkg::case_reset_pm_write(env, seed);
+    endtask
+
     static task case_run_control(gj_sys_env env);
       gj_sys_tests_pkg::case_run_control(env);
     endtask
@@ -2230,6 +2372,7 @@ package gj_sys_tests_pkg;
       "sys_dma_thread": gj_sys_cases::case_dma_thread(env);
       "sys_dma_error_event": gj_sys_cases::case_dma_error_event(env);
       "sys_reset_traffic": gj_sys_cases::case_reset_traffic(env);
+      "sys_reset_pm_write": gj_sys_cases::case_reset_pm_write(env, seed);
       default: known = 1'b0;
     endcase
   endtask

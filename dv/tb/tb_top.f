@@ -29,4 +29,5 @@ dv/tb/gj_wait_mon.sv
 dv/tb/gj_fwd_mon.sv
 dv/tb/gj_credit_mon.sv
 dv/tb/gj_queue_mon.sv
+dv/tb/gj_pmem_mon.sv
 dv/tb/tb_top.sv

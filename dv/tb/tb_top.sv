@@ -85,6 +85,15 @@ module tb_top;
 `define GJ_TB_DUT gj_dsp #(.Cfg(Cfg), .dma_req_t(dma_req_t), .dma_rsp_t(dma_rsp_t))
 `include "dv/tb/gj_tb_wiring.svh"
 
+  gj_pmem_mon u_pmem_mon (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .req_i  (u_dut.u_fetch.u_pmem.req_i),
+      .we_i   (u_dut.u_fetch.u_pmem.we_i),
+      .addr_i (u_dut.u_fetch.u_pmem.addr_i),
+      .wdata_i(u_dut.u_fetch.u_pmem.wdata_i)
+  );
+
   gj_trace_mon #(
       .Threads(Threads),
       .VecBits(Cfg.vec_bits)
@@ -446,6 +455,16 @@ module tb_top;
       if (active) rst_n = 1'b0;
       else rst_n <= 1'b1;
     endtask
+
+    // Assert in the nth cycle that writes the program memory, offset_ps after its edge
+    virtual task reset_in_pm_write(int unsigned nth, int unsigned later, int unsigned offset_ps);
+      u_pmem_mon.wait_write(nth, later, offset_ps);
+      rst_n = 1'b0;
+    endtask
+
+    virtual function int unsigned pm_write_count();
+      return u_pmem_mon.writes;
+    endfunction
 
     virtual function void abandon();
       u_host.abandon();
@@ -1174,6 +1193,7 @@ module tb_top;
     calls.package_case(name, seed, taken);
     if (!taken && name_prefix(name) == "kern_") calls.kernel_case(name, seed);
     else if (!taken) calls.built_case(name, seed);
+    errors += u_pmem_mon.moves;
     if (errors != 0) begin
       $error("%0d errors", errors);
       $fatal(1, "TEST FAILED");
