@@ -190,14 +190,14 @@ Reset
 bit. Program memory and the loop buffer contents are not reset. After reset
 every thread waits for its first redirect.
 
-The program memory's write enable, address and write data all come from
-registers. Reset clears the write enable at once, while the address and data
-registers have no reset and hold until the next clock edge. A reset that
-arrives during a host write therefore either lets that packet be written or
-drops the write, and every packet that the host did not write keeps its
-contents. Packets written before the reset remain. A host access granted in
-the cycle before the reset is dropped, because it would have been performed
-after it.
+For a host write, the program memory's write enable, address and data all
+come from registers. Reset clears the write enable at once, while the address
+and data registers have no reset and hold until the next clock edge. A reset
+during a host write therefore drops the write, or lets the packet be written
+whole when it arrives too close to the clock edge, and every packet that the
+host did not write keeps its contents. Packets written before the reset
+remain. A host access that has been granted but not yet performed when reset
+arrives is dropped.
 
 Verification
 ------------
