@@ -486,12 +486,13 @@ Case                 List                    What it checks
 sys_reset_traffic    ``system.list``         block reset at three points of traffic on every port,
                                              handshakes low during reset and in the first cycle after, a
                                              host burst and an APB read presented during reset
-sys_reset_pm_write   ``system.list``         block reset in the first to tenth program memory write cycle
-                                             of a host burst, or the cycle after it, at 100, 500, 1000,
-                                             1500 and 1900 ps after the edge, with the threads fetching
-                                             and a host read running; the memory's write address and data
-                                             move only at a rising edge, and the whole memory reads back
-                                             as the beats written before the reset over the old contents
+sys_reset_pm_write   ``system.list``         block reset in the first to fifth program memory write cycle
+                                             of a host burst and in the cycle after the sixth to tenth, at
+                                             100, 500, 1000, 1500 and 1900 ps after the edge, with the
+                                             threads fetching and a host read running; the memory's write
+                                             address and data move only at a rising edge, and the whole
+                                             memory reads back as the beats written before the reset over
+                                             the old contents
 block_reset          ``verif_reset.list``    block reset with every register away from its reset value,
                                              then a normal run
 soft_reset_t*        ``verif_reset.list``    a soft reset of each thread while the others, both DMA

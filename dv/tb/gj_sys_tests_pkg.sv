@@ -2274,7 +2274,7 @@ package gj_sys_tests_pkg;
       env.set_reset(1'b0);
       env.clocks(4);
 
-      // The beats that reached the memory remain, and nothing else changed
+      // Check that the beats that reached the memory remain and nothing else changed
       if (written > 16)
         env.fail($sformatf("round %0d: %0d program memory writes before the reset", round, written));
       for (int unsigned b = 0; b < written && b < 16; b++)
