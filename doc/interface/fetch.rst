@@ -92,9 +92,9 @@ The host port has priority. A request on ``pm_req_i`` is granted in the same
 cycle (``pm_gnt_o``), except while ``rst_ni`` is low and in the first cycle
 after its release. The front end registers the granted access and performs
 it in the next cycle, which it takes from every thread. The threads can still
-use the memory in the grant cycle, so thread fetch timing does not change.
-Read data appears on ``pm_rdata_o`` two cycles after a read grant and holds
-until the next read of the memory. A write replaces the whole packet.
+use the memory in the grant cycle. Read data appears on ``pm_rdata_o`` two
+cycles after a read grant and holds until the next read of the memory. A
+write replaces the whole packet.
 
 In every other cycle the port serves one thread whose queue has room (counting
 the packet in flight), whose ``run_i`` is high and which is not playing from its
