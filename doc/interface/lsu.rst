@@ -631,8 +631,8 @@ depart from the arbitration order above, and the third costs timing, so the
 arbiter is kept as built.
 
 At the top level, ``kern_replay`` with seed 1 reports 0 issue-stall cycles
-and a longest wait of 5 cycles, and 1,079 of its 1,086 replays wait 3 cycles
-or less (99.4%), so it meets the targets.
+and a longest wait of 4 cycles, and 1,025 of its 1,030 replays wait 3 cycles
+or less (99.5%), so it meets the targets.
 
 Causes of long replay waits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -134,7 +134,7 @@ requirements' figures.
 | Mutants | 30 rows, at most two waived | 30 killed, none waived, in 408 s | `make mutants` |
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not met: 64.5 minutes on 8 cores for a clean-clone run on `454edde` (lint 57 s, `make test` 2,414 s, `make elab` 14 s, `make coverage` 1,385 s, with `make formal` 2,491 s and `make mutants` 408 s beside them), while `make synth`, a unit run, a layout and a seed sweep shared the machine; an idle machine and two cores were not measured | `.ci/run` |
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,125 of 1,144), branch 99.0% (1,263 of 1,276), 308 of 308 cover points, with every test passing in Verilator but the five known issues, in the clean-clone run on `454edde` | `make coverage` |
-| Four kernels together over the best alone | at least 1.6 | 1.282 (4.104 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
+| Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
 | Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
