@@ -15,7 +15,7 @@ set request_output 0.6
 set grant_output 0.4
 set hold_output 0.0
 
-# Credit every input with 30 ps at most, the fastest clock-to-Q of a flip-flop at the fast corner
+# Credit every input with 30 ps, just under the fastest clock-to-Q of a flip-flop at the fast corner
 # (32.2 ps, DFFHQNx1 at the smallest slew and load of its table). The receiving unit then checks
 # the hold of every path from another unit's register, and a driving unit needs no minimum
 # output delay beyond the edge. The RAM macros' outputs change 218 ps after their clock.
