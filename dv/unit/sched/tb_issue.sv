@@ -184,6 +184,9 @@ module tb_issue_core
   int                credits             [Threads];
   int                waited              [Threads];
   int                issued_window       [Threads];
+  bit                issuable_window     [Threads];
+  int                share_windows       [Threads];
+  int                short_windows;
   int                stall_cycles        [Threads];
   int                bundles_issued      [Threads];
   bit                halted              [Threads];
@@ -635,6 +638,8 @@ module tb_issue_core
         end
       end
 
+      if (!issuable) issuable_window[t] = 1'b0;
+
       // Every issuable bundle issues within the bound
       if (issue[t] || !issuable) begin
         waited[t] = 0;
@@ -778,23 +783,28 @@ module tb_issue_core
     while (flights.size() > 0 && flights[0].at < cycle - 4) void'(flights.pop_front());
   endtask
 
-  // Check per-window shares at each window end
+  // Check the share of every thread issuable in every cycle of the window
   int window_checks;
   bit check_share;
 
   task automatic window_end();
-    if (check_share) begin
-      for (int t = 0; t < Threads; t++) begin
-        $display("[share] cycle %0d thread %0d issued %0d in the window, share %0d", cycle, t,
-                 issued_window[t], share[t]);
-      end
-    end
     for (int t = 0; t < Threads; t++) begin
-      if (check_share && issued_window[t] < int'(share[t])) begin
-        fail($sformatf("thread %0d issued %0d in a window, share %0d", t, issued_window[t], share[t]
-             ));
+      if (check_share) begin
+        $display("[share] cycle %0d thread %0d issued %0d in the window, share %0d, bound %0d%s",
+                 cycle, t, issued_window[t], share[t], wait_bound[t],
+                 issuable_window[t] ? "" : ", not issuable throughout");
+        if (issuable_window[t]) begin
+          share_windows[t]++;
+          if (issued_window[t] < int'(share[t])) begin
+            fail($sformatf("thread %0d issued %0d in a window, share %0d", t, issued_window[t],
+                           share[t]));
+          end
+        end else begin
+          short_windows++;
+        end
       end
-      issued_window[t] = 0;
+      issued_window[t]   = 0;
+      issuable_window[t] = 1'b1;
     end
     window_checks++;
   endtask
@@ -841,6 +851,8 @@ module tb_issue_core
       credits[t] = MemCredits;
       waited[t] = 0;
       issued_window[t] = 0;
+      issuable_window[t] = 1'b1;
+      share_windows[t] = 0;
       stall_cycles[t] = 0;
       bundles_issued[t] = 0;
       halted[t] = 1'b0;
@@ -970,27 +982,76 @@ module tb_issue_core
     if (gaps != 0) fail("latency-honoring code left issue cycles unused");
   endtask
 
-  // All threads issue full bundles against each other
-  task automatic run_full(int cycles_to_run, bit with_share);
+  localparam int FiledShares[4] = '{60, 110, 20, 40};
+
+  // Bundles a window that shares and wait bounds claim, which the guarantee table holds to 256
+  function automatic int share_load();
+    int load;
+    load = 3 * Threads;
+    for (int t = 0; t < Threads; t++) begin
+      int bound_share;
+      bound_share = (Window + int'(wait_bound[t])) / (int'(wait_bound[t]) + 1);
+      load += int'(share[t]) > bound_share ? int'(share[t]) : bound_share;
+    end
+    return load;
+  endfunction
+
+  // Draw wait bounds, then deal shares until the load nearly reaches the window
+  function automatic void draw_settings();
+    for (int t = 0; t < Threads; t++) begin
+      wait_bound[t] = chance(30) ? 8'd16 : 8'(pick(4, 40));
+      share[t]      = 8'd0;
+    end
+    for (int i = 0; i < 400; i++) begin
+      int t;
+      int step;
+      t    = pick(0, Threads - 1);
+      step = pick(1, 16);
+      if (int'(share[t]) + step <= 255) begin
+        share[t] += 8'(step);
+        if (share_load() > Window) share[t] -= 8'(step);
+      end
+    end
+  endfunction
+
+  // Run full bundles on every thread, checking shares from the first whole window
+  task automatic run_full(int windows, bit with_share, bit others_pause);
     percent_bad  = 0;
     percent_ctl  = 0;
     percent_loss = 0;
     percent_kill = 0;
     check_share  = 1'b0;
+    short_windows = 0;
     for (int t = 0; t < Threads; t++) begin
-      style[t]     = StyleFull;
-      source_on[t] = 1'b1;
-      run_next[t]  = 1'b1;
+      style[t]         = StyleFull;
+      source_on[t]     = 1'b1;
+      run_next[t]      = 1'b1;
+      share_windows[t] = 0;
     end
     if (with_share) begin
-      for (int t = 0; t < Threads; t++) share[t] = 8'((t + 1) * (Window / 2) / (Threads * Threads));
-      share[Threads-1] = 8'(Window / 2);
+      for (int t = 0; t < Threads; t++) begin
+        $display("[share] thread %0d share %0d, wait bound %0d", t, share[t], wait_bound[t]);
+      end
+      $display("[share] load %0d of %0d", share_load(), Window);
+      if (share_load() > Window) fail("settings outside the guarantee table's condition");
     end
-    for (int c = 0; c < cycles_to_run; c++) begin
+    for (int c = 0; c < windows * Window; c++) begin
+      // Pause threads 1 and up now and then, so that only thread 0 is issuable throughout
+      if (others_pause) begin
+        for (int t = 1; t < Threads; t++) begin
+          if (chance(5)) run_next[t] = !run_next[t];
+        end
+      end
       step();
       if ((cycle % Window) == Window - 1) check_share = with_share;
     end
     check_share = 1'b0;
+
+    // Require whole windows to check
+    if (with_share) begin
+      if (share_windows[0] < windows - 2) fail("thread 0 was not issuable throughout the windows");
+      if (!others_pause && short_windows != 0) fail("a thread was not issuable throughout a window");
+    end
   endtask
 
   // Put one scripted bundle on a thread's stream
@@ -1314,11 +1375,34 @@ module tb_issue_core
         end
       end
       "share": begin
-        $display("[share] full bundles on every thread, shares %s", "set");
-        run_full(6 * Window, 1'b1);
+        $display("[share] growing shares, no wait bound");
+        for (int t = 0; t < Threads; t++) share[t] = 8'((t + 1) * (Window / 2) / (Threads * Threads));
+        share[Threads-1] = 8'(Window / 2);
+        run_full(6, 1'b1, 1'b0);
+
+        $display("[share] one thread far above the rest, wait bounds 16");
         reset_all();
-        $display("[share] full bundles on every thread, rotating only");
-        run_full(4 * Window, 1'b0);
+        for (int t = 0; t < Threads; t++) begin
+          share[t]      = Threads == 4 ? 8'(FiledShares[t]) : (t == 0 ? 8'd230 : 8'd20);
+          wait_bound[t] = 8'd16;
+        end
+        run_full(6, 1'b1, 1'b0);
+
+        for (int i = 0; i < 2; i++) begin
+          $display("[share] drawn settings");
+          reset_all();
+          draw_settings();
+          run_full(6, 1'b1, 1'b0);
+        end
+
+        $display("[share] drawn settings, threads 1 and up pausing");
+        reset_all();
+        draw_settings();
+        run_full(8, 1'b1, 1'b1);
+
+        $display("[share] rotation only");
+        reset_all();
+        run_full(4, 1'b0, 1'b0);
         for (int t = 0; t < Threads; t++) begin
           $display("[share] thread %0d issued %0d", t, bundles_issued[t]);
           if (bundles_issued[t] < (4 * Window) / Threads - 4) fail("rotation starved a thread");
