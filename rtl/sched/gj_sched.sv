@@ -27,6 +27,7 @@ module gj_sched
   localparam int unsigned RankBits = $clog2(Threads);
   localparam int unsigned CreditBits = $clog2(MemCredits + 1);
   localparam int unsigned WindowBits = 8;
+  localparam int unsigned PaceBits = 2 * WindowBits;
   localparam int unsigned NumPairs = 3;
 
   // Twin pairs, first slot of each, and each slot's partner and pair
@@ -43,16 +44,20 @@ module gj_sched
   logic   [WindowBits-1:0]                 window_q;
   logic   [   Threads-1:0][WindowBits-1:0] issued_q;
   logic   [   Threads-1:0][WindowBits-1:0] waited_q;
+  logic   [   Threads-1:0][  PaceBits-1:0] pace_q;
 
   logic   [   Threads-1:0]                 credit_ok;
   logic   [   Threads-1:0]                 eligible;
-  logic   [   Threads-1:0]                 urgent_q;
+  logic   [   Threads-1:0]                 late_q;
   logic   [   Threads-1:0][   Threads-1:0] order_q;
   logic   [   Threads-1:0][WindowBits-1:0] issued_d;
   logic   [   Threads-1:0][WindowBits-1:0] waited_d;
-  logic   [   Threads-1:0]                 urgent_d;
+  logic   [   Threads-1:0][  PaceBits-1:0] pace_d;
+  logic   [   Threads-1:0]                 late_d;
+  logic   [   Threads-1:0]                 behind_d;
+  logic   [   Threads-1:0]                 short_d;
   logic   [  RankBits-1:0]                 pointer_d;
-  logic   [   Threads-1:0][    RankBits:0] key_d;
+  logic   [   Threads-1:0][  RankBits+1:0] key_d;
   logic   [   Threads-1:0][   Threads-1:0] order_d;
   logic   [   Threads-1:0][  NumSlots-1:0] need;
   logic   [   Threads-1:0]                 placed;
@@ -83,13 +88,29 @@ module gj_sched
                           !redirect_i[t].valid;
   end
 
-  // Rank threads for the next cycle, urgent ones first, each group in rotating order.
-  // Urgency comes from this cycle's counters, not the next, to keep issue out of the path.
+  // Rank threads for the next cycle in four groups, each in rotating order: threads at their
+  // wait bound, threads behind their paced share, threads short of their share, the rest.
+  // The ranking sees only this cycle's registers, to keep issue out of the path. It takes the
+  // thread at the top of this cycle's order as issued, because that thread either issues or is
+  // not eligible, and both clear its wait. A new window starts from zero bundles.
   assign pointer_d = pointer_q + RankBits'(1);
 
   for (genvar t = 0; t < Threads; t++) begin : g_rank
-    assign urgent_d[t] = issued_q[t] < share_i[t] || waited_q[t] >= wait_bound_i[t];
-    assign key_d[t]    = {!urgent_d[t], RankBits'(t) - pointer_d};
+    logic                top;
+    logic                restart;
+    logic [WindowBits:0] counted;
+    logic [WindowBits:0] due;
+
+    assign top     = order_q[0][t];
+    assign restart = window_q == '1;
+    assign counted = restart ? '0 : {1'b0, issued_q[t]} + (WindowBits + 1)'(top);
+    assign due     = restart ? '0 : {1'b0, pace_q[t][PaceBits-1-:WindowBits]};
+
+    assign late_d[t]   = !top && waited_q[t] >= wait_bound_i[t];
+    assign behind_d[t] = counted < due;
+    assign short_d[t]  = counted < {1'b0, share_i[t]};
+    assign key_d[t]    = {late_d[t] ? 2'd0 : behind_d[t] ? 2'd1 : short_d[t] ? 2'd2 : 2'd3,
+                          RankBits'(t) - pointer_d};
   end
 
   always_comb begin
@@ -291,10 +312,10 @@ module gj_sched
     if (!rst_ni) begin
       pointer_q <= '0;
       window_q  <= '0;
-      urgent_q  <= '1;
+      late_q    <= '0;
       for (int k = 0; k < Threads; k++) order_q[k] <= Threads'(1) << k;
     end else begin
-      urgent_q  <= urgent_d;
+      late_q    <= late_d;
       order_q   <= order_d;
       pointer_q <= pointer_d;
       window_q  <= window_q + WindowBits'(1);
@@ -307,6 +328,16 @@ module gj_sched
 
     assign taken  = issue[t] ? CreditBits'(is_info_i[t].num_mem) : '0;
     assign refund = kill_i[t] ? CreditBits'(rd_mem_q[t]) + CreditBits'(ex1_mem_q[t]) : '0;
+
+    // Pace the share over the window. In window cycle w the pace holds share x (w + 2), whose
+    // upper byte is the number of bundles due by the end of the next cycle.
+    always_comb begin
+      if (window_q == '1) begin
+        pace_d[t] = PaceBits'({share_i[t], 1'b0});
+      end else begin
+        pace_d[t] = pace_q[t] + PaceBits'(share_i[t]);
+      end
+    end
 
     // Count bundles in this window and cycles spent issuable without issuing
     always_comb begin
@@ -335,6 +366,7 @@ module gj_sched
         ex1_mem_q[t] <= '0;
         issued_q[t]  <= '0;
         waited_q[t]  <= '0;
+        pace_q[t]    <= '0;
       end else begin
         // Block behind a control bundle until it commits
         if (redirect_i[t].valid || ctl_release_i[t]) begin
@@ -350,6 +382,7 @@ module gj_sched
 
         issued_q[t]  <= issued_d[t];
         waited_q[t]  <= waited_d[t];
+        pace_q[t]    <= pace_d[t];
       end
     end
   end
@@ -371,15 +404,15 @@ module gj_sched
 `ifndef SYNTHESIS
   // Bundles never split or share a slot
   for (genvar t = 0; t < Threads; t++) begin : g_check
-    int unsigned urgent_wait;
+    int unsigned late_wait;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        urgent_wait <= 0;
-      end else if (eligible[t] && urgent_q[t] && !kill_i[t] && !issue[t]) begin
-        urgent_wait <= urgent_wait + 1;
+        late_wait <= 0;
+      end else if (eligible[t] && late_q[t] && !kill_i[t] && !issue[t]) begin
+        late_wait <= late_wait + 1;
       end else begin
-        urgent_wait <= 0;
+        late_wait <= 0;
       end
     end
 
@@ -391,7 +424,7 @@ module gj_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue[t] |-> is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credits_q[t]) <= MemCredits);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) urgent_wait < Threads);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) late_wait < Threads);
 
     for (genvar u = t + 1; u < Threads; u++) begin : g_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
