@@ -30,11 +30,9 @@ module gj_sched
   localparam int unsigned PaceBits = 2 * WindowBits;
   localparam int unsigned NumPairs = 3;
 
-  // Twin pairs, first slot of each, and each slot's partner and pair
+  // Twin pairs, first slot of each, and each slot's partner
   localparam gj_slot_e PairFirst[NumPairs] = '{SlotV0, SlotM0, SlotS0};
   localparam int unsigned Twin[NumSlots] = '{1, 0, 2, 4, 3, 6, 5, 7};
-  localparam int unsigned PairOf[NumSlots] = '{0, 0, 0, 1, 1, 2, 2, 0};
-  localparam logic [NumSlots-1:0] Paired = 8'b0111_1011;
 
   logic   [  RankBits-1:0]                 pointer_q;
   logic   [   Threads-1:0]                 blocked_q;
@@ -63,7 +61,8 @@ module gj_sched
   logic   [   Threads-1:0]                 placed;
   logic   [   Threads-1:0]                 issue;
   logic   [   Threads-1:0][  NumSlots-1:0] phys;
-  logic   [   Threads-1:0][  NumPairs-1:0] swap;
+  logic   [   Threads-1:0][  NumSlots-1:0] own;
+  logic   [   Threads-1:0][  NumSlots-1:0] twin;
   gj_op_t [  NumSlots-1:0]                 rd_op_d;
 
   // Users of each resource: three twin pairs of two slots, then V2 and C
@@ -128,9 +127,6 @@ module gj_sched
   // Put each thread's bundle at its priority position
   logic [Threads-1:0][NumSlots-1:0]      pos_need;
   logic [Threads-1:0][  NumRes-1:0][1:0] pos_demand;
-  logic [Threads-1:0]                    pos_placed;
-  logic [Threads-1:0][NumSlots-1:0]      pos_phys;
-  logic [Threads-1:0][NumPairs-1:0]      pos_swap;
 
   always_comb begin
     pos_need = '0;
@@ -147,8 +143,8 @@ module gj_sched
   // Place bundles in priority order. A lone twin can take either slot of its pair, so a
   // bundle fits when every pair has room by count. Each position is evaluated for every
   // outcome of the positions above it, from the bundles alone. Readiness arrives last, so the
-  // placement is then worked out for every pattern of eligible threads, and the real pattern
-  // picks one with an AND-OR.
+  // placement and the steering are then worked out for every pattern of eligible threads, and
+  // the real pattern picks one with an AND-OR.
   localparam int unsigned Patterns = 1 << Threads;
 
   logic [Threads-1:0][(1 << (Threads - 1))-1:0] fits;
@@ -203,57 +199,71 @@ module gj_sched
     end
   end
 
+  // Steer, for every pattern, a lone twin whose slot a placed bundle above it already holds.
+  // A slot takes its operation from the same encoded slot (own) or from its twin (twin).
+  logic [Patterns-1:0][Threads-1:0][NumSlots-1:0] own_for;
+  logic [Patterns-1:0][Threads-1:0][NumSlots-1:0] twin_for;
+
+  always_comb begin
+    for (int p = 0; p < Patterns; p++) begin
+      logic [Threads-1:0][NumSlots-1:0] pos_own;
+      logic [Threads-1:0][NumSlots-1:0] pos_twin;
+      logic [NumSlots-1:0]              above;
+      above = '0;
+      for (int k = 0; k < Threads; k++) begin
+        pos_own[k]  = placed_for[p][k] ? pos_need[k] : '0;
+        pos_twin[k] = '0;
+        for (int q = 0; q < NumPairs; q++) begin
+          if (^pos_need[k][PairFirst[q]+:2] && |(pos_need[k][PairFirst[q]+:2] & above[PairFirst[q]+:2])) begin
+            pos_own[k][PairFirst[q]+:2]  = '0;
+            pos_twin[k][PairFirst[q]+:2] = placed_for[p][k] ?
+                {pos_need[k][PairFirst[q]], pos_need[k][PairFirst[q]+1]} : 2'b00;
+          end
+        end
+        if (placed_for[p][k]) above |= pos_need[k];
+      end
+
+      // Return to thread order
+      own_for[p]  = '0;
+      twin_for[p] = '0;
+      for (int t = 0; t < Threads; t++) begin
+        for (int k = 0; k < Threads; k++) begin
+          if (order_q[k][t]) begin
+            own_for[p][t]  = pos_own[k];
+            twin_for[p][t] = pos_twin[k];
+          end
+        end
+      end
+    end
+  end
+
   // Pick the real pattern with reductions, which synthesis builds as trees rather than chains
-  logic [Patterns-1:0]                match;
-  logic [ Threads-1:0][Patterns-1:0] placed_column;
-  logic [ Threads-1:0][Patterns-1:0] pos_column;
+  logic [Patterns-1:0]                              match;
+  logic [ Threads-1:0][Patterns-1:0]               placed_column;
+  logic [ Threads-1:0][NumSlots-1:0][Patterns-1:0] own_column;
+  logic [ Threads-1:0][NumSlots-1:0][Patterns-1:0] twin_column;
 
   always_comb begin
     for (int p = 0; p < Patterns; p++) begin
       match[p] = eligible == Threads'(p);
       for (int t = 0; t < Threads; t++) begin
         placed_column[t][p] = placed_thread_for[p][t];
-        pos_column[t][p]    = placed_for[p][t];
+        for (int s = 0; s < NumSlots; s++) begin
+          own_column[t][s][p]  = own_for[p][t][s];
+          twin_column[t][s][p] = twin_for[p][t][s];
+        end
       end
     end
     for (int t = 0; t < Threads; t++) begin
-      placed[t]     = |(match & placed_column[t]);
-      pos_placed[t] = |(match & pos_column[t]);
-    end
-  end
-
-  // Steer a lone twin whose slot a bundle above it already holds
-  always_comb begin
-    for (int k = 0; k < Threads; k++) begin
-      logic [NumSlots-1:0] above;
-      above = '0;
-      for (int j = 0; j < k; j++) begin
-        if (pos_placed[j]) above |= pos_need[j];
-      end
-      pos_swap[k] = '0;
-      pos_phys[k] = pos_need[k];
-      for (int p = 0; p < NumPairs; p++) begin
-        if (^pos_need[k][PairFirst[p]+:2] && |(pos_need[k][PairFirst[p]+:2] & above[PairFirst[p]+:2])) begin
-          pos_swap[k][p]               = 1'b1;
-          pos_phys[k][PairFirst[p]+:2] = ~pos_need[k][PairFirst[p]+:2];
-        end
+      placed[t] = |(match & placed_column[t]);
+      for (int s = 0; s < NumSlots; s++) begin
+        own[t][s]  = |(match & own_column[t][s]);
+        twin[t][s] = |(match & twin_column[t][s]);
       end
     end
   end
 
-  // Return to thread order
-  always_comb begin
-    phys = '0;
-    swap = '0;
-    for (int t = 0; t < Threads; t++) begin
-      for (int k = 0; k < Threads; k++) begin
-        if (order_q[k][t]) begin
-          phys[t] = pos_phys[k];
-          swap[t] = pos_swap[k];
-        end
-      end
-    end
-  end
+  assign phys = own | twin;
 
   // Drop a thread whose older bundle is killed this cycle
   assign issue  = placed & ~kill_i;
@@ -271,10 +281,9 @@ module gj_sched
     rd_kill = '0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int t = 0; t < Threads; t++) begin
-        if (placed[t] && phys[t][s]) begin
-          rd_op_d[s] = (Paired[s] && swap[t][PairOf[s]]) ? is_ops_i[t][Twin[s]] : is_ops_i[t][s];
-          rd_kill[s] = kill_i[t];
-        end
+        rd_op_d[s] = rd_op_d[s] | (own[t][s] ? is_ops_i[t][s] : '0) |
+                     (twin[t][s] ? is_ops_i[t][Twin[s]] : '0);
+        rd_kill[s] = rd_kill[s] | (phys[t][s] && kill_i[t]);
       end
     end
   end
