@@ -161,7 +161,7 @@ the worst path of each run.
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
 | Front end | +55.1 ps | 31,878 | `make -f syn/units/units.mk UNIT=fetch` |
-| Issue stage (decode and scheduler) | +7.6 ps | 10,961 | `UNIT=issue` |
+| Issue stage (decode and scheduler) | +24.2 ps | 11,350 | `UNIT=issue` |
 | Load-store unit with replay queues | -739.4 ps (-444.8 ps, 232,921 µm², before the part-line registers moved to EX3 and before the DMA line buffers) | 228,651 | `UNIT=lsu` |
 | Vector MAC | +44.7 ps | 50,974 | `UNIT=vmac` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
