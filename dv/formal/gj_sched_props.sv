@@ -10,6 +10,8 @@ module gj_sched_props
 #(
     parameter bit Small = 1'b0,
     parameter int unsigned MaxWaitBound = 3,
+    parameter bit CheckShare = 1'b1,
+    parameter bit FixShares = 1'b0,
     localparam gj_cfg_t Cfg = Small ? GjSmallCfg : GjLargeCfg,
     localparam int unsigned Threads = Cfg.threads
 ) (
@@ -99,10 +101,53 @@ module gj_sched_props
     end
   end
 
+  // Count the share window from reset, as the scheduler does
+  localparam int unsigned Window = 256;
+
+  logic [7:0] window_q;
+  logic       later_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= '0;
+      later_q  <= 1'b0;
+    end else begin
+      window_q <= window_q + 8'd1;
+      if (window_q == '1) later_q <= 1'b1;
+    end
+  end
+
+  // Hold two threads to shares of 186 and 64 with wait bounds of 3, a load of 256, where the
+  // prover does not finish the share property over every setting
+  if (FixShares) begin : g_fixed
+`ifdef FORMAL
+    always_comb begin
+      assume (share_i[0] == 8'd186 && share_i[Threads-1] == 8'd64);
+      for (int t = 0; t < Threads; t++) assume (wait_bound_i[t] == 8'd3);
+    end
+`endif
+  end
+
+  // Check the settings against the condition of the guarantee table
+  logic [Threads-1:0][8:0] claim;
+  logic                    load_fits;
+
+  always_comb begin
+    int unsigned load;
+    load = 3 * Threads;
+    for (int t = 0; t < Threads; t++) begin
+      claim[t] = 9'((Window + 32'(wait_bound_i[t])) / (32'(wait_bound_i[t]) + 1));
+      if (9'(share_i[t]) > claim[t]) claim[t] = 9'(share_i[t]);
+      load += 32'(claim[t]);
+    end
+    load_fits = load <= Window;
+  end
+
   logic [Threads-1:0][CreditBits-1:0] held;
   logic [Threads-1:0][CreditBits-1:0] free_credits;
   logic [Threads-1:0]                 blocked;
   logic [Threads-1:0][  WaitBits-1:0] waited;
+  logic [Threads-1:0]                 share_checked;
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     logic [CreditBits-1:0] rd_mem_q;
@@ -115,6 +160,9 @@ module gj_sched_props
     logic [    NumSlots:0] offered;
     logic [    NumSlots:0] placed;
     logic [  NumSlots-1:0] present;
+    logic [           8:0] count_q;
+    logic                  throughout_q;
+    logic                  share_due;
 
     // Decoder contract on the offered bundle
     for (genvar s = 0; s < NumSlots; s++) begin : g_op
@@ -147,6 +195,7 @@ module gj_sched_props
     assign free_credits[t] = free;
     assign blocked[t]      = blocked_q;
     assign waited[t]       = waited_q;
+    assign share_checked[t] = share_due;
 
     // Control block as the interface describes it
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,6 +221,23 @@ module gj_sched_props
         waited_q <= waited_q + 1'b1;
       end
     end
+
+    // Count bundles of the window and whether every cycle of it was issuable
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q      <= '0;
+        throughout_q <= 1'b1;
+      end else if (window_q == '1) begin
+        count_q      <= '0;
+        throughout_q <= 1'b1;
+      end else begin
+        count_q      <= count_q + 9'(issue[t]);
+        throughout_q <= throughout_q && issuable;
+      end
+    end
+
+    // A share written at reset takes full effect from the second window
+    assign share_due = rst_ni && later_q && load_fits && window_q == '1 && throughout_q && issuable;
 
     // Count this thread's operations in RD
     always_comb begin
@@ -213,6 +279,11 @@ module gj_sched_props
     assert property (@(posedge clk_i) !rst_ni || !issuable || issue[t] ||
         waited_q < WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
 
+    // Share of a thread issuable throughout the window
+    if (CheckShare) begin : g_share
+      assert property (@(posedge clk_i) !share_due || count_q + 9'(issue[t]) >= 9'(share_i[t]));
+    end
+
     cover property (@(posedge clk_i) rst_ni && issuable && issue[t] &&
         waited_q == WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
     cover property (@(posedge clk_i) rst_ni && issue[t] && free == CreditBits'(is_info_i[t].num_mem) &&
@@ -229,6 +300,8 @@ module gj_sched_props
     assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.credits_q[t] == free);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issuable && waited_q == WaitBits'(wait_bound_i[t]) + WaitBits'(Threads) |-> issue[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        share_due |-> count_q + 9'(issue[t]) >= 9'(share_i[t]));
 `endif
   end
 

@@ -1,6 +1,7 @@
 [tasks]
 large bmc
 small prove
+small_share prove
 large_cover cover
 
 [options]
@@ -17,7 +18,8 @@ cover: smtbmc yices
 
 [script]
 large: read_slang -DSYNTHESIS -DFORMAL -G Small=0 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
-small: read_slang -DSYNTHESIS -DFORMAL -G Small=1 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
+small: read_slang -DSYNTHESIS -DFORMAL -G Small=1 -G CheckShare=0 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
+small_share: read_slang -DSYNTHESIS -DFORMAL -G Small=1 -G FixShares=1 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
 large_cover: read_slang -DSYNTHESIS -DFORMAL -G Small=0 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
 prep -top gj_sched_props
 

@@ -7,6 +7,8 @@ module tb_sched_props;
   localparam int unsigned MaxWaitBound = 16;
   localparam int unsigned Threads = GjLargeCfg.threads;
   localparam int unsigned ReturnDelay = 6;
+  localparam int unsigned CalmCycles = 768;
+  localparam int FiledShares[4] = '{60, 110, 20, 40};
 
   gj_op_t       [Threads-1:0][NumSlots-1:0] is_ops;
   gj_binfo_t    [Threads-1:0]               is_info;
@@ -25,6 +27,9 @@ module tb_sched_props;
   int unsigned                              credit_stalls;
   int unsigned                              longest;
   int unsigned                              release_timer [Threads];
+  int unsigned                              share_checks;
+  logic                                     calm;
+  int unsigned                              reset_at = 0;
 
   gj_sched_props #(
       .Small       (1'b0),
@@ -69,21 +74,33 @@ module tb_sched_props;
 
   // Drive each thread between clock edges
   always @(negedge clk_i) begin
+    // Alternate calm stretches, in which every thread may issue in every cycle, with random
+    // traffic after the mid-run reset
+    if (!rst_ni && cycles > 100) reset_at = cycles;
+    calm = reset_at != 0 && ((cycles - reset_at) / CalmCycles) % 2 == 0;
+
     for (int t = 0; t < Threads; t++) begin
       logic [3:0] held;
       held = 4'(u_props.held[t]);
 
+      // Take the filed shares and wait bounds of 16 at the mid-run reset
+      if (reset_at != 0 && !rst_ni) begin
+        share[t]      = 8'(FiledShares[t]);
+        wait_bound[t] = 8'd16;
+      end
+
       if (!rst_ni) begin
         new_bundle(t);
         release_timer[t] = 0;
-      end else if (u_props.issue[t] || $urandom_range(0, 9) == 0) begin
+      end else if (u_props.issue[t] || (!calm && $urandom_range(0, 9) == 0)) begin
         new_bundle(t);
       end
-      is_ready[t]       = $urandom_range(0, 9) != 0;
-      run[t]            = $urandom_range(0, 199) != 0;
-      kill[t]           = $urandom_range(0, 499) == 0;
+      if (calm) is_info[t].ctl = 1'b0;
+      is_ready[t]       = calm || $urandom_range(0, 9) != 0;
+      run[t]            = calm || $urandom_range(0, 199) != 0;
+      kill[t]           = !calm && $urandom_range(0, 499) == 0;
       redirect[t]       = '0;
-      redirect[t].valid = kill[t] || $urandom_range(0, 299) == 0;
+      redirect[t].valid = kill[t] || (!calm && $urandom_range(0, 299) == 0);
 
       // Release a control bundle a few cycles after it issues
       ctl_release[t]    = 1'b0;
@@ -95,8 +112,10 @@ module tb_sched_props;
         end
       end
 
-      // Return credits slowly so that threads run short of them
-      if ((cycles / 2000) % 2 == 0) begin
+      // Return credits slowly so that threads run short of them, except in calm stretches
+      if (calm) begin
+        credit_ret[t] = held;
+      end else if ((cycles / 2000) % 2 == 0) begin
         credit_ret[t] = (held != 0 && cycles % ReturnDelay == 0) ? 4'd1 : 4'd0;
       end else begin
         credit_ret[t] = held != 0 ? 4'($urandom_range(0, held)) : 4'd0;
@@ -112,6 +131,7 @@ module tb_sched_props;
         if (is_ready[t] && !u_props.blocked[t] && u_props.free_credits[t] < 5'(is_info[t].num_mem))
           credit_stalls++;
         if (32'(u_props.waited[t]) > longest) longest = 32'(u_props.waited[t]);
+        if (u_props.share_checked[t]) share_checks++;
       end
       if ($countones(u_props.issue) > 1) merged++;
       for (int s = 0; s < NumSlots; s++) begin
@@ -142,7 +162,8 @@ module tb_sched_props;
     for (int t = 0; t < Threads; t++) $display("thread %0d: %0d bundles", t, issued[t]);
     $display("%0d merged cycles, %0d steered operations, %0d credit stalls, longest wait %0d",
              merged, steered, credit_stalls, longest);
-    enough = merged >= 100 && steered >= 100 && credit_stalls >= 100;
+    $display("%0d windows with a thread issuable throughout and its share checked", share_checks);
+    enough = merged >= 100 && steered >= 100 && credit_stalls >= 100 && share_checks >= 8;
     for (int t = 0; t < Threads; t++) begin
       if (issued[t] < 500) enough = 1'b0;
     end
