@@ -653,6 +653,9 @@ sched     the credit count equals the thread's credits less those held in
           RD, EX1 and the LSU, counted from the ports
 sched     a thread whose bundle stays issuable is issued within
           ``wait_bound + threads`` cycles
+sched     a thread issuable in every cycle of a window issues at least its
+          share in that window, from the second window after reset, when
+          the shares and wait bounds keep to the issue chapter's condition
 ctrl      a semaphore has at most one owner, and SEM_FLAGS equals the owner
           model; SEMGIVE frees it whoever holds it
 ctrl      SEMGIVE and BARRIER commit only with the replay buffer empty
@@ -684,7 +687,10 @@ The assumptions are the interface rules of each module and nothing else.
 * ``gj_sched``: every valid operation carries its own thread and encoded
   slot, ``share`` and ``wait_bound`` stay constant after reset, the LSU
   returns only credits that have passed EX1 without a kill, and
-  ``wait_bound`` is at most 3 in the proof (16 in the simulation test).
+  ``wait_bound`` is at most 3 in the proof (16 in the simulation test). At
+  four threads no setting with wait bounds of 3 or less keeps to the share
+  condition, and the bound of 12 cycles ends inside the first window, so
+  the share property holds there without being exercised.
 * ``gj_ctrl``: the control outcome names a thread of the build and belongs
   to a control bundle in that thread's EX2, no younger bundle of a thread
   enters RD while its control bundle is in EX1 or EX2, and APB keeps to its

@@ -42,7 +42,7 @@ Ports
    ``kill_i``           in     ``logic [T]``                    no issue in that cycle, refunds credits of RD and EX1
    ``credit_ret_i``     in     ``logic [T][4]``                 credits returned by the LSU this cycle, from a register
    ``share_i``          in     ``logic [T][8]``                 minimum bundles per 256-cycle window
-   ``wait_bound_i``     in     ``logic [T][8]``                 cycles of waiting before the thread goes to the top
+   ``wait_bound_i``     in     ``logic [T][8]``                 cycles of waiting before the thread ranks late
    ``rd_op_o``          out    ``gj_op_t [8]``                  registered operations in RD on physical slots
    ``rd_info_o``        out    ``gj_binfo_t [T]``               registered record of each thread's issued bundle
    ``perf_o``           out    ``gj_sched_perf_t``              registered events, one cycle after the cycle they count
@@ -172,14 +172,30 @@ slots, and ``take_o[t]`` is high, but the RD valid bits of those slots and
 Priority
 ~~~~~~~~
 
-A thread is urgent when it has issued fewer than ``share_i[t]`` bundles in the
-current window, or when it has been eligible without issuing for at least
-``wait_bound_i[t]`` consecutive cycles. Windows are aligned 256-cycle periods
-counted from reset. Urgent threads come first and the others follow. Within
-each group the order rotates by one thread every cycle, because a fixed
-order among urgent threads would let threads 0 and 1 take turns forever while
-threads 2 and 3 wait. The order for a cycle is computed in
-the cycle before from that cycle's counters, so urgency reacts one cycle late.
+The scheduler ranks the threads in four groups:
+
+1. late threads, eligible without issuing for at least ``wait_bound_i[t]``
+   consecutive cycles,
+2. threads behind their paced share,
+3. threads with fewer than ``share_i[t]`` bundles in the current window that
+   are not behind,
+4. the rest.
+
+Windows are aligned 256-cycle periods counted from reset. The paced share
+spreads a thread's share over its window: by the end of window cycle w
+(0 to 255) it is floor(``share_i[t]`` x (w + 1) / 256) bundles, and a thread
+is behind when it has issued fewer. A thread that keeps to its pace
+therefore issues at a steady rate and reaches its share in the last cycle of
+the window. A share written in mid-window is paced in full from the next
+window.
+
+Within each group the order rotates by one thread every cycle, because a
+fixed order would let threads 0 and 1 take turns forever while threads 2
+and 3 wait. The order for a cycle is computed in the cycle before from that
+cycle's counters, so a thread joins a group one cycle late. The ranking
+counts the thread at the top of the current order as issued in that cycle,
+because that thread either issues or is not eligible, and never ranks it
+late in the next cycle.
 
 Bundles are placed in priority order and a bundle is placed when all its slots
 can be found. An operation whose slot of a twin pair (V0 and V1, M0 and M1,
@@ -187,9 +203,10 @@ S0 and S1) is held by a bundle above it moves to the other slot of the pair.
 It keeps ``enc_slot``. A bundle is never split.
 
 Readiness is the last input of placement to settle, because it waits for the
-LSU's reports. The scheduler therefore works out the placement for each of
-the 2^T patterns of eligible threads from the bundles and the priority order
-alone, and the real pattern of eligible threads picks one of them.
+LSU's reports. The scheduler therefore works out the placement and the
+steering for each of the 2^T patterns of eligible threads from the bundles
+and the priority order alone, and the real pattern of eligible threads picks
+one of them.
 
 .. table:: Guarantees
 
@@ -197,13 +214,38 @@ alone, and the real pattern of eligible threads picks one of them.
    Condition                                   Guarantee
    =========================================== ==============================================================
    bundle eligible in every cycle from c       issued no later than cycle c + ``wait_bound`` + T
-   eligible in every cycle of a window         at least min(``share``, 256 / T) bundles in that window
-   every thread eligible in every cycle,       every thread issues at least its share in every window
-   shares adding up to at most 256
+   thread eligible in every cycle of a         at least its share in that window
+   window, load at most 256
+   every thread eligible in every cycle of a   every thread issues at least its share in that window
+   window, load at most 256
    =========================================== ==============================================================
 
-Every test checks the first row. ``issue_share`` checks the third. The second
-row follows from the rotation and is not checked on its own.
+The first row holds for every setting. The load is the sum over the threads
+of max(``share``, ceil(256 / (``wait_bound`` + 1))), plus 3 for each thread.
+A thread that has issued its share still comes back by its wait bound, which
+costs up to about 256 / (``wait_bound`` + 1) cycles of a window, and the
+3 per thread covers the rotation and the cycle of lag in the ranking. The
+second and third rows hold in a window that starts after the shares and
+wait bounds were last written.
+
+The margin is not proved. A cycle model of the ranking with one bundle per
+cycle, kept outside the repository, missed a share at four threads in some
+drawn settings with 2 per thread, and met every share in 20,000 drawn
+settings with 3 per thread.
+
+For example, shares of 60, 110, 20 and 40 with wait bounds of 16 give a load
+of 242, and shares of 230 and 20 in the small build give 256, so both are
+covered. Shares of 253, 1, 1 and 1 with wait bounds of 16 give 314, and
+shares of 60, 110, 20 and 40 with wait bounds of 5, 16, 6 and 4 give 271.
+Neither is covered, because the threads above their shares take back more
+cycles by their wait bounds than the window leaves.
+
+Every test checks the first row. ``issue_share`` checks the second and third
+rows in every window, on the example settings above, on settings drawn up to
+a load of 256 and with all threads but thread 0 paused now and then. Task
+``small_share`` of ``dv/formal/sched.sby`` states the second row for two
+threads at shares of 186 and 64 with wait bounds of 3, and
+``dv/formal/README.rst`` gives its result.
 
 Credits
 ~~~~~~~
@@ -229,7 +271,7 @@ Assertions
 Both units check at run time that a thread issues only a ready, eligible
 bundle, that issued bundles use disjoint physical slots and keep their size,
 that every steered operation lands on its encoded slot or its twin, that the
-credits never exceed 18, that an urgent eligible thread issues within T
+credits never exceed 18, that a late eligible thread issues within T
 cycles, and that loss and landing reports match a pending load.
 
 Verification
@@ -256,7 +298,8 @@ test is run by ``make test`` in both builds.
    ``issue_random_1``,     30,000 cycles of random bundles on every thread with random ``run``,
    ``issue_random_2``      control bundles, kills, fault records, losses and slow replays
    ``issue_honor``         latency-honoring random code on each thread alone
-   ``issue_share``         full bundles on every thread, with shares and with rotation only
+   ``issue_share``         full bundles on every thread, with shares and wait bounds and with
+                           rotation only
    ``issue_small_*``       the same in the small build
    ======================= ======================================================================
 
@@ -294,9 +337,9 @@ described above. Decode merges the operations of a slot and the writes of a
 register with OR reductions, which synthesis builds as trees, where a running
 assignment over a loop stays a chain that the late issue decision can enter.
 
-The last run (``UNIT=issue``) meets 2.5 ns with 7.6 ps to spare, on the
+The last run (``UNIT=issue``) meets 2.5 ns with 24.2 ps to spare, on the
 path from ``mland_i`` through readiness and placement into ``rd_valid_q``.
-Decode's own group meets with 161.0 ps to spare.
+Decode's own group meets with 53.6 ps to spare.
 
 Throughput with four threads
 ----------------------------
