@@ -230,8 +230,8 @@ wait bounds were last written.
 
 The margin is not proved. A cycle model of the ranking with one bundle per
 cycle, kept outside the repository, missed a share at four threads in some
-drawn settings with 2 per thread, and met every share in 20,000 drawn
-settings with 3 per thread.
+drawn settings with 2 per thread, and met every share with 3 per thread in
+17,621 drawn settings, each from four drawn start states.
 
 For example, shares of 60, 110, 20 and 40 with wait bounds of 16 give a load
 of 242, and shares of 230 and 20 in the small build give 256, so both are
