@@ -622,6 +622,8 @@ traffic.
    rr_arb    ``gj_rr_arb``, 3, 4 and 5 requesters             abc pdr    unbounded
    sched     ``gj_sched``, 4 threads                          abc bmc3   12 cycles
    sched     ``gj_sched``, 2 threads                          abc pdr    unbounded
+   sched     ``gj_sched``, 2 threads, shares 186 and 64,      abc pdr    unbounded,
+             wait bounds 3, the share property                           not finished
    ctrl      ``gj_ctrl``, 2 threads and 4 threads, with the   abc pdr    unbounded
              host on APB as a further requester
    dec_sb    ``gj_dec_sb``, 2 registers (one load target, one abc pdr    unbounded
