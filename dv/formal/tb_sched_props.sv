@@ -8,7 +8,7 @@ module tb_sched_props;
   localparam int unsigned Threads = GjLargeCfg.threads;
   localparam int unsigned ReturnDelay = 6;
   localparam int unsigned CalmCycles = 768;
-  localparam int FiledShares[4] = '{60, 110, 20, 40};
+  localparam int SkewedShares[4] = '{60, 110, 20, 40};
 
   gj_op_t       [Threads-1:0][NumSlots-1:0] is_ops;
   gj_binfo_t    [Threads-1:0]               is_info;
@@ -83,9 +83,9 @@ module tb_sched_props;
       logic [3:0] held;
       held = 4'(u_props.held[t]);
 
-      // Take the filed shares and wait bounds of 16 at the mid-run reset
+      // Take skewed shares and wait bounds of 16 at the mid-run reset
       if (reset_at != 0 && !rst_ni) begin
-        share[t]      = 8'(FiledShares[t]);
+        share[t]      = 8'(SkewedShares[t]);
         wait_bound[t] = 8'd16;
       end
 

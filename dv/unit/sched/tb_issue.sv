@@ -982,7 +982,7 @@ module tb_issue_core
     if (gaps != 0) fail("latency-honoring code left issue cycles unused");
   endtask
 
-  localparam int FiledShares[4] = '{60, 110, 20, 40};
+  localparam int SkewedShares[4] = '{60, 110, 20, 40};
 
   // Bundles a window that shares and wait bounds claim, which the guarantee table holds to 256
   function automatic int share_load();
@@ -1383,7 +1383,7 @@ module tb_issue_core
         $display("[share] one thread far above the rest, wait bounds 16");
         reset_all();
         for (int t = 0; t < Threads; t++) begin
-          share[t]      = Threads == 4 ? 8'(FiledShares[t]) : (t == 0 ? 8'd230 : 8'd20);
+          share[t]      = Threads == 4 ? 8'(SkewedShares[t]) : (t == 0 ? 8'd230 : 8'd20);
           wait_bound[t] = 8'd16;
         end
         run_full(6, 1'b1, 1'b0);
