@@ -27,13 +27,12 @@ module gj_sched
   localparam int unsigned RankBits = $clog2(Threads);
   localparam int unsigned CreditBits = $clog2(MemCredits + 1);
   localparam int unsigned WindowBits = 8;
+  localparam int unsigned PaceBits = 2 * WindowBits;
   localparam int unsigned NumPairs = 3;
 
-  // Twin pairs, first slot of each, and each slot's partner and pair
+  // Twin pairs, first slot of each, and each slot's partner
   localparam gj_slot_e PairFirst[NumPairs] = '{SlotV0, SlotM0, SlotS0};
   localparam int unsigned Twin[NumSlots] = '{1, 0, 2, 4, 3, 6, 5, 7};
-  localparam int unsigned PairOf[NumSlots] = '{0, 0, 0, 1, 1, 2, 2, 0};
-  localparam logic [NumSlots-1:0] Paired = 8'b0111_1011;
 
   logic   [  RankBits-1:0]                 pointer_q;
   logic   [   Threads-1:0]                 blocked_q;
@@ -43,22 +42,27 @@ module gj_sched
   logic   [WindowBits-1:0]                 window_q;
   logic   [   Threads-1:0][WindowBits-1:0] issued_q;
   logic   [   Threads-1:0][WindowBits-1:0] waited_q;
+  logic   [   Threads-1:0][  PaceBits-1:0] pace_q;
 
   logic   [   Threads-1:0]                 credit_ok;
   logic   [   Threads-1:0]                 eligible;
-  logic   [   Threads-1:0]                 urgent_q;
+  logic   [   Threads-1:0]                 late_q;
   logic   [   Threads-1:0][   Threads-1:0] order_q;
   logic   [   Threads-1:0][WindowBits-1:0] issued_d;
   logic   [   Threads-1:0][WindowBits-1:0] waited_d;
-  logic   [   Threads-1:0]                 urgent_d;
+  logic   [   Threads-1:0][  PaceBits-1:0] pace_d;
+  logic   [   Threads-1:0]                 late_d;
+  logic   [   Threads-1:0]                 behind_d;
+  logic   [   Threads-1:0]                 short_d;
   logic   [  RankBits-1:0]                 pointer_d;
-  logic   [   Threads-1:0][    RankBits:0] key_d;
+  logic   [   Threads-1:0][  RankBits+1:0] key_d;
   logic   [   Threads-1:0][   Threads-1:0] order_d;
   logic   [   Threads-1:0][  NumSlots-1:0] need;
   logic   [   Threads-1:0]                 placed;
   logic   [   Threads-1:0]                 issue;
   logic   [   Threads-1:0][  NumSlots-1:0] phys;
-  logic   [   Threads-1:0][  NumPairs-1:0] swap;
+  logic   [   Threads-1:0][  NumSlots-1:0] own;
+  logic   [   Threads-1:0][  NumSlots-1:0] twin;
   gj_op_t [  NumSlots-1:0]                 rd_op_d;
 
   // Users of each resource: three twin pairs of two slots, then V2 and C
@@ -83,13 +87,29 @@ module gj_sched
                           !redirect_i[t].valid;
   end
 
-  // Rank threads for the next cycle, urgent ones first, each group in rotating order.
-  // Urgency comes from this cycle's counters, not the next, to keep issue out of the path.
+  // Rank threads for the next cycle in four groups, each in rotating order: threads at their
+  // wait bound, threads behind their paced share, threads short of their share, the rest.
+  // The ranking sees only this cycle's registers, to keep issue out of the path. It takes the
+  // thread at the top of this cycle's order as issued, because that thread either issues or is
+  // not eligible, and both clear its wait. A new window starts from zero bundles.
   assign pointer_d = pointer_q + RankBits'(1);
 
   for (genvar t = 0; t < Threads; t++) begin : g_rank
-    assign urgent_d[t] = issued_q[t] < share_i[t] || waited_q[t] >= wait_bound_i[t];
-    assign key_d[t]    = {!urgent_d[t], RankBits'(t) - pointer_d};
+    logic                top;
+    logic                restart;
+    logic [WindowBits:0] counted;
+    logic [WindowBits:0] due;
+
+    assign top     = order_q[0][t];
+    assign restart = window_q == '1;
+    assign counted = restart ? '0 : {1'b0, issued_q[t]} + (WindowBits + 1)'(top);
+    assign due     = restart ? '0 : {1'b0, pace_q[t][PaceBits-1-:WindowBits]};
+
+    assign late_d[t]   = !top && waited_q[t] >= wait_bound_i[t];
+    assign behind_d[t] = counted < due;
+    assign short_d[t]  = counted < {1'b0, share_i[t]};
+    assign key_d[t]    = {late_d[t] ? 2'd0 : behind_d[t] ? 2'd1 : short_d[t] ? 2'd2 : 2'd3,
+                          RankBits'(t) - pointer_d};
   end
 
   always_comb begin
@@ -107,9 +127,6 @@ module gj_sched
   // Put each thread's bundle at its priority position
   logic [Threads-1:0][NumSlots-1:0]      pos_need;
   logic [Threads-1:0][  NumRes-1:0][1:0] pos_demand;
-  logic [Threads-1:0]                    pos_placed;
-  logic [Threads-1:0][NumSlots-1:0]      pos_phys;
-  logic [Threads-1:0][NumPairs-1:0]      pos_swap;
 
   always_comb begin
     pos_need = '0;
@@ -126,8 +143,8 @@ module gj_sched
   // Place bundles in priority order. A lone twin can take either slot of its pair, so a
   // bundle fits when every pair has room by count. Each position is evaluated for every
   // outcome of the positions above it, from the bundles alone. Readiness arrives last, so the
-  // placement is then worked out for every pattern of eligible threads, and the real pattern
-  // picks one with an AND-OR.
+  // placement and the steering are then worked out for every pattern of eligible threads, and
+  // the real pattern picks one with an AND-OR.
   localparam int unsigned Patterns = 1 << Threads;
 
   logic [Threads-1:0][(1 << (Threads - 1))-1:0] fits;
@@ -182,57 +199,71 @@ module gj_sched
     end
   end
 
+  // Steer, for every pattern, a lone twin whose slot a placed bundle above it already holds.
+  // A slot takes its operation from the same encoded slot (own) or from its twin (twin).
+  logic [Patterns-1:0][Threads-1:0][NumSlots-1:0] own_for;
+  logic [Patterns-1:0][Threads-1:0][NumSlots-1:0] twin_for;
+
+  always_comb begin
+    for (int p = 0; p < Patterns; p++) begin
+      logic [Threads-1:0][NumSlots-1:0] pos_own;
+      logic [Threads-1:0][NumSlots-1:0] pos_twin;
+      logic [NumSlots-1:0]              above;
+      above = '0;
+      for (int k = 0; k < Threads; k++) begin
+        pos_own[k]  = placed_for[p][k] ? pos_need[k] : '0;
+        pos_twin[k] = '0;
+        for (int q = 0; q < NumPairs; q++) begin
+          if (^pos_need[k][PairFirst[q]+:2] && |(pos_need[k][PairFirst[q]+:2] & above[PairFirst[q]+:2])) begin
+            pos_own[k][PairFirst[q]+:2]  = '0;
+            pos_twin[k][PairFirst[q]+:2] = placed_for[p][k] ?
+                {pos_need[k][PairFirst[q]], pos_need[k][PairFirst[q]+1]} : 2'b00;
+          end
+        end
+        if (placed_for[p][k]) above |= pos_need[k];
+      end
+
+      // Return to thread order
+      own_for[p]  = '0;
+      twin_for[p] = '0;
+      for (int t = 0; t < Threads; t++) begin
+        for (int k = 0; k < Threads; k++) begin
+          if (order_q[k][t]) begin
+            own_for[p][t]  = pos_own[k];
+            twin_for[p][t] = pos_twin[k];
+          end
+        end
+      end
+    end
+  end
+
   // Pick the real pattern with reductions, which synthesis builds as trees rather than chains
-  logic [Patterns-1:0]                match;
-  logic [ Threads-1:0][Patterns-1:0] placed_column;
-  logic [ Threads-1:0][Patterns-1:0] pos_column;
+  logic [Patterns-1:0]                              match;
+  logic [ Threads-1:0][Patterns-1:0]               placed_column;
+  logic [ Threads-1:0][NumSlots-1:0][Patterns-1:0] own_column;
+  logic [ Threads-1:0][NumSlots-1:0][Patterns-1:0] twin_column;
 
   always_comb begin
     for (int p = 0; p < Patterns; p++) begin
       match[p] = eligible == Threads'(p);
       for (int t = 0; t < Threads; t++) begin
         placed_column[t][p] = placed_thread_for[p][t];
-        pos_column[t][p]    = placed_for[p][t];
+        for (int s = 0; s < NumSlots; s++) begin
+          own_column[t][s][p]  = own_for[p][t][s];
+          twin_column[t][s][p] = twin_for[p][t][s];
+        end
       end
     end
     for (int t = 0; t < Threads; t++) begin
-      placed[t]     = |(match & placed_column[t]);
-      pos_placed[t] = |(match & pos_column[t]);
-    end
-  end
-
-  // Steer a lone twin whose slot a bundle above it already holds
-  always_comb begin
-    for (int k = 0; k < Threads; k++) begin
-      logic [NumSlots-1:0] above;
-      above = '0;
-      for (int j = 0; j < k; j++) begin
-        if (pos_placed[j]) above |= pos_need[j];
-      end
-      pos_swap[k] = '0;
-      pos_phys[k] = pos_need[k];
-      for (int p = 0; p < NumPairs; p++) begin
-        if (^pos_need[k][PairFirst[p]+:2] && |(pos_need[k][PairFirst[p]+:2] & above[PairFirst[p]+:2])) begin
-          pos_swap[k][p]               = 1'b1;
-          pos_phys[k][PairFirst[p]+:2] = ~pos_need[k][PairFirst[p]+:2];
-        end
+      placed[t] = |(match & placed_column[t]);
+      for (int s = 0; s < NumSlots; s++) begin
+        own[t][s]  = |(match & own_column[t][s]);
+        twin[t][s] = |(match & twin_column[t][s]);
       end
     end
   end
 
-  // Return to thread order
-  always_comb begin
-    phys = '0;
-    swap = '0;
-    for (int t = 0; t < Threads; t++) begin
-      for (int k = 0; k < Threads; k++) begin
-        if (order_q[k][t]) begin
-          phys[t] = pos_phys[k];
-          swap[t] = pos_swap[k];
-        end
-      end
-    end
-  end
+  assign phys = own | twin;
 
   // Drop a thread whose older bundle is killed this cycle
   assign issue  = placed & ~kill_i;
@@ -250,10 +281,9 @@ module gj_sched
     rd_kill = '0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int t = 0; t < Threads; t++) begin
-        if (placed[t] && phys[t][s]) begin
-          rd_op_d[s] = (Paired[s] && swap[t][PairOf[s]]) ? is_ops_i[t][Twin[s]] : is_ops_i[t][s];
-          rd_kill[s] = kill_i[t];
-        end
+        rd_op_d[s] = rd_op_d[s] | (own[t][s] ? is_ops_i[t][s] : '0) |
+                     (twin[t][s] ? is_ops_i[t][Twin[s]] : '0);
+        rd_kill[s] = rd_kill[s] | (phys[t][s] && kill_i[t]);
       end
     end
   end
@@ -291,10 +321,10 @@ module gj_sched
     if (!rst_ni) begin
       pointer_q <= '0;
       window_q  <= '0;
-      urgent_q  <= '1;
+      late_q    <= '0;
       for (int k = 0; k < Threads; k++) order_q[k] <= Threads'(1) << k;
     end else begin
-      urgent_q  <= urgent_d;
+      late_q    <= late_d;
       order_q   <= order_d;
       pointer_q <= pointer_d;
       window_q  <= window_q + WindowBits'(1);
@@ -307,6 +337,16 @@ module gj_sched
 
     assign taken  = issue[t] ? CreditBits'(is_info_i[t].num_mem) : '0;
     assign refund = kill_i[t] ? CreditBits'(rd_mem_q[t]) + CreditBits'(ex1_mem_q[t]) : '0;
+
+    // Pace the share over the window. In window cycle w the pace holds share x (w + 2), whose
+    // upper byte is the number of bundles due by the end of the next cycle.
+    always_comb begin
+      if (window_q == '1) begin
+        pace_d[t] = PaceBits'({share_i[t], 1'b0});
+      end else begin
+        pace_d[t] = pace_q[t] + PaceBits'(share_i[t]);
+      end
+    end
 
     // Count bundles in this window and cycles spent issuable without issuing
     always_comb begin
@@ -335,6 +375,7 @@ module gj_sched
         ex1_mem_q[t] <= '0;
         issued_q[t]  <= '0;
         waited_q[t]  <= '0;
+        pace_q[t]    <= '0;
       end else begin
         // Block behind a control bundle until it commits
         if (redirect_i[t].valid || ctl_release_i[t]) begin
@@ -350,6 +391,7 @@ module gj_sched
 
         issued_q[t]  <= issued_d[t];
         waited_q[t]  <= waited_d[t];
+        pace_q[t]    <= pace_d[t];
       end
     end
   end
@@ -371,15 +413,15 @@ module gj_sched
 `ifndef SYNTHESIS
   // Bundles never split or share a slot
   for (genvar t = 0; t < Threads; t++) begin : g_check
-    int unsigned urgent_wait;
+    int unsigned late_wait;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        urgent_wait <= 0;
-      end else if (eligible[t] && urgent_q[t] && !kill_i[t] && !issue[t]) begin
-        urgent_wait <= urgent_wait + 1;
+        late_wait <= 0;
+      end else if (eligible[t] && late_q[t] && !kill_i[t] && !issue[t]) begin
+        late_wait <= late_wait + 1;
       end else begin
-        urgent_wait <= 0;
+        late_wait <= 0;
       end
     end
 
@@ -391,7 +433,7 @@ module gj_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue[t] |-> is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credits_q[t]) <= MemCredits);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) urgent_wait < Threads);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) late_wait < Threads);
 
     for (genvar u = t + 1; u < Threads; u++) begin : g_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
