@@ -251,11 +251,6 @@ test runner reads.
   busy against 90% (73.0% with one line per stream). The stream reads around
   the busy bank, but the line on it is sent on W in order and waits for its
   forced grant.
-- `sys_issue_share` and `sys_small_issue_share`: with every thread eligible in
-  every cycle and the shares adding up to 230 or 250, a thread issues fewer
-  bundles than its share in every whole window. With shares 60, 110, 20 and 40
-  thread 1 issues 107 against 110, and in the small build with 230 and 20
-  thread 0 issues 224 against 230. The wait bound holds in both.
 - Timing at 400 MHz is not met everywhere. The load-store unit misses its
   unit run by 739.4 ps on the present RTL, from a bank queue's head through
   the lane claims' stamp ranking, the finished replays and the freed
