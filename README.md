@@ -160,17 +160,17 @@ the worst path of each run.
 
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
-| Front end | +55.1 ps | 31,878 | `make -f syn/units/units.mk UNIT=fetch` |
+| Front end | +229.6 ps | 32,005 | `make -f syn/units/units.mk UNIT=fetch` |
 | Issue stage (decode and scheduler) | +24.2 ps | 11,350 | `UNIT=issue` |
-| Load-store unit with replay queues | -739.4 ps (-444.8 ps, 232,921 µm², before the part-line registers moved to EX3 and before the DMA line buffers) | 228,651 | `UNIT=lsu` |
+| Load-store unit with replay queues | -612.8 ps | 228,553 | `UNIT=lsu` |
 | Vector MAC | +44.7 ps | 50,974 | `UNIT=vmac` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
 | Vector ALU and Gold generator | +4.8 ps | 5,031 | `UNIT=valu` |
 | Control unit | +120.9 ps | 4,417 | `UNIT=ctrl` |
 | Scalar unit | +39.9 ps | 11,755 | `UNIT=scalar` |
-| AGU | +152.3 ps | 5,387 | `UNIT=agu` |
+| AGU | +143.5 ps | 5,385 | `UNIT=agu` |
 | DMA with line buffers | +19.3 ps | 15,236 | `UNIT=dma` |
-| Host port | +156.7 ps | 805 | `UNIT=host` |
+| Host port | +146.8 ps | 779 | `UNIT=host` |
 
 `make synth` gives the worst setup slack of every unit's path group in the
 whole block, to the group's registers and from them. A group's figure moves
@@ -252,32 +252,19 @@ test runner reads.
   the busy bank, but the line on it is sent on W in order and waits for its
   forced grant.
 - Timing at 400 MHz is not met everywhere. The load-store unit misses its
-  unit run by 739.4 ps on the present RTL, from a bank queue's head through
-  the lane claims' stamp ranking, the finished replays and the freed
-  entries into the count of returned entries (`returned_q`). Before the
-  part-line registers moved to EX3 and the DMA line buffers, the run missed
-  by 444.8 ps on the M1 request's path into the part-line masks. Counting
-  the freed entries a cycle later, from a register, is the next step, and
-  it moves the credit return by a cycle. In the whole block
-  (`make synth`) the load-store unit misses by 411.4 ps, and the scheduler
-  (-130.0 ps), the AGU (-280.7 ps from its registers), the vector MAC
-  (-119.5 ps), the DMA (-82.5 ps) and the host port (-248.0 ps) miss as
-  well. The first three meet in their unit runs and carry the relaxation
-  toward the worst path (`syn/units/README.rst`). The DMA's and the host
-  port's paths start in the load-store unit's DMA grant, which steers both
-  agents' grants from the oldest line's bank, and were not in their unit
-  runs.
-- The layout on the present RTL is missing for the load-store unit. The
-  small load-store layout of the replay queues before the DMA line
-  buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both corners
-  (+34.5 ps and +220.4 ps) and missed hold at the fast corner by 6.1 ps,
-  and its routed netlist was not proved. `make pnr` as one run and
+  unit run by 612.8 ps on the present RTL, from one bank queue's head into
+  another's, and its paths from `mreq_i` straight to the host and DMA read
+  grants miss by 403.5 ps and 228.0 ps behind that path
+  (`syn/units/README.rst`). The queue heads and the count of returned
+  entries are the paths to re-stage next. The whole-block figures of
+  `make synth` are given in the table above with the commit they were
+  measured on.
+- The load-store unit has no layout on its present RTL or under the present
+  hold credit. The small load-store layout of the replay queues before the
+  DMA line buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both
+  corners (+34.5 ps and +220.4 ps) and missed hold at the fast corner by
+  6.1 ps, and its routed netlist was not proved. `make pnr` as one run and
   `make pnr-gate` were not run on the present RTL.
-- The control unit's layout is of the RTL before its interrupt entry was
-  merged into one place. The merge left the logs of the run-control,
-  interrupt and debug test lines unchanged apart from the new unit case,
-  but the unit has not been laid out again and its routed netlist has not
-  been proved.
 - The replay bound that the LSU chapter derives for the queues is 14,817
   cycles in the large build (3,708 small), against 154 for the search before
   them, because it lets every entry ahead of every oldest entry and every
