@@ -12,6 +12,8 @@ module gj_sched_props
     parameter int unsigned MaxWaitBound = 3,
     parameter bit CheckShare = 1'b1,
     parameter bit FixShares = 1'b0,
+    // Check every property (0), those of issue, credits, waits and shares (1), or those of RD (2)
+    parameter int unsigned Part = 0,
     localparam gj_cfg_t Cfg = Small ? GjSmallCfg : GjLargeCfg,
     localparam int unsigned Threads = Cfg.threads
 ) (
@@ -253,35 +255,41 @@ module gj_sched_props
       end
     end
 
-    // Issue only what may issue
-    assert property (@(posedge clk_i) !rst_ni || !issue[t] ||
-        (is_ready_i[t] && run_i[t] && !redirect_i[t].valid && !blocked_q));
-    assert property (@(posedge clk_i) !rst_ni || !issue[t] ||
-        free >= CreditBits'(is_info_i[t].num_mem));
+    if (Part != 2) begin : g_issue
+      // Issue only what may issue
+      assert property (@(posedge clk_i) !rst_ni || !issue[t] ||
+          (is_ready_i[t] && run_i[t] && !redirect_i[t].valid && !blocked_q));
+      assert property (@(posedge clk_i) !rst_ni || !issue[t] ||
+          free >= CreditBits'(is_info_i[t].num_mem));
 
-    // Take a bundle out of IS only when it would issue but for a kill
-    assert property (@(posedge clk_i) !rst_ni || !take[t] ||
-        (is_ready_i[t] && run_i[t] && !redirect_i[t].valid && !blocked_q &&
-         free >= CreditBits'(is_info_i[t].num_mem)));
+      // Take a bundle out of IS only when it would issue but for a kill
+      assert property (@(posedge clk_i) !rst_ni || !take[t] ||
+          (is_ready_i[t] && run_i[t] && !redirect_i[t].valid && !blocked_q &&
+           free >= CreditBits'(is_info_i[t].num_mem)));
+    end
 
-    // Whole bundle in RD, every operation once
-    assert property (@(posedge clk_i) !rst_ni || rd_info[t].valid == issued_q[t]);
-    assert property (@(posedge clk_i) !rst_ni || !issued_q[t] || placed == offered);
-    assert property (@(posedge clk_i) !rst_ni || !issued_q[t] || present == need_q[t]);
-    assert property (@(posedge clk_i) !rst_ni || issued_q[t] || placed == '0);
+    if (Part != 1) begin : g_rd_bundle
+      // Whole bundle in RD, every operation once
+      assert property (@(posedge clk_i) !rst_ni || rd_info[t].valid == issued_q[t]);
+      assert property (@(posedge clk_i) !rst_ni || !issued_q[t] || placed == offered);
+      assert property (@(posedge clk_i) !rst_ni || !issued_q[t] || present == need_q[t]);
+      assert property (@(posedge clk_i) !rst_ni || issued_q[t] || placed == '0);
+    end
 
-    // Scheduler credit count agrees and stays in range
-    assert property (@(posedge clk_i) !rst_ni || u_dut.credits_q[t] == free);
-    assert property (@(posedge clk_i) !rst_ni ||
-        rd_mem_q + ex1_mem_q + held_q <= CreditBits'(MemCredits));
+    if (Part != 2) begin : g_accounts
+      // Scheduler credit count agrees and stays in range
+      assert property (@(posedge clk_i) !rst_ni || u_dut.credits_q[t] == free);
+      assert property (@(posedge clk_i) !rst_ni ||
+          rd_mem_q + ex1_mem_q + held_q <= CreditBits'(MemCredits));
 
-    // Bounded wait
-    assert property (@(posedge clk_i) !rst_ni || !issuable || issue[t] ||
-        waited_q < WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
+      // Bounded wait
+      assert property (@(posedge clk_i) !rst_ni || !issuable || issue[t] ||
+          waited_q < WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
 
-    // Share of a thread issuable throughout the window
-    if (CheckShare) begin : g_share
-      assert property (@(posedge clk_i) !share_due || count_q + 9'(issue[t]) >= 9'(share_i[t]));
+      // Share of a thread issuable throughout the window
+      if (CheckShare) begin : g_share
+        assert property (@(posedge clk_i) !share_due || count_q + 9'(issue[t]) >= 9'(share_i[t]));
+      end
     end
 
     cover property (@(posedge clk_i) rst_ni && issuable && issue[t] &&
@@ -305,26 +313,28 @@ module gj_sched_props
 `endif
   end
 
-  // Every RD operation belongs to an issued bundle and sits on its slot or twin
-  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
-    logic [ThreadBits-1:0] owner;
-    logic [2:0] encoded;
+  if (Part != 1) begin : g_rd
+    // Every RD operation belongs to an issued bundle and sits on its slot or twin
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      logic [ThreadBits-1:0] owner;
+      logic [2:0] encoded;
 
-    assign owner   = rd_op[s].thread;
-    assign encoded = rd_op[s].enc_slot;
+      assign owner   = rd_op[s].thread;
+      assign encoded = rd_op[s].enc_slot;
 
-    assert property (@(posedge clk_i) !rst_ni || !rd_op[s].valid ||
-        (32'(owner) < Threads && issued_q[owner] && need_q[owner][encoded]));
-    assert property (@(posedge clk_i) !rst_ni || !rd_op[s].valid ||
-        32'(encoded) == s || 32'(encoded) == Twin[s]);
-    assert property (@(posedge clk_i) !rst_ni || !rd_op[s].valid ||
-        rd_op[s].opc == opc_q[owner][encoded]);
+      assert property (@(posedge clk_i) !rst_ni || !rd_op[s].valid ||
+          (32'(owner) < Threads && issued_q[owner] && need_q[owner][encoded]));
+      assert property (@(posedge clk_i) !rst_ni || !rd_op[s].valid ||
+          32'(encoded) == s || 32'(encoded) == Twin[s]);
+      assert property (@(posedge clk_i) !rst_ni || !rd_op[s].valid ||
+          rd_op[s].opc == opc_q[owner][encoded]);
 
 `ifdef GJ_SVA
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rd_op[s].valid |-> issued_q[owner] && need_q[owner][encoded] &&
-        rd_op[s].opc == opc_q[owner][encoded] && (32'(encoded) == s || 32'(encoded) == Twin[s]));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rd_op[s].valid |-> issued_q[owner] && need_q[owner][encoded] &&
+          rd_op[s].opc == opc_q[owner][encoded] && (32'(encoded) == s || 32'(encoded) == Twin[s]));
 `endif
+    end
   end
 
 endmodule
