@@ -663,10 +663,14 @@ traffic.
    ========= ================================================ ========== =========
    fifo      ``gj_fifo``, 3 and 4 entries of 4 bits           abc pdr    unbounded
    rr_arb    ``gj_rr_arb``, 3, 4 and 5 requesters             abc pdr    unbounded
-   sched     ``gj_sched``, 4 threads                          abc bmc3   12 cycles
-   sched     ``gj_sched``, 2 threads                          abc pdr    unbounded
+   sched     ``gj_sched``, 4 threads, issue, credits, waits   abc bmc3   12 cycles
+             and share (``large_issue``)
+   sched     ``gj_sched``, 4 threads, bundles in RD           abc pdr    unbounded
+             (``large_rd``)
+   sched     ``gj_sched``, 2 threads, all but the share       abc pdr    unbounded
+             property (``small``)
    sched     ``gj_sched``, 2 threads, shares 186 and 64,      abc pdr    unbounded,
-             wait bounds 3, the share property                           not finished
+             wait bounds 3, every property (``small_share``)             not finished
    ctrl      ``gj_ctrl``, 2 threads and 4 threads, with the   abc pdr    unbounded
              host on APB as a further requester
    dec_sb    ``gj_dec_sb``, 2 registers (one load target, one abc pdr    unbounded
@@ -677,6 +681,10 @@ traffic.
    lsu       ``gj_lsu``, 2 threads of 2 credits, 2 banks of   abc bmc3   7 or 8
              2 lines, 2 return lanes, 32-bit data                        cycles
    ========= ================================================ ========== =========
+
+The verdict and time of each scheduler task, measured with
+``dv/formal/run.sh --one build/formal sched TASK``, are in
+``dv/formal/README.rst`` (section Scheduler job).
 
 Properties
 ~~~~~~~~~~
@@ -756,11 +764,17 @@ The assumptions are the interface rules of each module and nothing else.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``sched``: the four-thread task is a bounded check of 12 cycles from
-  reset, because the unbounded proof did not finish within 3,600 s. It
-  leaves out the end of the 256-cycle share window, counters near their
-  limits and long runs of late credit returns, which the unbounded
-  two-thread task covers at two threads.
+* ``sched``: at four threads the properties of issue, credits, waits and
+  share are a bounded check of 12 cycles from reset, because the unbounded
+  four-thread proof of every property did not finish within 3,600 s before
+  the pacing. These properties alone were not tried without a bound. The
+  check leaves out the end of the 256-cycle share window, counters near
+  their limits and long runs of late credit returns, which the unbounded
+  two-thread tasks cover at two threads. The RD properties are proved at
+  four threads without a bound. The share property is not proved, because
+  ``small_share`` does not finish. The wrapper has no per-cycle bound on a
+  thread's lag behind its paced share from which induction could reach the
+  end of the window.
 
 * ``ctrl``: the semaphore model follows the flags, not the program, so it
   does not show that critical sections exclude each other. Debug access,

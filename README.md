@@ -290,9 +290,12 @@ test runner reads.
   overload case reaches 70), but it is the only proved-by-argument bound.
 - The formal proofs are bounded where the unbounded ones did not finish:
   the load-store unit's tasks at 8 cycles (7 for its books and queues), and
-  the scheduler's four-thread task at 12 cycles. The two-thread scheduler
-  task and every other job are unbounded. The load-store proofs run at two
-  threads of two credits on two banks, and the DMA proof with two active
+  the scheduler's four-thread check of issue, credits, waits and shares at
+  12 cycles. The scheduler's RD properties at four threads, its two-thread
+  tasks and every other job are unbounded. The scheduler's share property
+  is not proved, because its two-thread task (`small_share`) does not
+  finish, so `make formal` fails on that task. The load-store proofs run at
+  two threads of two credits on two banks, and the DMA proof with two active
   channels and single-beat bursts, with every region open, so no DMA
   protection stop is proved. The stamp order of the lane ranks rests on the
   replay bound and is checked only in simulation.
