@@ -669,8 +669,9 @@ traffic.
              (``large_rd``)
    sched     ``gj_sched``, 2 threads, all but the share       abc pdr    unbounded
              property (``small``)
-   sched     ``gj_sched``, 2 threads, shares 186 and 64,      abc pdr    unbounded,
-             wait bounds 3, every property (``small_share``)             not finished
+   sched_sh  ``gj_sched``, 2 threads, shares 186 and 64,      abc pdr    unbounded,
+             wait bounds 3, every property (``small_share``,             not finished,
+             outside ``make formal``)                                    not run in CI
    ctrl      ``gj_ctrl``, 2 threads and 4 threads, with the   abc pdr    unbounded
              host on APB as a further requester
    dec_sb    ``gj_dec_sb``, 2 registers (one load target, one abc pdr    unbounded
@@ -772,7 +773,8 @@ What the proofs leave out
   their limits and long runs of late credit returns, which the unbounded
   two-thread tasks cover at two threads. The RD properties are proved at
   four threads without a bound. The share property is not proved, because
-  ``small_share`` does not finish. The wrapper has no per-cycle bound on a
+  ``sched_share.sby`` does not finish, and that job is kept out of
+  ``make formal``. The wrapper has no per-cycle bound on a
   thread's lag behind its paced share from which induction could reach the
   end of the window.
 

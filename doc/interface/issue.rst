@@ -243,10 +243,10 @@ cycles by their wait bounds than the window leaves.
 
 Every test checks the first row. ``issue_share`` checks the second and third
 rows in every window, on the example settings above, on settings drawn up to
-a load of 256 and with all threads but thread 0 paused now and then. Task
-``small_share`` of ``dv/formal/sched.sby`` states the second row for two
-threads at shares of 186 and 64 with wait bounds of 3, and
-``dv/formal/README.rst`` gives its result.
+a load of 256 and with all threads but thread 0 paused now and then. The
+formal job ``dv/formal/sched_share.sby`` states the second row for two
+threads at shares of 186 and 64 with wait bounds of 3, but the prover has
+not finished it (``dv/formal/README.rst``).
 
 Credits
 ~~~~~~~

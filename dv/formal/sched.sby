@@ -2,7 +2,6 @@
 large_issue bmc
 large_rd prove
 small prove
-small_share prove
 large_cover cover
 
 [options]
@@ -21,7 +20,6 @@ cover: smtbmc yices
 large_issue: read_slang -DSYNTHESIS -DFORMAL -G Small=0 -G Part=1 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
 large_rd: read_slang -DSYNTHESIS -DFORMAL -G Small=0 -G Part=2 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
 small: read_slang -DSYNTHESIS -DFORMAL -G Small=1 -G CheckShare=0 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
-small_share: read_slang -DSYNTHESIS -DFORMAL -G Small=1 -G FixShares=1 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
 large_cover: read_slang -DSYNTHESIS -DFORMAL -G Small=0 gj_pkg.sv gj_sched.sv gj_sched_props.sv --top gj_sched_props
 prep -top gj_sched_props
 

@@ -275,8 +275,10 @@ test runner reads.
   the scheduler's four-thread check of issue, credits, waits and shares at
   12 cycles. The scheduler's RD properties at four threads, its two-thread
   tasks and every other job are unbounded. The scheduler's share property
-  is not proved, because its two-thread task (`small_share`) does not
-  finish, so `make formal` fails on that task. The load-store proofs run at
+  is not proved. Its two-thread proof (`dv/formal/sched_share.sby`) left
+  it undecided after 600 s and after 3,000 s, so it is kept out of
+  `make formal`, and the share rows are checked only in simulation
+  (`issue_share`, `formal_sched_sva`, `sys_issue_share`). The load-store proofs run at
   two threads of two credits on two banks, and the DMA proof with two active
   channels and single-beat bursts, with every region open, so no DMA
   protection stop is proved. The stamp order of the lane ranks rests on the
