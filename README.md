@@ -193,22 +193,26 @@ each row. Cells are standard cells after layout without fill.
 
 | Unit | Size | Cells | Area (µm²) | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Routed netlist equal to RTL | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `host` | full | 10,132 | 1,129.1 | +290.2 / +628.6 | +68.7 / +18.9 | 0 | proved | present |
-| `fetch` | full | 94,327 | 10,578.8 + 25,204 macros | +332.2 / +391.4 | +31.7 / +16.1 | 0 | proved | present |
-| `issue` | full | 111,064 | 12,644.2 | +228.1 / +639.6 | +61.4 / +13.5 | 0 | proved | present |
-| `sched` | full | 16,096 | 1,665.6 | +188.2 / +586.5 | +57.5 / +19.1 | 0 | proved | present |
-| `scalar` | full | 113,932 | 13,832.2 | +40.7 / +122.0 | +42.6 / +18.7 | 0 | proved | present |
-| `agu` | full | 54,226 | 6,051.9 | +374.4 / +668.3 | +59.3 / +9.0 | 0 | proved | present |
-| `vrf_small` | small | 172,602 | 20,645.0 | +165.6 / +546.2 | +103.3 / +20.8 | 0 | proved | present |
-| `vmac` | full | 491,889 | 60,519.9 | +121.9 / +635.4 | +49.5 / +13.1 | 0 | proved | present |
-| `valu` | full | 47,538 | 5,584.4 | +51.6 / +125.8 | +66.1 / +11.4 | 0 | proved | present |
-| `lsu_small` | small | 421,370 | 49,967.8 + macros | +34.5 / +220.4 | +46.6 / **-6.1** | 0 | not proved (the check was stopped before its verdict) | earlier (replay queues before the DMA line buffers) |
-| `dma` | full | 166,488 | 19,837.8 | +83.6 / +140.5 | +46.5 / +14.7 | 0 | proved | present |
-| `ctrl` | full | 44,281 | 5,539.4 | +289.5 / +719.0 | +54.2 / +13.3 | 0 | proved | earlier (before the interrupt entry was merged into one place) |
+| `host` | full | 10,189 | 1,117.3 | +233.7 / +598.9 | +63.0 / +19.2 | 0 | proved | present |
+| `fetch` | full | 100,133 | 11,189.0 + 25,204 macros | +304.1 / +373.4 | +35.7 / +11.8 | 0 | proved | present |
+| `issue` | full | 115,973 | 13,129.1 | +334.4 / +651.6 | +65.9 / +16.6 | 0 | proved | present |
+| `sched` | full | 21,887 | 2,242.0 | +213.8 / +600.2 | +68.1 / +16.2 | 0 | proved | present |
+| `scalar` | full | 114,512 | 13,944.0 | +31.8 / +117.4 | +45.8 / +11.6 | 0 | proved | present |
+| `agu` | full | 56,784 | 6,252.8 | +359.3 / +664.9 | +73.4 / +15.1 | 0 | proved | present |
+| `vrf_small` | small | 173,006 | 20,566.4 | +149.2 / +544.9 | +53.9 / +19.2 | 0 | proved | present |
+| `vmac` | full | 499,305 | 61,137.8 | +133.8 / +590.3 | +66.6 / +13.8 | 0 | proved | present |
+| `valu` | full | 49,096 | 5,704.9 | +51.6 / +126.1 | +51.5 / +11.4 | 0 | proved | present |
+| `lsu_small` | small | 421,370 | 49,967.8 + macros | +34.5 / +220.4 | +46.6 / **-6.1** | 0 | not proved (the check was stopped before its verdict) | earlier (replay queues before the DMA line buffers), under the earlier 125 ps input hold credit |
+| `dma` | full | 166,649 | 19,940.8 | +36.1 / +108.6 | +49.7 / +12.4 | 0 | proved | present |
+| `ctrl` | full | 45,719 | 5,671.6 | +307.0 / +720.4 | +57.5 / +16.1 | 0 | proved | present |
 
-"Earlier" marks a layout of RTL that has changed since. `make pnr` as one
-uninterrupted run of every unit has not passed, and `make pnr-gate` has not
-been run on the present RTL.
+Every unit but `lsu_small` was laid out with the present constraints, which
+credit every unit input with 30 ps of minimum delay, just under the fastest
+flip-flop clock-to-Q at the fast corner, so that each path between units is
+checked for hold by its receiving unit. `syn/pnr/README.rst` gives the hold
+margin left for assembling the block. "Earlier" marks a layout of RTL that
+has changed since. `make pnr` as one uninterrupted run of every unit has
+not passed, and `make pnr-gate` has not been run on the present RTL.
 
 The issue-stall counter counts cycles in which a ready bundle was held back
 for lack of replay credits, the only way the memory system can stop issue.
