@@ -140,7 +140,7 @@ requirements' figures.
 | Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20, 85.64% to 100% (median 98.75%, 8 seeds pass) and 91.04% to 100% small (median 100%, 18 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | -411.4 ps, 419,838 µm² with the RAM macros, in the load-store unit (a bank queue's head into the count of returned entries); groups below | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -458.4 ps, 420,727 µm² with the RAM macros, in the load-store unit (one bank queue's head into another's); groups below | `make synth` |
 
 `dma_perf` and `dma_perf_small` move rows of one burst each, in each
 direction. The bound is the limit that 16 read and 8 write bursts in flight
@@ -173,19 +173,20 @@ the worst path of each run.
 | Host port | +146.8 ps | 779 | `UNIT=host` |
 
 `make synth` gives the worst setup slack of every unit's path group in the
-whole block, to the group's registers and from them. A group's figure moves
-with the worst path elsewhere in the block (`syn/units/README.rst`), so the
-unit runs above are the figures to compare.
+whole block, to the group's registers and from them, on the present RTL
+(`0d9d871`). A group's figure moves with the worst path elsewhere in the
+block (`syn/units/README.rst`), so the unit runs above are the figures to
+compare.
 
 | Group | Slack to | Slack from | Group | Slack to | Slack from |
 |---|---|---|---|---|---|
-| `u_fetch` | +7.5 ps | +7.5 ps | `u_vmac` | -119.5 ps | -119.5 ps |
-| `u_dec` | +114.8 ps | +2.9 ps | `u_valu` | +263.6 ps | +263.6 ps |
-| `u_sched` | -130.0 ps | -130.0 ps | `u_lsu` | -411.4 ps | -411.4 ps |
-| `u_scalar` | +191.8 ps | +191.8 ps | `u_dma` | -82.5 ps | -72.0 ps |
-| `u_agu` | +177.2 ps | -280.7 ps | `u_host` | -248.0 ps | +234.4 ps |
-| `u_vrf` | +376.9 ps | +969.4 ps | `u_ctrl` | +310.9 ps | +310.9 ps |
-| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +209.7 ps | |
+| `u_fetch` | +184.9 ps | +184.9 ps | `u_vmac` | -61.1 ps | -61.1 ps |
+| `u_dec` | +72.7 ps | -106.2 ps | `u_valu` | +151.6 ps | +151.6 ps |
+| `u_sched` | -200.2 ps | -200.2 ps | `u_lsu` | -458.4 ps | -458.4 ps |
+| `u_scalar` | +218.5 ps | +218.5 ps | `u_dma` | -50.2 ps | -50.2 ps |
+| `u_agu` | +353.4 ps | -355.0 ps | `u_host` | +21.8 ps | +349.4 ps |
+| `u_vrf` | +353.8 ps | +950.1 ps | `u_ctrl` | +180.7 ps | +180.7 ps |
+| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +274.3 ps | |
 
 Layout results at 400 MHz with the slow (WC) and fast (BC) corners, from
 `make pnr-unit PNR_UNIT=...` or `make pnr` as `syn/pnr/README.rst` gives for
