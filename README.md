@@ -261,9 +261,12 @@ test runner reads.
   another's, and its paths from `mreq_i` straight to the host and DMA read
   grants miss by 403.5 ps and 228.0 ps behind that path
   (`syn/units/README.rst`). The queue heads and the count of returned
-  entries are the paths to re-stage next. The whole-block figures of
-  `make synth` are given in the table above with the commit they were
-  measured on.
+  entries are the paths to re-stage next. In the whole block
+  (`make synth`) the load-store unit misses by 458.4 ps, and the scheduler
+  (-200.2 ps), decode (-106.2 ps from its registers), the AGU (-355.0 ps
+  from its registers), the vector MAC (-61.1 ps) and the DMA (-50.2 ps)
+  miss as well. Each of these meets in its own unit run, so they carry the
+  relaxation toward the worst path (`syn/units/README.rst`).
 - The load-store unit has no layout on its present RTL or under the present
   hold credit. The small load-store layout of the replay queues before the
   DMA line buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both
