@@ -2610,7 +2610,7 @@ package gj_sys_tests_pkg;
 
       // Keep clear of the spin loops and of the 4 KiB boundary
       do start = 32'(8 * $urandom_range(threads * SpinStride / 8, PmemBytes / 8 - 16));
-      while (start[11:0] > 12'h1000 - 128);
+      while (start[11:0] > 12'd3968);
       read_at = 32'(128 * $urandom_range(PmemBytes / 128 - 1));
       for (int unsigned b = 0; b < 16; b++) begin
         data.push_back({$urandom, $urandom});
