@@ -213,7 +213,10 @@ flip-flop clock-to-Q at the fast corner, so that each path between units is
 checked for hold by its receiving unit. `syn/pnr/README.rst` gives the hold
 margin left for assembling the block. "Earlier" marks a layout of RTL that
 has changed since. `make pnr` as one uninterrupted run of every unit has
-not passed, and `make pnr-gate` has not been run on the present RTL.
+not passed. `make pnr-gate` passed on the present RTL: the whole small
+build, synthesized to 817,521 cells, ran the scalar case from unknown
+register values to a matching register dump, with every control output
+known in every cycle after reset.
 
 The issue-stall counter counts cycles in which a ready bundle was held back
 for lack of replay credits, the only way the memory system can stop issue.
@@ -271,8 +274,8 @@ test runner reads.
   hold credit. The small load-store layout of the replay queues before the
   DMA line buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both
   corners (+34.5 ps and +220.4 ps) and missed hold at the fast corner by
-  6.1 ps, and its routed netlist was not proved. `make pnr` as one run and
-  `make pnr-gate` were not run on the present RTL.
+  6.1 ps, and its routed netlist was not proved. `make pnr` as one run was
+  not run on the present RTL.
 - The replay bound that the LSU chapter derives for the queues is 14,817
   cycles in the large build (3,708 small), against 154 for the search before
   them, because it lets every entry ahead of every oldest entry and every
