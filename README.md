@@ -127,17 +127,17 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 305 of 310 pass in a clean-clone run of `.ci/run` on `454edde` (2,414 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail, and `kern_smt` ran into the simulator's 900 s limit on that loaded machine after its figures were printed | `make test` |
+| Tests | all pass | 314 of 320 pass in a clean-clone run of `make test` on `0d9d871` (2,110 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved, or bounded with the depth stated | 33 tasks passed in 2,491 s with two jobs beside `make test`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles, two threads unbounded), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds (one bank in four cycles with a line held, five lost cycles for the oldest line), and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks | `make formal` |
-| Mutants | 30 rows, at most two waived | 30 killed, none waived, in 408 s | `make mutants` |
-| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not met: 64.5 minutes on 8 cores for a clean-clone run on `454edde` (lint 57 s, `make test` 2,414 s, `make elab` 14 s, `make coverage` 1,385 s, with `make formal` 2,491 s and `make mutants` 408 s beside them), while `make synth`, a unit run, a layout and a seed sweep shared the machine; an idle machine and two cores were not measured | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,125 of 1,144), branch 99.0% (1,263 of 1,276), 308 of 308 cover points, with every test passing in Verilator but the five known issues, in the clean-clone run on `454edde` | `make coverage` |
+| Formal proofs | proved, or bounded with the depth stated | 34 tasks passed in 488 s with three jobs, in a clean clone of `df9e659`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles for issue, credits and waits, and unbounded for the bundles in RD; two threads unbounded, without the share property), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks. The scheduler's share proof (`dv/formal/sched_share.sby`) has not finished and is kept out of the run | `make formal` |
+| Mutants | 30 rows, at most two waived | 30 killed, none waived, in 61 s on `0d9d871` | `make mutants` |
+| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not measured as one command on the present code; its targets ran in clean clones on a machine shared with layouts and synthesis: lint 206 s, `make test` 2,110 s, `make elab` 8 s, `make mutants` 61 s, `make formal` 488 s and `make coverage` 1,769 s, about 77 minutes one after another; two cores were not measured | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion named the line before its default, which `make coverage` has not been run on since the exclusion moved (a partial run of the issue list shows it matched) | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
-| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 3 to 10 (large) and 1 to 6 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 20; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20, 85.64% to 100% (median 98.75%, 8 seeds pass) and 91.04% to 100% small (median 100%, 18 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 4 to 8 (large) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 20 on the present RTL (3 to 10 large and 1 to 6 small before the scheduler and program memory changes); 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20 on the present RTL, 89.90% to 99.84% (median 98.81%, 8 seeds pass) in the large build; the small build, over the same seeds before the scheduler and program memory changes, gave 91.04% to 100% (median 100%, 18 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -458.4 ps, 420,727 µm² with the RAM macros, in the load-store unit (one bank queue's head into another's); groups below | `make synth` |
@@ -246,11 +246,15 @@ test runner reads.
   two circular buffers of its own area (16 KiB, 8 KiB small), beside an
   inbound and an outbound transfer of 4 rows of 64 beats that are restarted
   as soon as they end, with 1 to 4 cycles of memory latency. Over seeds 1 to
-  20, 85.64% to 100% of replays wait 3 cycles or less (median 98.75%) and 8
-  seeds pass. The list's seed 1 gives 85.64% (1,813 of 2,117) with a longest
-  wait of 10 cycles. `kern_replay_tail_small` passes with its seed 2, and 18
-  of 20 seeds pass (91.04% on seed 10 and 95.67% on seed 19). Issue stalls
-  are 0 in every run. `doc/verification.rst` gives the traffic in full.
+  20 on the present RTL, 89.90% to 99.84% of replays wait 3 cycles or less
+  (median 98.81%) and 8 seeds pass, with a longest wait of 4 to 8 cycles.
+  The list's seed 1 gives 96.47% (2,050 of 2,125). `kern_replay_tail_small`
+  passes with its seed 2. Over seeds 1 to 20 before the scheduler and
+  program memory changes, 18 of 20 small seeds passed (91.04% on seed 10 and
+  95.67% on seed 19). Issue stalls are 0 in every run. The restarts go
+  through host polling, so the DMA moves data on about 63% to 85% of cycles
+  rather than at its full rate. `doc/verification.rst` gives the traffic in
+  full.
 - `kern_replay` misses 99% on 6 of 20 seeds (96.59% to 99.90%) and
   `kern_replay_small` on 4 of 20 (97.20% to 100%), although each passes with
   the seed of its list line in both simulators.
