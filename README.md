@@ -133,7 +133,7 @@ requirements' figures.
 | Formal proofs | proved, or bounded with the depth stated | 34 tasks passed in 488 s with three jobs, in a clean clone of `df9e659`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles for issue, credits and waits, and unbounded for the bundles in RD; two threads unbounded, without the share property), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks. The scheduler's share proof (`dv/formal/sched_share.sby`) has not finished and is kept out of the run | `make formal` |
 | Mutants | 30 rows, at most two waived | 30 killed, none waived, in 61 s on `0d9d871` | `make mutants` |
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not measured as one command on the present code; its targets ran in clean clones on a machine shared with layouts and synthesis: lint 206 s, `make test` 2,110 s, `make elab` 8 s, `make mutants` 61 s, `make formal` 488 s and `make coverage` 1,769 s, about 77 minutes one after another; two cores were not measured | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion named the line before its default, which `make coverage` has not been run on since the exclusion moved (a partial run of the issue list shows it matched) | `make coverage` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion still named the line its default held before the VRD check was added; the exclusion now names the new line, which a partial run of the issue list matched, and the whole `make coverage` has not been run since | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 4 to 8 (large) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 20 on the present RTL (3 to 10 large and 1 to 6 small before the scheduler and program memory changes); 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
