@@ -834,10 +834,10 @@ These behaviors are checked by no test:
 * the DMA protection check with unaligned system and local offsets, and the
   first error of two B responses (they return in any order),
 * the fault address, which the register map does not hold,
-* the system cases in the small build other than ``sys_vrd_shift`` and
-  ``sys_issue_share``, and the four kernels, ``kern_all4``
+* the system cases in the small build other than ``sys_vrd_shift``,
+  ``sys_issue_share`` and ``sys_reset_pm_write``, and the four kernels, ``kern_all4``
   and ``kern_smt`` in the small build, whose data layouts assume 64-byte
   vectors.
-* a step onto a bundle that faults or holds HALT, and a soft reset in the
-  first two cycles of a host halt's drain (two APB writes are at least three
-  cycles apart).
+* a soft reset in the first two cycles of a host halt's drain at the top
+  level, because two APB writes are at least three cycles apart. The
+  control unit testbench reaches those cycles in the large build only.
