@@ -29,6 +29,7 @@ module gj_sched
   localparam int unsigned WindowBits = 8;
   localparam int unsigned PaceBits = 2 * WindowBits;
   localparam int unsigned NumPairs = 3;
+  localparam int unsigned FloorShare = 256 / Threads;
 
   // Twin pairs, first slot of each, and each slot's partner
   localparam gj_slot_e PairFirst[NumPairs] = '{SlotV0, SlotM0, SlotS0};
@@ -43,15 +44,20 @@ module gj_sched
   logic   [   Threads-1:0][WindowBits-1:0] issued_q;
   logic   [   Threads-1:0][WindowBits-1:0] waited_q;
   logic   [   Threads-1:0][  PaceBits-1:0] pace_q;
+  logic   [   Threads-1:0][  PaceBits-1:0] floor_pace_q;
 
   logic   [   Threads-1:0]                 credit_ok;
   logic   [   Threads-1:0]                 eligible;
-  logic   [   Threads-1:0]                 late_q;
+  logic   [   Threads-1:0]                 urgent_q;
+  logic   [   Threads-1:0][WindowBits-1:0] floor_share;
   logic   [   Threads-1:0][   Threads-1:0] order_q;
   logic   [   Threads-1:0][WindowBits-1:0] issued_d;
   logic   [   Threads-1:0][WindowBits-1:0] waited_d;
   logic   [   Threads-1:0][  PaceBits-1:0] pace_d;
+  logic   [   Threads-1:0][  PaceBits-1:0] floor_pace_d;
   logic   [   Threads-1:0]                 late_d;
+  logic   [   Threads-1:0]                 floor_d;
+  logic   [   Threads-1:0]                 urgent_d;
   logic   [   Threads-1:0]                 behind_d;
   logic   [   Threads-1:0]                 short_d;
   logic   [  RankBits-1:0]                 pointer_d;
@@ -88,7 +94,8 @@ module gj_sched
   end
 
   // Rank threads for the next cycle in four groups, each in rotating order: threads at their
-  // wait bound, threads behind their paced share, threads short of their share, the rest.
+  // wait bound or behind their floor pace, threads behind their paced share, threads short of
+  // their share, the rest.
   // The ranking sees only this cycle's registers, to keep issue out of the path. It takes the
   // thread at the top of this cycle's order as issued, because that thread either issues or is
   // not eligible, and both clear its wait. A new window starts from zero bundles.
@@ -97,18 +104,28 @@ module gj_sched
   for (genvar t = 0; t < Threads; t++) begin : g_rank
     logic                top;
     logic                restart;
+    logic                floor_full;
     logic [WindowBits:0] counted;
     logic [WindowBits:0] due;
+    logic [WindowBits:0] floor_due;
 
-    assign top     = order_q[0][t];
-    assign restart = window_q == '1;
-    assign counted = restart ? '0 : {1'b0, issued_q[t]} + (WindowBits + 1)'(top);
-    assign due     = restart ? '0 : {1'b0, pace_q[t][PaceBits-1-:WindowBits]};
+    assign top            = order_q[0][t];
+    assign restart        = window_q == '1;
+    assign floor_full     = 32'(share_i[t]) >= FloorShare;
+    assign floor_share[t] = floor_full ? WindowBits'(FloorShare) : share_i[t];
+    assign counted        = restart ? '0 : {1'b0, issued_q[t]} + (WindowBits + 1)'(top);
+    assign due            = restart ? '0 : {1'b0, pace_q[t][PaceBits-1-:WindowBits]};
+    assign floor_due      = {1'b0, floor_pace_q[t][PaceBits-1-:WindowBits]};
 
+    // A full floor is due from the first cycle of a window, because a thread that misses its
+    // first turn in the rotation cannot win back the turn when every other thread is urgent.
     assign late_d[t]   = !top && waited_q[t] >= wait_bound_i[t];
+    assign floor_d[t]  = restart ? floor_full :
+                         counted < floor_due && counted < {1'b0, floor_share[t]};
+    assign urgent_d[t] = late_d[t] || floor_d[t];
     assign behind_d[t] = counted < due;
     assign short_d[t]  = counted < {1'b0, share_i[t]};
-    assign key_d[t]    = {late_d[t] ? 2'd0 : behind_d[t] ? 2'd1 : short_d[t] ? 2'd2 : 2'd3,
+    assign key_d[t]    = {urgent_d[t] ? 2'd0 : behind_d[t] ? 2'd1 : short_d[t] ? 2'd2 : 2'd3,
                           RankBits'(t) - pointer_d};
   end
 
@@ -321,10 +338,10 @@ module gj_sched
     if (!rst_ni) begin
       pointer_q <= '0;
       window_q  <= '0;
-      late_q    <= '0;
+      urgent_q  <= '0;
       for (int k = 0; k < Threads; k++) order_q[k] <= Threads'(1) << k;
     end else begin
-      late_q    <= late_d;
+      urgent_q  <= urgent_d;
       order_q   <= order_d;
       pointer_q <= pointer_d;
       window_q  <= window_q + WindowBits'(1);
@@ -339,12 +356,15 @@ module gj_sched
     assign refund = kill_i[t] ? CreditBits'(rd_mem_q[t]) + CreditBits'(ex1_mem_q[t]) : '0;
 
     // Pace the share over the window. In window cycle w the pace holds share x (w + 2), whose
-    // upper byte is the number of bundles due by the end of the next cycle.
+    // upper byte is the number of bundles due by the end of the next cycle. The floor pace runs
+    // T - 1 cycles ahead, so that a thread behind it is ranked urgent in time for its last turn.
     always_comb begin
       if (window_q == '1) begin
-        pace_d[t] = PaceBits'({share_i[t], 1'b0});
+        pace_d[t]       = PaceBits'({share_i[t], 1'b0});
+        floor_pace_d[t] = PaceBits'(floor_share[t]) * PaceBits'(Threads + 1);
       end else begin
-        pace_d[t] = pace_q[t] + PaceBits'(share_i[t]);
+        pace_d[t]       = pace_q[t] + PaceBits'(share_i[t]);
+        floor_pace_d[t] = floor_pace_q[t] + PaceBits'(floor_share[t]);
       end
     end
 
@@ -376,6 +396,7 @@ module gj_sched
         issued_q[t]  <= '0;
         waited_q[t]  <= '0;
         pace_q[t]    <= '0;
+        floor_pace_q[t] <= '0;
       end else begin
         // Block behind a control bundle until it commits
         if (redirect_i[t].valid || ctl_release_i[t]) begin
@@ -392,6 +413,7 @@ module gj_sched
         issued_q[t]  <= issued_d[t];
         waited_q[t]  <= waited_d[t];
         pace_q[t]    <= pace_d[t];
+        floor_pace_q[t] <= floor_pace_d[t];
       end
     end
   end
@@ -413,15 +435,15 @@ module gj_sched
 `ifndef SYNTHESIS
   // Bundles never split or share a slot
   for (genvar t = 0; t < Threads; t++) begin : g_check
-    int unsigned late_wait;
+    int unsigned urgent_wait;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        late_wait <= 0;
-      end else if (eligible[t] && late_q[t] && !kill_i[t] && !issue[t]) begin
-        late_wait <= late_wait + 1;
+        urgent_wait <= 0;
+      end else if (eligible[t] && urgent_q[t] && !kill_i[t] && !issue[t]) begin
+        urgent_wait <= urgent_wait + 1;
       end else begin
-        late_wait <= 0;
+        urgent_wait <= 0;
       end
     end
 
@@ -433,7 +455,7 @@ module gj_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue[t] |-> is_ready_i[t] && run_i[t] && !blocked_q[t] && credit_ok[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credits_q[t]) <= MemCredits);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) late_wait < Threads);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) urgent_wait < Threads);
 
     for (genvar u = t + 1; u < Threads; u++) begin : g_pair
       assert property (@(posedge clk_i) disable iff (!rst_ni)
