@@ -50,4 +50,15 @@
       u_mem.latency_min  = latency_min;
       u_mem.latency_max  = latency_max;
     endfunction
+
+    virtual function bit replay_empty(int unsigned thread);
+      return u_dut.u_lsu.replay_empty_o[thread];
+    endfunction
+
+    virtual function int unsigned wait_causes(string what, int unsigned short_count,
+                                              int unsigned mid_count, int unsigned long_count,
+                                              output int unsigned longest);
+      longest = u_wait_mon.wait_longest;
+      return u_wait_mon.report(what, short_count, mid_count, long_count);
+    endfunction
   endclass

@@ -79,6 +79,7 @@ package gj_dmabuf_tests_pkg;
     bit              reported = 1'b0;
     string           report_how;
     longint unsigned start_stamp;
+    longint unsigned busy_stamp = 0;
     longint unsigned report_stamp;
     longint unsigned event_stamp = 0;
     longint unsigned last_write = 0;
@@ -485,6 +486,7 @@ package gj_dmabuf_tests_pkg;
           job.started     = 1'b1;
           job.start_stamp = stamp;
         end
+        if (!write && index == DmaStatus && rdata[0]) job.busy_stamp = stamp;
         if (!write && index == DmaStatus && !rdata[0] && job.started && !job.reported)
           report(job, "STATUS read with BUSY low");
       end
@@ -592,6 +594,10 @@ package gj_dmabuf_tests_pkg;
                                           logic [39:0] lo, logic [39:0] hi);
     pure virtual function void memory_pace(int unsigned latency_min, int unsigned latency_max,
                                            int unsigned ready_pct);
+    pure virtual function bit replay_empty(int unsigned thread);
+    pure virtual function int unsigned wait_causes(string what, int unsigned short_count,
+                                                   int unsigned mid_count, int unsigned long_count,
+                                                   output int unsigned longest);
   endclass
 
   // Case helpers ------------------------------------------------------------
@@ -1381,6 +1387,8 @@ package gj_dmabuf_tests_pkg;
   localparam int unsigned TailStorePercent = 40;
   localparam int unsigned TailShortPercent = 99;
   localparam int unsigned TailCycleLimit = 200000;
+  localparam int unsigned TailRestartLimit = 30;
+  localparam int unsigned TailDrainLimit = 2000;
 
   // Each thread owns one sixteenth of the data memory: 16 KiB large, 8 KiB small
   function automatic int unsigned tail_area(gj_cfg_t cfg);
@@ -1493,10 +1501,14 @@ package gj_dmabuf_tests_pkg;
     gj_dmabuf_job    ended[$];
     int unsigned     transfers[2] = '{0, 0};
     longint unsigned beats_at_halt[2] = '{0, 0};
+    longint unsigned restart_worst[2] = '{0, 0};
+    longint unsigned restart_sum[2] = '{0, 0};
     logic [MaxThreads-1:0] halted = '0;
+    logic [MaxThreads-1:0] empty;
     int unsigned     turn = 0;
     longint unsigned first;
     longint unsigned ran;
+    longint unsigned drained;
     longint unsigned moved = 0;
     logic [31:0]     status;
     logic [31:0]     stall;
@@ -1507,6 +1519,9 @@ package gj_dmabuf_tests_pkg;
     logic [31:0]     wait_max;
     logic [31:0]     beats;
     longint unsigned binned;
+    int unsigned     monitor_longest;
+    real             busy[2];
+    real             short_share;
     string           what = "replay tail";
 
     // Threads in their own areas, every byte they can reach loaded
@@ -1541,17 +1556,25 @@ package gj_dmabuf_tests_pkg;
       int unsigned reason;
       int unsigned cause;
       for (int unsigned c = 0; c < 2; c++) begin
+        gj_dmabuf_job last;
+        longint unsigned gap;
         reg_rd(env, dreg(c, DmaStatus), status);
         if (status[0]) continue;
         if (status != 32'h2)
           env.fail($sformatf("%s: %s ended with STATUS %h", what, jobs[c].name, status));
         if (!jobs[c].reported)
           env.fail($sformatf("%s: %s ended and the watch saw no report", what, jobs[c].name));
-        ended.push_back(jobs[c]);
-        watch.drop(jobs[c]);
+        last = jobs[c];
+        ended.push_back(last);
+        watch.drop(last);
         transfers[c]++;
-        jobs[c] = tail_restart(env, jobs[c], transfers[c], state);
+        jobs[c] = tail_restart(env, last, transfers[c], state);
         start_job(env, watch, jobs[c], 1'b0);
+
+        // BUSY fell after the last STATUS read that showed it, so this bounds the idle time
+        gap = jobs[c].start_stamp - (last.busy_stamp != 0 ? last.busy_stamp : last.start_stamp);
+        restart_sum[c] += gap;
+        if (gap > restart_worst[c]) restart_worst[c] = gap;
       end
       turn++;
       if (halted[t]) continue;
@@ -1564,35 +1587,62 @@ package gj_dmabuf_tests_pkg;
     ran = env.now() - first;
     foreach (ended[i]) beats_at_halt[ended[i].outbound] += ended[i].r_beats + ended[i].w_beats;
     foreach (jobs[c]) beats_at_halt[c] += jobs[c].r_beats + jobs[c].w_beats;
+    foreach (busy[c]) busy[c] = 100.0 * real'(beats_at_halt[c]) / real'(ran);
     if ((halted & run.mask) != run.mask)
       env.fail($sformatf("%s: threads %b still running after %0d cycles", what,
                          run.mask & ~halted, TailCycleLimit));
     $display("dmabuf: %s, %0d threads ran %0d cycles beside %0d inbound and %0d outbound transfers that ended",
              what, threads, ran, transfers[0], transfers[1]);
-    $display("dmabuf: %s, DMA beats over the run: %0d R (%.1f%% of cycles), %0d W (%.1f%%)", what,
-             beats_at_halt[0], 100.0 * real'(beats_at_halt[0]) / real'(ran), beats_at_halt[1],
-             100.0 * real'(beats_at_halt[1]) / real'(ran));
-    for (int unsigned c = 0; c < 2; c++)
-      if (transfers[c] == 0)
+    $display("dmabuf: %s, DMA busy over the run: %0d R beats (%.1f%% of cycles), %0d W beats (%.1f%%)",
+             what, beats_at_halt[0], busy[0], beats_at_halt[1], busy[1]);
+    for (int unsigned c = 0; c < 2; c++) begin
+      if (transfers[c] == 0) begin
         env.fail($sformatf("%s: no %s transfer ended while the threads ran", what,
                            c ? "outbound" : "inbound"));
-
-    // Read the replay counters once the bins hold every replay
-    for (int unsigned poll = 0; poll < 100; poll++) begin
-      reg_rd(env, RegReplays, replays);
-      reg_rd(env, gj_stream_tests_pkg::RegWaitShort, wait_short);
-      reg_rd(env, gj_stream_tests_pkg::RegWaitMid, wait_mid);
-      reg_rd(env, gj_stream_tests_pkg::RegWaitLong, wait_long);
-      binned = longint'(wait_short) + wait_mid + wait_long;
-      if (binned == replays) break;
-      env.clocks(10);
+        continue;
+      end
+      $display("dmabuf: %s, %s restarts at most %0d cycles (mean %.1f) after the last STATUS read that showed BUSY",
+               what, c ? "outbound" : "inbound", restart_worst[c],
+               real'(restart_sum[c]) / real'(transfers[c]));
+      if (restart_worst[c] > TailRestartLimit)
+        env.fail($sformatf("%s: a %s restart came %0d cycles after the last busy STATUS read, over %0d, so the DMA ran below the traffic's rate",
+                           what, c ? "outbound" : "inbound", restart_worst[c], TailRestartLimit));
     end
+
+    // Read the replay counters once every replay buffer is empty
+    drained = env.now();
+    do begin
+      empty = '0;
+      for (int unsigned t = 0; t < threads; t++) empty[t] = probe.replay_empty(t);
+      if ((empty & run.mask) == run.mask) break;
+      env.clocks(1);
+    end while (env.now() - drained < TailDrainLimit);
+    if ((empty & run.mask) != run.mask)
+      env.fail($sformatf("%s: replay buffers of threads %b still hold entries %0d cycles after the last halt",
+                         what, run.mask & ~empty, TailDrainLimit));
+    env.clocks(4);
+    reg_rd(env, RegReplays, replays);
+    reg_rd(env, gj_stream_tests_pkg::RegWaitShort, wait_short);
+    reg_rd(env, gj_stream_tests_pkg::RegWaitMid, wait_mid);
+    reg_rd(env, gj_stream_tests_pkg::RegWaitLong, wait_long);
     reg_rd(env, gj_stream_tests_pkg::RegWaitMax, wait_max);
     reg_rd(env, RegIssueStall, stall);
+    binned = longint'(wait_short) + wait_mid + wait_long;
     if (binned != replays)
-      env.fail($sformatf("%s: the wait bins hold %0d of %0d replays long after every thread halted",
+      env.fail($sformatf("%s: the wait bins hold %0d of %0d replays with every replay buffer empty",
                          what, binned, replays));
     if (replays == 0) env.fail($sformatf("%s: no access replayed", what));
+    if ((wait_long != 0) != (wait_max > gj_stream_tests_pkg::WaitLimit))
+      env.fail($sformatf("%s: WAIT_LONG %0d does not agree with WAIT_MAX %0d", what, wait_long,
+                         wait_max));
+
+    // Check the counters against the wait monitor, which also names the causes
+    if (probe.wait_causes(what, wait_short, wait_mid, wait_long, monitor_longest) != 0)
+      env.fail($sformatf("%s: the wait monitor's table does not match its waits or the counters",
+                         what));
+    if (monitor_longest != wait_max)
+      env.fail($sformatf("%s: the wait monitor's longest wait is %0d cycles, WAIT_MAX reads %0d",
+                         what, monitor_longest, wait_max));
 
     // Let both last transfers end and check them
     foreach (jobs[c]) begin
@@ -1622,19 +1672,19 @@ package gj_dmabuf_tests_pkg;
     end
 
     // Targets of the specification
-    $display("dmabuf: %s, ISSUE_STALL %0d, REPLAYS %0d, WAIT_SHORT %0d, WAIT_MID %0d, WAIT_LONG %0d, WAIT_MAX %0d",
-             what, stall, replays, wait_short, wait_mid, wait_long, wait_max);
-    $display("dmabuf: %s, %.2f%% of replays within 3 cycles (%0d of %0d), target %0d%%", what,
-             replays == 0 ? 0.0 : 100.0 * real'(wait_short) / real'(binned), wait_short, binned,
-             TailShortPercent);
+    short_share = binned == 0 ? 0.0 : 100.0 * real'(wait_short) / real'(binned);
+    $display("dmabuf: %s, seed %0d, REPLAYS %0d, within 3 cycles %0d (%.2f%%), WAIT_MID %0d, WAIT_LONG %0d, WAIT_MAX %0d, ISSUE_STALL %0d, DMA busy %.1f%% R and %.1f%% W",
+             what, seed, replays, wait_short, short_share, wait_mid, wait_long, wait_max, stall,
+             busy[0], busy[1]);
     if (stall != 0)
       env.fail($sformatf("%s: %0d issue-stall cycles, the specification allows none", what, stall));
-    if (wait_max > gj_stream_tests_pkg::WaitLimit)
-      env.fail($sformatf("%s: a replay waited %0d cycles, the specification allows %0d", what,
-                         wait_max, gj_stream_tests_pkg::WaitLimit));
+    if (wait_long != 0 || wait_max > gj_stream_tests_pkg::WaitLimit)
+      env.fail($sformatf("%s: %0d replays waited over %0d cycles, the longest %0d, the specification allows %0d",
+                         what, wait_long, gj_stream_tests_pkg::WaitLimit, wait_max,
+                         gj_stream_tests_pkg::WaitLimit));
     if (100 * longint'(wait_short) < TailShortPercent * binned)
-      env.fail($sformatf("%s: %0d of %0d replays within 3 cycles, under the specification's %0d%%",
-                         what, wait_short, binned, TailShortPercent));
+      env.fail($sformatf("%s: %0d of %0d replays within 3 cycles (%.2f%%), under the specification's %0d%%",
+                         what, wait_short, binned, short_share, TailShortPercent));
   endtask
 
   // Dispatch ---------------------------------------------------------------------
