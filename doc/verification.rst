@@ -362,17 +362,26 @@ three distinct random registers, and at the end stores every vector
 register. Channel 0 moves 4 rows of 64 beats inbound and channel 1 the same
 outbound, with MAX_LEN 63 and 1 to 4 cycles of memory latency. The case
 restarts a channel as soon as its STATUS reads not busy, with fresh bytes
-on the far side, until every thread has halted. It reads the counters once
-the three wait bins add up to REPLAYS, prints them with the share within 3
-cycles, and fails on the three targets above. It also fails when a thread's
-trace or area differs from its model alone, when the DMA watch of the
-``dmabuf`` cases finds a transfer's bytes wrong, when a transfer moves other
-than 256 beats, or when DMA_BEATS differs from the beats seen at the port.
+on the far side, until every thread has halted. It fails when a restart
+comes more than 30 cycles after the last STATUS read that showed the
+channel busy, because the DMA would then run below the traffic's rate. It
+reads the counters once every thread's replay buffer is empty
+(``replay_empty_o``), and prints for each draw the replays, the count and
+share within 3 cycles, WAIT_MID, WAIT_LONG, WAIT_MAX, ISSUE_STALL and the
+share of cycles with an R or a W beat. It fails on any issue-stall cycle,
+on a nonzero WAIT_LONG or a WAIT_MAX over 12, and on fewer than 99% of
+replays within 3 cycles. It also fails when the wait bins do not add up to
+REPLAYS, when the wait monitor's bins or longest wait differ from the
+counters, when a thread's trace or area differs from its model alone, when
+the DMA watch of the ``dmabuf`` cases finds a transfer's bytes wrong, when
+a transfer moves other than 256 beats, or when DMA_BEATS differs from the
+beats seen at the port.
 
 A wait monitor (``dv/tb/gj_wait_mon.sv``) gives every cycle of a replay wait
-its cause. ``kern_replay_full`` and ``kern_replay`` print its table and fail
-when the causes do not add up to the waits, or when its counts disagree with
-the loss and landing reports or the replay counters.
+its cause. ``kern_replay_full``, ``kern_replay`` and ``kern_replay_tail``
+print its table and fail when the causes do not add up to the waits, or when
+its counts disagree with the replay counters (and, in the first two, with the
+loss and landing reports).
 
 Protection
 ~~~~~~~~~~
