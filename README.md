@@ -136,8 +136,8 @@ requirements' figures.
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion still named the line its default held before the VRD check was added; the exclusion now names the new line, which a partial run of the issue list matched, and the whole `make coverage` has not been run since | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
-| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 4 to 8 (large) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 20 on the present RTL (3 to 10 large and 1 to 6 small before the scheduler and program memory changes); 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20 on the present RTL, 89.90% to 99.84% (median 98.81%, 8 seeds pass) in the large build; the small build, over the same seeds before the scheduler and program memory changes, gave 91.04% to 100% (median 100%, 18 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 3 to 12 (large) and 1 to 8 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 100 on `0542189`, so no draw exceeds 12 but seed 64 of the large build reaches it; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 100 on `0542189`, the target is not met in either build, with 79.43% to 100% (median 98.67%) in the large build, where 60 of 100 draws miss 99%, and 91.31% to 100% (median 100%) in the small build, where 15 miss. Before the DMA line buffers and the queue stage, over seeds 1 to 20, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -458.4 ps, 420,727 µm² with the RAM macros, in the load-store unit (one bank queue's head into another's); groups below | `make synth` |
@@ -244,17 +244,25 @@ test runner reads.
   92.93%.
 - `kern_replay_tail`: each thread runs random vector loads and stores on
   two circular buffers of its own area (16 KiB, 8 KiB small), beside an
-  inbound and an outbound transfer of 4 rows of 64 beats that are restarted
-  as soon as they end, with 1 to 4 cycles of memory latency. Over seeds 1 to
-  20 on the present RTL, 89.90% to 99.84% of replays wait 3 cycles or less
-  (median 98.81%) and 8 seeds pass, with a longest wait of 4 to 8 cycles.
-  The list's seed 1 gives 96.47% (2,050 of 2,125). `kern_replay_tail_small`
-  passes with its seed 2. Over seeds 1 to 20 before the scheduler and
-  program memory changes, 18 of 20 small seeds passed (91.04% on seed 10 and
-  95.67% on seed 19). Issue stalls are 0 in every run. The restarts go
-  through host polling, so the DMA moves data on about 63% to 85% of cycles
-  rather than at its full rate. `doc/verification.rst` gives the traffic in
-  full.
+  inbound and an outbound transfer of 4 rows of 64 beats (MAX_LEN 63) that
+  are restarted within 15 cycles of the last STATUS read that showed them
+  busy, with 1 to 4 cycles of memory latency. The 99% target is missed.
+  Over seeds 1 to 100 on `0542189` (`dv/run_seeds.sh` over
+  `kern_replay_tail` and `kern_replay_tail_small`), 79.43% to 100% of
+  replays wait 3 cycles or less in the large build (median 98.67%) and 60
+  of 100 draws miss 99%, the worst being seed 51 with 1,742 of 2,193. In
+  the small build 91.31% to 100% do (median 100%) and 15 of 100 draws miss,
+  the worst being seed 10 with 662 of 725. The list's seed 1 gives 96.47%
+  (2,050 of 2,125), and `kern_replay_tail_small` passes with its seed 2.
+  The 12-cycle target is met in every draw, but without margin. WAIT_MAX is
+  3 to 12 cycles in the large build (12 on seed 64, 11 on seeds 51 and 69)
+  and 1 to 8 in the small one, and WAIT_LONG is 0. Issue stalls are 0, and
+  every thread's and transfer's data matched in all 200 draws. In the large
+  build about 76% of the waiting cycles of the waits over 3 cycles go to
+  older replays at the head of the bank's queue and about 23% to forced DMA
+  grants. The restarts go through host polling, so the DMA moves data on
+  about 78% to 86% of cycles inbound and 64% to 72% outbound (large) rather
+  than at its full rate. `doc/verification.rst` gives the traffic in full.
 - `kern_replay` misses 99% on 6 of 20 seeds (96.59% to 99.90%) and
   `kern_replay_small` on 4 of 20 (97.20% to 100%), although each passes with
   the seed of its list line in both simulators.
