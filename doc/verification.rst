@@ -249,10 +249,14 @@ Case                   List                    What it checks
 ====================== ======================= =============================================================
 sys_issue_share        ``system.list``         every thread runs a buffered loop of two bundles that each need
                                                V0 and V1 and store their CYCLE reading. Each thread's bundles
-                                               in every window with all threads eligible throughout are held
-                                               to its ISSUE_SHARE, and each wait to ``wait_bound`` + T, with no
-                                               scoreboard or credit stall. The shares are 60, 110, 20 and 40,
-                                               then 110, 40, 60 and 20, and 230 and 20 in the small build
+                                               in every window it is eligible throughout are held to
+                                               min(ISSUE_SHARE, 256 / T), in every window with all threads
+                                               eligible to its ISSUE_SHARE when the load is at most 256, and
+                                               each wait to ``wait_bound`` + T, with no scoreboard or credit
+                                               stall. The shares are 60, 110, 20 and 40, then 110, 40, 60 and
+                                               20, at wait bounds of 16, and then 64, 0, 0 and 0 at wait
+                                               bounds of 16, 1, 1 and 1. The small build runs 230 and 20 at
+                                               16 and 16, then 128 and 0 at 16 and 1
 credit_kill_storm      ``verif_credit.list``   kill loops with withdrawn BARRIER bundles and rounds ending in
                                                data, illegal and misaligned faults; a stretch on free banks
                                                with no credit stall; every credit back in a final round
@@ -287,7 +291,19 @@ two, because MFCR reads CYCLE in EX1, and takes the windows to start where
 CYCLE is a multiple of 256, since both count from the block reset. A thread
 counts as eligible in every cycle from its fifth bundle, when the body plays
 from the loop buffer, to its last loop bundle, and a wait is the number of
-cycles from the cycle after the thread's previous issue to the issue.
+cycles from the cycle after the thread's previous issue to the issue. A
+window is checked only when it starts at or after the CYCLE_LO value read
+after the last write of ISSUE_SHARE and WAIT_BOUND, and both registers are
+put back to their reset values after each run. The load is computed as the
+issue chapter defines it.
+
+The run at 64, 0, 0 and 0 with wait bounds of 16, 1, 1 and 1 has a load of
+460, so only the floor is checked. Thread 0 must issue 64 bundles in every
+window against three threads that rank late after one cycle. The earlier
+ranking, which put the late threads ahead of a thread behind its paced share,
+gave thread 0 13 or 14 bundles a window in this run. The small build's run
+at 128 and 0 with wait bounds of 16 and 1 (load 262) was met by that ranking
+as well.
 
 The queue cases take each access's EX2 cycle, loss report, landing report
 and bank writes from ``dv/tb/gj_queue_mon.sv``, and fail when a report

@@ -1673,6 +1673,7 @@ package gj_sys_tests_pkg;
   localparam logic [15:0] RegPerfCreditStall = 16'h04c;
   localparam int unsigned ShareWindow = 256;
   localparam int unsigned ShareResetBound = 16;
+  localparam int unsigned ShareLoadMargin = 3;
   // MFCR reads CYCLE in EX1, two cycles after the issue cycle. The windows are taken to start
   // where CYCLE is a multiple of 256, because both count from the block reset.
   localparam int unsigned CycleReadDelay = 2;
@@ -1712,37 +1713,87 @@ package gj_sys_tests_pkg;
     return prog;
   endfunction
 
-  // Run every thread with the given shares and check the share and wait rows of the issue
-  // chapter's guarantees from the stored issue cycles
-  task automatic share_run(gj_sys_env env, int unsigned shares[], int unsigned count);
+  // Restore the reset values of ISSUE_SHARE and WAIT_BOUND
+  task automatic share_restore(gj_sys_env env);
+    for (int unsigned t = 0; t < env.cfg.threads; t++) begin
+      reg_wr(env, treg(t, RegIssueShare), 32'h0);
+      reg_wr(env, treg(t, RegWaitBound), 32'(ShareResetBound));
+    end
+  endtask
+
+  // Load of a setting as the issue chapter defines it
+  function automatic int unsigned share_load(int unsigned shares[], int unsigned bounds[]);
+    int unsigned load = 0;
+    foreach (shares[t]) begin
+      int unsigned pace = (ShareWindow + bounds[t]) / (bounds[t] + 1);
+      load += (shares[t] > pace ? shares[t] : pace) + ShareLoadMargin;
+    end
+    return load;
+  endfunction
+
+  // Run every thread with the given shares and wait bounds and check the guarantees of the
+  // scheduler from the stored issue cycles
+  task automatic share_run(gj_sys_env env, int unsigned shares[], int unsigned bounds[],
+                           int unsigned count);
     int unsigned     threads = env.cfg.threads;
     int unsigned     bundles = 2 * count;
+    int unsigned     floor_cap = ShareWindow / threads;
     gj_run           run = new();
     longint unsigned issue[MaxThreads][$];
+    longint unsigned own_from[MaxThreads];
+    longint unsigned own_to[MaxThreads];
     longint unsigned steady_from = 0;
     longint unsigned steady_to = '1;
+    longint unsigned written_at;
     longint unsigned first_window;
     longint unsigned last_window;
-    int unsigned     wait_bound[MaxThreads];
+    int unsigned     floor[MaxThreads];
+    int unsigned     load;
+    bit              share_rows;
     int unsigned     checked = 0;
+    int unsigned     floor_checked = 0;
     int unsigned     short_windows = 0;
+    int unsigned     floor_short = 0;
+    bit              usable = 1'b1;
     string           label = "";
 
-    foreach (shares[t]) label = {label, $sformatf("%s%0d", t == 0 ? "" : "/", shares[t])};
-    $display("sys: issue shares %s, %0d loop passes of 2 bundles per thread", label, count);
+    if (shares.size() != threads || bounds.size() != threads) begin
+      env.fail($sformatf("share run given %0d shares and %0d wait bounds for %0d threads",
+                         shares.size(), bounds.size(), threads));
+      return;
+    end
+    foreach (shares[t]) begin
+      label = {label, $sformatf("%s%0d", t == 0 ? "shares " : "/", shares[t])};
+      floor[t] = shares[t] < floor_cap ? shares[t] : floor_cap;
+    end
+    foreach (bounds[t]) label = {label, $sformatf("%s%0d", t == 0 ? ", bounds " : "/", bounds[t])};
+    load = share_load(shares, bounds);
+    share_rows = load <= ShareWindow;
+    $display("sys: %s, load %0d, %0d loop passes of 2 bundles per thread", label, load, count);
+    $display("sys: %s, floors min(share, %0d), shares %s", label, floor_cap,
+             share_rows ? "checked" : "not checked, load over 256");
 
-    // Load the programs, set the shares and read the wait bounds
+    // Load the programs and write the shares and wait bounds
     for (int unsigned t = 0; t < threads; t++) run.add(t, share_program(t, count));
     run.model_all(env.cfg);
     load_run(env, run);
     for (int unsigned t = 0; t < threads; t++) begin
       logic [31:0] value;
-      reg_wr(env, treg(t, RegIssueShare), 32'(shares[t]));
       reg_rd(env, treg(t, RegWaitBound), value);
-      wait_bound[t] = value;
       if (value != ShareResetBound)
         env.fail($sformatf("thread %0d WAIT_BOUND reads %0d, reset value %0d", t, value,
                            ShareResetBound));
+      reg_wr(env, treg(t, RegIssueShare), 32'(shares[t]));
+      reg_wr(env, treg(t, RegWaitBound), 32'(bounds[t]));
+      reg_expect(env, treg(t, RegIssueShare), 32'(shares[t]), "ISSUE_SHARE", 32'hff);
+      reg_expect(env, treg(t, RegWaitBound), 32'(bounds[t]), "WAIT_BOUND", 32'hff);
+    end
+
+    // Note the cycle after the last write, since a window that starts earlier is not checked
+    begin
+      logic [31:0] value;
+      reg_rd(env, RegCycleLo, value);
+      written_at = value;
     end
 
     // Start the threads within a few cycles of each other
@@ -1753,7 +1804,7 @@ package gj_sys_tests_pkg;
     wait_halted(env, run.mask, 50000);
 
     // Check each thread's halt, trace and stall counters, and collect its issue cycles
-    for (int unsigned t = 0; t < threads; t++) begin
+    for (int unsigned t = 0; t < threads && usable; t++) begin
       byte unsigned back[$];
       logic [31:0]  sb_stall;
       logic [31:0]  credit_stall;
@@ -1774,21 +1825,30 @@ package gj_sys_tests_pkg;
       if (words.size() != bundles + 1 || words[0] !== 32'hffff_ffff) begin
         env.fail($sformatf("thread %0d stored %0d words starting %h, expected %0d from ffffffff",
                            t, words.size(), words.size() ? words[0] : 32'h0, bundles + 1));
-        return;
+        usable = 1'b0;
+        break;
       end
       for (int unsigned k = 1; k <= bundles; k++) begin
         if (words[k] < CycleReadDelay || (k > 1 && words[k] <= words[k-1])) begin
           env.fail($sformatf("thread %0d bundle %0d read CYCLE %0d after %0d", t, k - 1, words[k],
                              words[k-1]));
-          return;
+          usable = 1'b0;
+          break;
         end
         issue[t].push_back(longint'(words[k] - CycleReadDelay));
       end
+      if (!usable) break;
 
       // Take the thread as eligible in every cycle from its fifth bundle, when the body plays
       // from the loop buffer, to the issue of its last loop bundle
-      if (issue[t][3] + 1 > steady_from) steady_from = issue[t][3] + 1;
-      if (issue[t][bundles-1] < steady_to) steady_to = issue[t][bundles-1];
+      own_from[t] = issue[t][3] + 1;
+      own_to[t]   = issue[t][bundles-1];
+      if (own_from[t] > steady_from) steady_from = own_from[t];
+      if (own_to[t] < steady_to) steady_to = own_to[t];
+    end
+    if (!usable) begin
+      share_restore(env);
+      return;
     end
 
     // Check that one thread issues a cycle, since every bundle needs V0 and V1
@@ -1812,31 +1872,52 @@ package gj_sys_tests_pkg;
       if (issue[t][bundles-1] / ShareWindow > last_window)
         last_window = issue[t][bundles-1] / ShareWindow;
     end
-    $display("sys: every thread eligible from cycle %0d to %0d", steady_from, steady_to);
+    $display("sys: every thread eligible from cycle %0d to %0d, registers written by cycle %0d",
+             steady_from, steady_to, written_at);
     for (longint unsigned w = first_window; w <= last_window; w++) begin
       longint unsigned lo = w * ShareWindow;
       longint unsigned hi = lo + ShareWindow - 1;
-      bit              whole = lo >= steady_from && hi <= steady_to;
+      bit              whole = lo >= written_at && lo >= steady_from && hi <= steady_to;
       string           counts = "";
+      string           floors = "";
       bit              short_one = 1'b0;
+      bit              floor_one = 1'b0;
       for (int unsigned t = 0; t < threads; t++) begin
         int unsigned n = 0;
+        bit          own = lo >= written_at && lo >= own_from[t] && hi <= own_to[t];
         foreach (issue[t][k]) if (issue[t][k] >= lo && issue[t][k] <= hi) n++;
         counts = {counts, $sformatf(" %0d", n)};
-        if (whole && n < shares[t]) begin
+
+        // Hold the thread to its floor in every window it is eligible throughout
+        if (own) begin
+          floors = {floors, $sformatf(" %0d", t)};
+          floor_checked++;
+          if (n < floor[t]) begin
+            floor_one = 1'b1;
+            env.fail($sformatf(
+                     "%s: thread %0d issued %0d in window %0d (cycles %0d to %0d), floor %0d",
+                     label, t, n, w, lo, hi, floor[t]));
+          end
+        end
+
+        // Hold it to its whole share when the load allows it
+        if (whole && share_rows && n < shares[t]) begin
           short_one = 1'b1;
           env.fail($sformatf(
-                   "shares %s: thread %0d issued %0d in window %0d (cycles %0d to %0d), share %0d",
+                   "%s: thread %0d issued %0d in window %0d (cycles %0d to %0d), share %0d",
                    label, t, n, w, lo, hi, shares[t]));
         end
       end
       if (whole) checked++;
       if (short_one) short_windows++;
-      $display("sys: shares %s, window %0d (cycles %0d to %0d), bundles per thread%s%s", label,
-               w, lo, hi, counts, whole ? ", checked" : ", not every thread eligible throughout");
+      if (floor_one) floor_short++;
+      $display("sys: %s, window %0d (cycles %0d to %0d), bundles per thread%s, %s%s", label, w,
+               lo, hi, counts, floors == "" ? "no floor checked" : {"floors checked on", floors},
+               !whole ? ", not every thread eligible throughout" :
+               share_rows ? ", shares checked" : "");
     end
     if (checked == 0)
-      env.fail($sformatf("shares %s: no whole window with every thread eligible, no share checked",
+      env.fail($sformatf("%s: no whole window with every thread eligible, nothing checked",
                          label));
 
     // Check each wait, from the bundle's first eligible cycle to its issue, against wait_bound + T
@@ -1850,28 +1931,41 @@ package gj_sys_tests_pkg;
           longest = waited;
           at = k;
         end
-        if (waited > wait_bound[t] + threads) over++;
+        if (waited > bounds[t] + threads) over++;
       end
-      $display("sys: shares %s, thread %0d longest wait %0d (bundle %0d in cycle %0d), bound %0d",
-               label, t, longest, at, issue[t][at], wait_bound[t] + threads);
+      $display("sys: %s, thread %0d longest wait %0d (bundle %0d in cycle %0d), bound %0d",
+               label, t, longest, at, issue[t][at], bounds[t] + threads);
       if (over != 0)
-        env.fail($sformatf("shares %s: thread %0d waited over %0d cycles %0d times, longest %0d",
-                           label, t, wait_bound[t] + threads, over, longest));
+        env.fail($sformatf("%s: thread %0d waited over %0d cycles %0d times, longest %0d",
+                           label, t, bounds[t] + threads, over, longest));
     end
-    $display("sys: shares %s, %0d windows checked, %0d short", label, checked, short_windows);
+    $display("sys: %s, %0d windows with every thread eligible, %0d short of a share", label,
+             checked, short_windows);
+    $display("sys: %s, %0d thread windows held to a floor, %0d windows short of one", label,
+             floor_checked, floor_short);
 
-    for (int unsigned t = 0; t < threads; t++) reg_wr(env, treg(t, RegIssueShare), 32'h0);
+    share_restore(env);
   endtask
 
   task automatic case_issue_share(gj_sys_env env);
     int unsigned first[] = '{60, 110, 20, 40};
     int unsigned second[] = '{110, 40, 60, 20};
+    int unsigned reset_bounds[] = '{16, 16, 16, 16};
+    int unsigned floor_shares[] = '{64, 0, 0, 0};
+    int unsigned floor_bounds[] = '{16, 1, 1, 1};
     int unsigned pair[] = '{230, 20};
+    int unsigned pair_bounds[] = '{16, 16};
+    int unsigned floor_pair[] = '{128, 0};
+    int unsigned floor_pair_bounds[] = '{16, 1};
     if (env.cfg.threads == 4) begin
-      share_run(env, first, 250);
-      share_run(env, second, 250);
+      share_run(env, first, reset_bounds, 250);
+      share_run(env, second, reset_bounds, 250);
+
+      // Thread 0 on a long wait bound against three late threads
+      share_run(env, floor_shares, floor_bounds, 250);
     end else begin
-      share_run(env, pair, 500);
+      share_run(env, pair, pair_bounds, 500);
+      share_run(env, floor_pair, floor_pair_bounds, 500);
     end
   endtask
 
