@@ -231,13 +231,17 @@ memory order. Bundles are never split.
 Priority rotates by one thread every cycle. Each thread also has a minimum
 issue share (``share[t]``, bundles per 256-cycle window) and a wait bound
 (``wait_bound[t]``, cycles). Threads that have had an issuable bundle for
-``wait_bound[t]`` cycles without issuing go first, then threads behind their
-share paced evenly over the window, then threads below their share, then the
-rest, each group in the rotating order because a fixed order would let two
-low threads take turns while a third waits. A bundle that is issuable from
-cycle c issues by cycle c + ``wait_bound`` + the number of threads. The
-shares are met in every window when the shares and wait bounds keep to the
-condition of the issue chapter's guarantee table.
+``wait_bound[t]`` cycles without issuing go first, together with threads
+behind a floor of min(``share[t]``, 256 / T) bundles paced over the window,
+where T is the number of threads.
+Threads behind their share paced evenly over the window follow, then threads
+below their share, then the rest, each group in the rotating order because a
+fixed order would let two low threads take turns while a third waits. A
+bundle that is issuable from cycle c issues by cycle c + ``wait_bound`` + T,
+and a thread issuable throughout a window issues at least its floor there,
+whatever the other threads' settings. The shares are met in every window
+when the shares and wait bounds keep to the condition of the issue chapter's
+guarantee table.
 
 Replay credits: a thread holds 18 credits, one for each entry of its replay
 buffer. The 18 entries are the 8 replay entries of the requirements plus 10

@@ -175,8 +175,8 @@ Priority
 
 The scheduler ranks the threads in four groups:
 
-1. late threads, eligible without issuing for at least ``wait_bound_i[t]``
-   consecutive cycles,
+1. urgent threads, which are late (eligible without issuing for at least
+   ``wait_bound_i[t]`` consecutive cycles) or behind their floor pace,
 2. threads behind their paced share,
 3. threads with fewer than ``share_i[t]`` bundles in the current window that
    are not behind,
@@ -190,9 +190,20 @@ therefore issues at a steady rate and reaches its share in the last cycle of
 the window. A share written in mid-window is paced in full from the next
 window.
 
+A thread's floor is min(``share_i[t]``, 256 / T) bundles per window, where T
+is the number of threads (64 in the large build, 128 in the small one). The
+floor pace runs T - 1 cycles ahead of a paced share of the floor: a thread
+is behind it in window cycle v when it has fewer than
+min(floor, floor(floor x (v + T) / 256)) bundles. Ranking such a thread with
+the late threads keeps its floor when other threads have short wait bounds
+and are late in nearly every cycle. The lead matters when every thread is
+urgent, because the rotation then gives a thread one turn in T cycles, and
+a turn that finds the thread not yet behind is lost.
+
 Within each group the order rotates by one thread every cycle, because a
 fixed order would let threads 0 and 1 take turns forever while threads 2
-and 3 wait. The order for a cycle is computed in the cycle before from that
+and 3 wait. An urgent thread therefore reaches the top of the order within T
+cycles. The order for a cycle is computed in the cycle before from that
 cycle's counters, so a thread joins a group one cycle late. The ranking
 counts the thread at the top of the current order as issued in that cycle,
 because that thread either issues or is not eligible, and never ranks it
@@ -215,19 +226,20 @@ one of them.
    Condition                                   Guarantee
    =========================================== ==============================================================
    bundle eligible in every cycle from c       issued no later than cycle c + ``wait_bound`` + T
+   thread eligible in every cycle of a window  at least min(share, 256 / T) bundles in that window
    thread eligible in every cycle of a         at least its share in that window
    window, load at most 256
    every thread eligible in every cycle of a   every thread issues at least its share in that window
    window, load at most 256
    =========================================== ==============================================================
 
-The first row holds for every setting. The load is the sum over the threads
-of max(``share``, ceil(256 / (``wait_bound`` + 1))), plus 3 for each thread.
-A thread that has issued its share still comes back by its wait bound, which
-costs up to about 256 / (``wait_bound`` + 1) cycles of a window, and the
-3 per thread covers the rotation and the cycle of lag in the ranking. The
-second and third rows hold in a window that starts after the shares and
-wait bounds were last written.
+The first two rows hold for every setting. The load is the sum over the
+threads of max(``share``, ceil(256 / (``wait_bound`` + 1))), plus 3 for each
+thread. A thread that has issued its share still comes back by its wait
+bound, which costs up to about 256 / (``wait_bound`` + 1) cycles of a window,
+and the 3 per thread covers the rotation and the cycle of lag in the
+ranking. The last three rows hold in a window that starts after the shares
+and wait bounds were last written.
 
 The margin is not proved. A cycle model of the ranking with one bundle per
 cycle, kept outside the repository, missed a share at four threads in some
@@ -239,12 +251,14 @@ of 242, and shares of 230 and 20 in the small build give 256, so both are
 covered. Shares of 253, 1, 1 and 1 with wait bounds of 16 give 314, and
 shares of 60, 110, 20 and 40 with wait bounds of 5, 16, 6 and 4 give 271.
 Neither is covered, because the threads above their shares take back more
-cycles by their wait bounds than the window leaves.
+cycles by their wait bounds than the window leaves. Shares of 64, 0, 0 and 0
+with wait bounds of 16, 1, 1 and 1 give a load of 460, so only the first two
+rows apply, and thread 0 still issues its floor of 64.
 
-Every test checks the first row. ``issue_share`` checks the second and third
-rows in every window, on the example settings above, on settings drawn up to
-a load of 256 and with all threads but thread 0 paused now and then. The
-formal job ``dv/formal/sched_share.sby`` states the second row for two
+Every test checks the first row. ``issue_share`` checks the last three rows
+in every window, on the example settings above, on settings drawn up to a
+load of 256 and with all threads but thread 0 paused now and then. The
+formal job ``dv/formal/sched_share.sby`` states the third row for two
 threads at shares of 186 and 64 with wait bounds of 3, but the prover has
 not finished it (``dv/formal/README.rst``).
 
@@ -432,7 +446,7 @@ The FIR and the equalizer use both V0 and V1 in nearly every bundle, so at
 most one of them issues in a cycle. Gold and the butterfly both use V2 in
 nearly every bundle, with the same effect. M0 and M1 are the next limit
 because the FIR uses both. A trial scheduler that picked, each cycle, the
-rotation of the non-urgent threads placing the most operations reached 4.123
+rotation placing the most operations reached 4.123
 operations per cycle on ``kern_smt``, so the rotating order is not what
 limits throughput. That trial ran on a copy of ``gj_sched`` and was not
 adopted. Reaching 1.6 would need kernels with another slot mix or a change of
