@@ -1917,7 +1917,7 @@ package gj_sys_tests_pkg;
                share_rows ? ", shares checked" : "");
     end
     if (checked == 0)
-      env.fail($sformatf("%s: no whole window with every thread eligible, nothing checked",
+      env.fail($sformatf("%s: no whole window with every thread eligible, no share checked",
                          label));
 
     // Check each wait, from the bundle's first eligible cycle to its issue, against wait_bound + T
@@ -1939,8 +1939,12 @@ package gj_sys_tests_pkg;
         env.fail($sformatf("%s: thread %0d waited over %0d cycles %0d times, longest %0d",
                            label, t, bounds[t] + threads, over, longest));
     end
-    $display("sys: %s, %0d windows with every thread eligible, %0d short of a share", label,
-             checked, short_windows);
+    if (share_rows)
+      $display("sys: %s, %0d windows with every thread eligible, %0d short of a share", label,
+               checked, short_windows);
+    else
+      $display("sys: %s, %0d windows with every thread eligible, shares not checked", label,
+               checked);
     $display("sys: %s, %0d thread windows held to a floor, %0d windows short of one", label,
              floor_checked, floor_short);
 
