@@ -161,7 +161,7 @@ the worst path of each run.
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
 | Front end | +229.6 ps | 32,005 | `make -f syn/units/units.mk UNIT=fetch` |
-| Issue stage (decode and scheduler) | +24.2 ps | 11,350 | `UNIT=issue` |
+| Issue stage (decode and scheduler) | +67.0 ps | 11,493 | `UNIT=issue` |
 | Load-store unit with replay queues | -612.8 ps | 228,553 | `UNIT=lsu` |
 | Vector MAC | +44.7 ps | 50,974 | `UNIT=vmac` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
@@ -196,8 +196,8 @@ each row. Cells are standard cells after layout without fill.
 |---|---|---|---|---|---|---|---|---|
 | `host` | full | 10,189 | 1,117.3 | +233.7 / +598.9 | +63.0 / +19.2 | 0 | proved | present |
 | `fetch` | full | 100,133 | 11,189.0 + 25,204 macros | +304.1 / +373.4 | +35.7 / +11.8 | 0 | proved | present |
-| `issue` | full | 115,973 | 13,129.1 | +334.4 / +651.6 | +65.9 / +16.6 | 0 | proved | present |
-| `sched` | full | 21,887 | 2,242.0 | +213.8 / +600.2 | +68.1 / +16.2 | 0 | proved | present |
+| `issue` | full | 116,244 | 13,229.2 | +334.2 / +640.1 | +68.8 / +17.1 | 0 | proved | present |
+| `sched` | full | 21,653 | 2,231.9 | +193.4 / +609.0 | +55.5 / +16.7 | 0 | proved | present |
 | `scalar` | full | 114,512 | 13,944.0 | +31.8 / +117.4 | +45.8 / +11.6 | 0 | proved | present |
 | `agu` | full | 56,784 | 6,252.8 | +359.3 / +664.9 | +73.4 / +15.1 | 0 | proved | present |
 | `vrf_small` | small | 173,006 | 20,566.4 | +149.2 / +544.9 | +53.9 / +19.2 | 0 | proved | present |
