@@ -242,9 +242,11 @@ ranking. The last three rows hold in a window that starts after the shares
 and wait bounds were last written.
 
 The margin is not proved. A cycle model of the ranking with one bundle per
-cycle, kept outside the repository, missed a share at four threads in some
-drawn settings with 2 per thread, and met every share with 3 per thread in
-17,621 drawn settings, each from four drawn start states.
+cycle, kept outside the repository, met every share and every floor with 3
+per thread in 17,621 drawn settings at four threads and 6,000 at two
+threads, each from four drawn start states. With 2 per thread it also met
+every share in 4,000 drawn settings at four threads, so the margin of 3 is
+not known to be tight.
 
 For example, shares of 60, 110, 20 and 40 with wait bounds of 16 give a load
 of 242, and shares of 230 and 20 in the small build give 256, so both are
