@@ -783,19 +783,33 @@ module tb_issue_core
     while (flights.size() > 0 && flights[0].at < cycle - 4) void'(flights.pop_front());
   endtask
 
-  // Check the share of every thread issuable in every cycle of the window
+  // Check the floor and share of every thread issuable in every cycle of the window
   int window_checks;
   bit check_share;
+  bit check_rows;
+  int floor_checks;
+  int fewest_window[Threads];
+
+  function automatic int share_floor(int t);
+    return int'(share[t]) < Window / Threads ? int'(share[t]) : Window / Threads;
+  endfunction
 
   task automatic window_end();
     for (int t = 0; t < Threads; t++) begin
       if (check_share) begin
-        $display("[share] cycle %0d thread %0d issued %0d in the window, share %0d, bound %0d%s",
-                 cycle, t, issued_window[t], share[t], wait_bound[t],
-                 issuable_window[t] ? "" : ", not issuable throughout");
+        $display(
+            "[share] cycle %0d thread %0d issued %0d in the window, share %0d, floor %0d, bound %0d%s",
+            cycle, t, issued_window[t], share[t], share_floor(t), wait_bound[t],
+            issuable_window[t] ? "" : ", not issuable throughout");
         if (issuable_window[t]) begin
           share_windows[t]++;
-          if (issued_window[t] < int'(share[t])) begin
+          floor_checks++;
+          if (issued_window[t] < fewest_window[t]) fewest_window[t] = issued_window[t];
+          if (issued_window[t] < share_floor(t)) begin
+            fail($sformatf("thread %0d issued %0d in a window, floor %0d (share %0d, bound %0d)", t,
+                           issued_window[t], share_floor(t), share[t], wait_bound[t]));
+          end
+          if (check_rows && issued_window[t] < int'(share[t])) begin
             fail($sformatf("thread %0d issued %0d in a window, share %0d", t, issued_window[t],
                            share[t]));
           end
@@ -1014,26 +1028,50 @@ module tb_issue_core
     end
   endfunction
 
+  // Draw threads at short wait bounds and no share beside threads at or above the floor
+  function automatic void draw_floor_settings(bit thread_zero_floor);
+    int fast;
+    fast = Threads == 2 ? 1 : pick(2, Threads - 1);
+    for (int t = 0; t < Threads; t++) begin
+      share[t]      = 8'(pick(Window / Threads, 255));
+      wait_bound[t] = 8'(pick(16, 255));
+    end
+    while (fast > 0) begin
+      int t;
+      t = pick(thread_zero_floor ? 1 : 0, Threads - 1);
+      if (share[t] != 0) begin
+        share[t]      = 8'd0;
+        wait_bound[t] = 8'(pick(0, 3));
+        fast--;
+      end
+    end
+  endfunction
+
   // Run full bundles on every thread, checking shares from the first whole window
-  task automatic run_full(int windows, bit with_share, bit others_pause);
+  task automatic run_full(int windows, bit with_share, bit others_pause, bit beyond_load = 1'b0);
     percent_bad  = 0;
     percent_ctl  = 0;
     percent_loss = 0;
     percent_kill = 0;
     check_share  = 1'b0;
     short_windows = 0;
+    floor_checks = 0;
     for (int t = 0; t < Threads; t++) begin
       style[t]         = StyleFull;
       source_on[t]     = 1'b1;
       run_next[t]      = 1'b1;
       share_windows[t] = 0;
+      fewest_window[t] = Window;
     end
+    check_rows = share_load() <= Window;
     if (with_share) begin
       for (int t = 0; t < Threads; t++) begin
-        $display("[share] thread %0d share %0d, wait bound %0d", t, share[t], wait_bound[t]);
+        $display("[share] thread %0d share %0d, floor %0d, wait bound %0d", t, share[t],
+                 share_floor(t), wait_bound[t]);
       end
-      $display("[share] load %0d of %0d", share_load(), Window);
-      if (share_load() > Window) fail("settings outside the guarantee table's condition");
+      $display("[share] load %0d of %0d%s", share_load(), Window,
+               check_rows ? "" : ", floor and wait bound checked, share not");
+      if (!beyond_load && !check_rows) fail("settings outside the guarantee table's condition");
     end
     for (int c = 0; c < windows * Window; c++) begin
       // Pause threads 1 and up now and then, so that only thread 0 is issuable throughout
@@ -1049,6 +1087,21 @@ module tb_issue_core
 
     // Require whole windows to check
     if (with_share) begin
+      for (int t = 0; t < Threads; t++) begin
+        longint gap;
+        gap = 0;
+        for (int i = 1; i < issue_log[t].size(); i++) begin
+          if (issue_log[t][i-1] >= Window - 1 && issue_log[t][i] - issue_log[t][i-1] > gap)
+            gap = issue_log[t][i] - issue_log[t][i-1];
+        end
+        if (share_windows[t] > 0) begin
+          $display("[share] thread %0d: fewest %0d in a checked window, floor %0d, longest gap %0d",
+                   t, fewest_window[t], share_floor(t), gap);
+        end else begin
+          $display("[share] thread %0d: not issuable throughout any checked window", t);
+        end
+      end
+      $display("[share] %0d thread windows checked against the floor", floor_checks);
       if (share_windows[0] < windows - 2) fail("thread 0 was not issuable throughout the windows");
       if (!others_pause && short_windows != 0) fail("a thread was not issuable throughout a window");
     end
@@ -1413,6 +1466,26 @@ module tb_issue_core
         reset_all();
         draw_settings();
         run_full(8, 1'b1, 1'b1);
+
+        $display("[share] one share at the floor beside short wait bounds");
+        reset_all();
+        for (int t = 0; t < Threads; t++) begin
+          share[t]      = t == 0 ? 8'(Window / Threads) : 8'd0;
+          wait_bound[t] = t == 0 ? 8'd16 : 8'd1;
+        end
+        run_full(6, 1'b1, 1'b0, 1'b1);
+
+        for (int i = 0; i < 4; i++) begin
+          $display("[share] drawn floor settings");
+          reset_all();
+          draw_floor_settings(1'b0);
+          run_full(6, 1'b1, 1'b0, 1'b1);
+        end
+
+        $display("[share] drawn floor settings, threads 1 and up pausing");
+        reset_all();
+        draw_floor_settings(1'b1);
+        run_full(8, 1'b1, 1'b1, 1'b1);
 
         $display("[share] rotation only");
         reset_all();
