@@ -255,10 +255,15 @@ cycles by their wait bounds than the window leaves. Shares of 64, 0, 0 and 0
 with wait bounds of 16, 1, 1 and 1 give a load of 460, so only the first two
 rows apply, and thread 0 still issues its floor of 64.
 
-Every test checks the first row. ``issue_share`` checks the last three rows
-in every window, on the example settings above, on settings drawn up to a
-load of 256 and with all threads but thread 0 paused now and then. The
-formal job ``dv/formal/sched_share.sby`` states the third row for two
+Every test checks the first row. ``issue_share`` checks the second row in
+every window of every setting it runs, and the third and fourth rows in
+every window of a setting whose load is at most 256. Its settings are the
+two covered examples above, the shares of 64, 0, 0 and 0 (128 and 0 with
+wait bounds of 16 and 1 in the small build), settings drawn up to a load of
+256, and drawn settings in which threads with wait bounds of 0 to 3 and no
+share run beside threads with shares of at least 256 / T and wait bounds of
+16 to 255. Each kind of drawn setting is also run with all threads but
+thread 0 paused now and then. The formal job ``dv/formal/sched_share.sby`` states the third row for two
 threads at shares of 186 and 64 with wait bounds of 3, but the prover has
 not finished it (``dv/formal/README.rst``).
 
