@@ -257,13 +257,15 @@ rows apply, and thread 0 still issues its floor of 64.
 
 Every test checks the first row. ``issue_share`` checks the second row in
 every window of every setting it runs, and the third and fourth rows in
-every window of a setting whose load is at most 256. Its settings are the
-two covered examples above, the shares of 64, 0, 0 and 0 (128 and 0 with
-wait bounds of 16 and 1 in the small build), settings drawn up to a load of
-256, and drawn settings in which threads with wait bounds of 0 to 3 and no
-share run beside threads with shares of at least 256 / T and wait bounds of
-16 to 255. Each kind of drawn setting is also run with all threads but
-thread 0 paused now and then. The formal job ``dv/formal/sched_share.sby`` states the third row for two
+every window of a setting whose load is at most 256. Its settings are
+growing shares with wait bounds of 255, the two covered examples above, the
+shares of 64, 0, 0 and 0 (128 and 0 with wait bounds of 16 and 1 in the
+small build), and three kinds of drawn setting. The first keeps the load at
+most 256. The second puts threads with wait bounds of 0 to 3 and no share
+beside threads with wait bounds of 16 to 255 and shares of at least 256 / T,
+and the third is the same with shares under 256 / T. One setting of each of
+the first two kinds is run with all threads but thread 0 paused now and
+then. The formal job ``dv/formal/sched_share.sby`` states the third row for two
 threads at shares of 186 and 64 with wait bounds of 3, but the prover has
 not finished it (``dv/formal/README.rst``).
 

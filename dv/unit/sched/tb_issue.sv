@@ -1028,12 +1028,12 @@ module tb_issue_core
     end
   endfunction
 
-  // Draw threads at short wait bounds and no share beside threads at or above the floor
-  function automatic void draw_floor_settings(bit thread_zero_floor);
+  // Draw threads at short wait bounds and no share beside threads with shares and long bounds
+  function automatic void draw_floor_settings(bit thread_zero_floor, bit under_floor = 1'b0);
     int fast;
     fast = Threads == 2 ? 1 : pick(2, Threads - 1);
     for (int t = 0; t < Threads; t++) begin
-      share[t]      = 8'(pick(Window / Threads, 255));
+      share[t]      = 8'(under_floor ? pick(1, Window / Threads - 1) : pick(Window / Threads, 255));
       wait_bound[t] = 8'(pick(16, 255));
     end
     while (fast > 0) begin
@@ -1481,6 +1481,11 @@ module tb_issue_core
           draw_floor_settings(1'b0);
           run_full(6, 1'b1, 1'b0, 1'b1);
         end
+
+        $display("[share] drawn floor settings, shares under the floor");
+        reset_all();
+        draw_floor_settings(1'b0, 1'b1);
+        run_full(6, 1'b1, 1'b0, 1'b1);
 
         $display("[share] drawn floor settings, threads 1 and up pausing");
         reset_all();
