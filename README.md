@@ -140,7 +140,7 @@ requirements' figures.
 | Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20 on the present RTL, 89.90% to 99.84% (median 98.81%, 8 seeds pass) in the large build; the small build, over the same seeds before the scheduler and program memory changes, gave 91.04% to 100% (median 100%, 18 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | -458.4 ps, 420,727 µm² with the RAM macros, in the load-store unit (one bank queue's head into another's); groups below | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -553.9 ps, 420,660 µm² with the RAM macros, in the load-store unit (bank 6's queue head into bank 3's); groups below | `make synth` |
 
 `dma_perf` and `dma_perf_small` move rows of one burst each, in each
 direction. The bound is the limit that 16 read and 8 write bursts in flight
@@ -174,19 +174,19 @@ the worst path of each run.
 
 `make synth` gives the worst setup slack of every unit's path group in the
 whole block, to the group's registers and from them, on the present RTL
-(`0d9d871`). A group's figure moves with the worst path elsewhere in the
+(`0542189`). A group's figure moves with the worst path elsewhere in the
 block (`syn/units/README.rst`), so the unit runs above are the figures to
 compare.
 
 | Group | Slack to | Slack from | Group | Slack to | Slack from |
 |---|---|---|---|---|---|
-| `u_fetch` | +184.9 ps | +184.9 ps | `u_vmac` | -61.1 ps | -61.1 ps |
-| `u_dec` | +72.7 ps | -106.2 ps | `u_valu` | +151.6 ps | +151.6 ps |
-| `u_sched` | -200.2 ps | -200.2 ps | `u_lsu` | -458.4 ps | -458.4 ps |
-| `u_scalar` | +218.5 ps | +218.5 ps | `u_dma` | -50.2 ps | -50.2 ps |
-| `u_agu` | +353.4 ps | -355.0 ps | `u_host` | +21.8 ps | +349.4 ps |
-| `u_vrf` | +353.8 ps | +950.1 ps | `u_ctrl` | +180.7 ps | +180.7 ps |
-| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +274.3 ps | |
+| `u_fetch` | +397.2 ps | +288.5 ps | `u_vmac` | -73.6 ps | -73.6 ps |
+| `u_dec` | -105.9 ps | +46.3 ps | `u_valu` | +152.3 ps | +152.3 ps |
+| `u_sched` | -188.2 ps | -188.2 ps | `u_lsu` | -553.9 ps | -553.9 ps |
+| `u_scalar` | +132.6 ps | -92.8 ps | `u_dma` | -231.4 ps | -231.4 ps |
+| `u_agu` | +92.8 ps | -366.8 ps | `u_host` | -97.4 ps | +253.5 ps |
+| `u_vrf` | +178.0 ps | +1,034.5 ps | `u_ctrl` | -92.8 ps | +30.8 ps |
+| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +246.8 ps | |
 
 Layout results at 400 MHz with the slow (WC) and fast (BC) corners, from
 `make pnr-unit PNR_UNIT=...` or `make pnr` as `syn/pnr/README.rst` gives for
@@ -269,11 +269,17 @@ test runner reads.
   grants miss by 403.5 ps and 228.0 ps behind that path
   (`syn/units/README.rst`). The queue heads and the count of returned
   entries are the paths to re-stage next. In the whole block
-  (`make synth`) the load-store unit misses by 458.4 ps, and the scheduler
-  (-200.2 ps), decode (-106.2 ps from its registers), the AGU (-355.0 ps
-  from its registers), the vector MAC (-61.1 ps) and the DMA (-50.2 ps)
-  miss as well. Each of these meets in its own unit run, so they carry the
-  relaxation toward the worst path (`syn/units/README.rst`).
+  (`make synth` on `0542189`) the load-store unit misses by 553.9 ps, and
+  the groups of the DMA (-231.4 ps), the scheduler (-188.2 ps), decode
+  (-105.9 ps to its registers), the AGU (-366.8 ps from its registers), the
+  host port (-97.4 ps to its registers), the control unit (-92.8 ps to its
+  registers), the scalar unit (-92.8 ps from its registers) and the vector
+  MAC (-73.6 ps) miss as well. Each of these meets in its own unit run. The
+  run before, on `0d9d871`, whose RTL differs only in the scheduler's
+  ranking, gave -458.4 ps, with the DMA at -50.2 ps, the host port at
+  +21.8 ps, the control unit at +180.7 ps and the scalar unit at +218.5 ps,
+  so the group figures of unchanged units moved by up to 311 ps between the
+  two runs (`syn/units/README.rst` says why they follow the worst path).
 - The load-store unit has no layout on its present RTL or under the present
   hold credit. The small load-store layout of the replay queues before the
   DMA line buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both
