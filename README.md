@@ -213,8 +213,8 @@ flip-flop clock-to-Q at the fast corner, so that each path between units is
 checked for hold by its receiving unit. `syn/pnr/README.rst` gives the hold
 margin left for assembling the block. "Earlier" marks a layout of RTL that
 has changed since. `make pnr` as one uninterrupted run of every unit has
-not passed. `make pnr-gate` passed on the present RTL: the whole small
-build, synthesized to 817,521 cells, ran the scalar case from unknown
+not passed. `make pnr-gate` passed on the present RTL (`0542189`): the whole
+small build, synthesized to 814,453 cells, ran the scalar case from unknown
 register values to a matching register dump, with every control output
 known in every cycle after reset.
 
