@@ -182,23 +182,28 @@ The scheduler ranks the threads in four groups:
    are not behind,
 4. the rest.
 
-Windows are aligned 256-cycle periods counted from reset. The paced share
-spreads a thread's share over its window: by the end of window cycle w
-(0 to 255) it is floor(``share_i[t]`` x (w + 1) / 256) bundles, and a thread
-is behind when it has issued fewer. A thread that keeps to its pace
-therefore issues at a steady rate and reaches its share in the last cycle of
-the window. A share written in mid-window is paced in full from the next
-window.
+Windows are aligned 256-cycle periods counted from reset, and a thread's
+bundles are counted from the first cycle of each window. The ranking for
+window cycle v (0 to 255) is made in the cycle before from the bundles
+issued before cycle v, counting the thread at the top of the order in cycle
+v - 1 as issued (below). For the first cycle of a window the count is zero.
+
+The paced share spreads a thread's share over its window. A thread is behind
+its paced share in cycle v when it has fewer than
+floor(``share_i[t]`` x (v + 1) / 256) bundles. A thread that keeps to its
+pace therefore issues at a steady rate and reaches its share in the last
+cycle of the window. A share written in mid-window is paced in full from the
+next window.
 
 A thread's floor is min(``share_i[t]``, 256 / T) bundles per window, where T
-is the number of threads (64 in the large build, 128 in the small one). The
-floor pace runs T - 1 cycles ahead of a paced share of the floor: a thread
-is behind it in window cycle v when it has fewer than
-min(floor, floor(floor x (v + T) / 256)) bundles. Ranking such a thread with
-the late threads keeps its floor when other threads have short wait bounds
-and are late in nearly every cycle. The lead matters when every thread is
-urgent, because the rotation then gives a thread one turn in T cycles, and
-a turn that finds the thread not yet behind is lost.
+is the number of threads, so the floor is at most 64 in the large build and
+128 in the small one. A thread is behind its floor pace in cycle v when it
+has fewer than min(floor, floor(floor x (v + T) / 256)) bundles, a pace that
+runs T - 1 cycles ahead of a paced share of the floor. Ranking such a thread
+with the late threads keeps its floor when other threads have short wait
+bounds and are late in nearly every cycle. The lead matters when every
+thread is urgent, because the rotation then gives a thread one turn in T
+cycles, and a turn that finds the thread not yet behind is lost.
 
 Within each group the order rotates by one thread every cycle, because a
 fixed order would let threads 0 and 1 take turns forever while threads 2
@@ -228,7 +233,7 @@ one of them.
    bundle eligible in every cycle from c       issued no later than cycle c + ``wait_bound`` + T
    thread eligible in every cycle of a window  at least min(share, 256 / T) bundles in that window
    thread eligible in every cycle of a         at least its share in that window
-   window, load at most 256
+   window, load of a thread alone at most 256
    every thread eligible in every cycle of a   every thread issues at least its share in that window
    window, load at most 256
    =========================================== ==============================================================
@@ -238,36 +243,57 @@ threads of max(``share``, ceil(256 / (``wait_bound`` + 1))), plus 3 for each
 thread. A thread that has issued its share still comes back by its wait
 bound, which costs up to about 256 / (``wait_bound`` + 1) cycles of a window,
 and the 3 per thread covers the rotation and the cycle of lag in the
-ranking. The last three rows hold in a window that starts after the shares
-and wait bounds were last written.
+ranking. While every thread is eligible, a thread's returns by its wait bound
+fall in the cycles of its own share, so the load counts the larger of the
+two. When other threads pause, one of them can reach its share early in the
+cycles that the pauses leave and still come back by its wait bound for the
+rest of the window, while a paused thread catches up on its floor ahead of
+the eligible one. The load of a thread alone therefore counts both, as the
+sum over the threads of ``share`` + ceil(256 / (``wait_bound`` + 1)), plus 3
+for each thread.
+
+The last three rows hold in a window in none of whose cycles the shares or
+wait bounds were written, and not in the window that starts at reset,
+because the paces reset to zero rather than to their values for a window's
+first cycle. The shares reset to 0, so software writes them after reset in
+any case.
 
 The margin is not proved. A cycle model of the ranking with one bundle per
 cycle, kept outside the repository, met every share and every floor with 3
 per thread in 17,621 drawn settings at four threads and 6,000 at two
-threads, each from four drawn start states. With 2 per thread it also met
-every share in 4,000 drawn settings at four threads, so the margin of 3 is
-not known to be tight.
+threads, each from four drawn start states, with every thread eligible. With
+2 per thread it also met every share in 4,000 drawn settings at four
+threads, so the margin of 3 is not known to be tight. With the other threads
+pausing, a copy of the ranking in the same model missed the share of the
+eligible thread by up to 3 bundles in 5 of 64,000 windows whose load was at
+most 256, and in none of FOUR_WINDOWS windows at four threads and 48,000 at
+two threads whose load of a thread alone was at most 256.
 
 For example, shares of 60, 110, 20 and 40 with wait bounds of 16 give a load
-of 242, and shares of 230 and 20 in the small build give 256, so both are
-covered. Shares of 253, 1, 1 and 1 with wait bounds of 16 give 314, and
-shares of 60, 110, 20 and 40 with wait bounds of 5, 16, 6 and 4 give 271.
-Neither is covered, because the threads above their shares take back more
-cycles by their wait bounds than the window leaves. Shares of 64, 0, 0 and 0
-with wait bounds of 16, 1, 1 and 1 give a load of 460, so only the first two
-rows apply, and thread 0 still issues its floor of 64.
+of 242, and shares of 230 and 20 with wait bounds of 16 in the small build
+give 256, so both are covered by the last row. Their loads of a thread
+alone are 306 and 288, so the third row does not cover them. Shares of 253,
+1, 1 and 1 with wait bounds of 16 give a load of 313, and shares of 60, 110,
+20 and 40 with wait bounds of 5, 16, 6 and 4 give 271. Neither is covered,
+because the threads above their shares take back more cycles by their wait
+bounds than the window leaves. Shares of 64, 0, 0 and 0 with wait bounds of
+16, 1, 1 and 1 give a load of 460, so only the first two rows apply, and
+thread 0 still issues its floor of 64.
 
 Every test checks the first row. ``issue_share`` checks the second row in
-every window of every setting it runs, and the third and fourth rows in
-every window of a setting whose load is at most 256. Its settings are
+every window of every setting it runs. It checks the fourth row in every
+window in which every thread was eligible, for a setting whose load is at
+most 256, and the third row for every thread eligible throughout a window,
+for a setting whose load of a thread alone is at most 256. Its settings are
 growing shares with wait bounds of 255, the two covered examples above, the
 shares of 64, 0, 0 and 0 (128 and 0 with wait bounds of 16 and 1 in the
 small build), and three kinds of drawn setting. The first keeps the load at
 most 256. The second puts threads with wait bounds of 0 to 3 and no share
 beside threads with wait bounds of 16 to 255 and shares of at least 256 / T,
-and the third is the same with shares under 256 / T. One setting of each of
-the first two kinds is run with all threads but thread 0 paused now and
-then. The formal job ``dv/formal/sched_share.sby`` states the third row for two
+and the third is the same with shares under 256 / T. Two settings of the
+first kind drawn to a load of a thread alone of at most 256, one more of the
+first kind and one of the second kind are run with all threads but thread 0
+paused now and then. The formal job ``dv/formal/sched_share.sby`` states the third row for two
 threads at shares of 186 and 64 with wait bounds of 3, but the prover has
 not finished it (``dv/formal/README.rst``).
 
@@ -295,7 +321,7 @@ Assertions
 Both units check at run time that a thread issues only a ready, eligible
 bundle, that issued bundles use disjoint physical slots and keep their size,
 that every steered operation lands on its encoded slot or its twin, that the
-credits never exceed 18, that a late eligible thread issues within T
+credits never exceed 18, that an urgent eligible thread issues within T
 cycles, and that loss and landing reports match a pending load.
 
 Verification

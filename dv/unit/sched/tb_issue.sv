@@ -787,6 +787,7 @@ module tb_issue_core
   int window_checks;
   bit check_share;
   bit check_rows;
+  bit check_alone;
   int floor_checks;
   int fewest_window[Threads];
 
@@ -795,6 +796,9 @@ module tb_issue_core
   endfunction
 
   task automatic window_end();
+    bit all_issuable;
+    all_issuable = 1'b1;
+    for (int t = 0; t < Threads; t++) all_issuable &= issuable_window[t];
     for (int t = 0; t < Threads; t++) begin
       if (check_share) begin
         $display(
@@ -809,7 +813,8 @@ module tb_issue_core
             fail($sformatf("thread %0d issued %0d in a window, floor %0d (share %0d, bound %0d)", t,
                            issued_window[t], share_floor(t), share[t], wait_bound[t]));
           end
-          if (check_rows && issued_window[t] < int'(share[t])) begin
+          if ((check_alone || (check_rows && all_issuable)) && issued_window[t] < int'(share[t]))
+          begin
             fail($sformatf("thread %0d issued %0d in a window, share %0d", t, issued_window[t],
                            share[t]));
           end
@@ -998,20 +1003,23 @@ module tb_issue_core
 
   localparam int SkewedShares[4] = '{60, 110, 20, 40};
 
-  // Bundles a window that shares and wait bounds claim, which the guarantee table holds to 256
-  function automatic int share_load();
+  // Bundles a window that shares and wait bounds claim, which the guarantee table holds to 256.
+  // A thread's share and its returns by the wait bound overlap while every thread is issuable,
+  // and add up when the other threads pause, so a thread alone counts both.
+  function automatic int share_load(bit alone = 1'b0);
     int load;
     load = 3 * Threads;
     for (int t = 0; t < Threads; t++) begin
       int bound_share;
       bound_share = (Window + int'(wait_bound[t])) / (int'(wait_bound[t]) + 1);
-      load += int'(share[t]) > bound_share ? int'(share[t]) : bound_share;
+      if (alone) load += int'(share[t]) + bound_share;
+      else load += int'(share[t]) > bound_share ? int'(share[t]) : bound_share;
     end
     return load;
   endfunction
 
   // Draw wait bounds, then deal shares until the load nearly reaches the window
-  function automatic void draw_settings();
+  function automatic void draw_settings(bit alone = 1'b0);
     for (int t = 0; t < Threads; t++) begin
       wait_bound[t] = chance(30) ? 8'd16 : 8'(pick(4, 40));
       share[t]      = 8'd0;
@@ -1023,7 +1031,7 @@ module tb_issue_core
       step = pick(1, 16);
       if (int'(share[t]) + step <= 255) begin
         share[t] += 8'(step);
-        if (share_load() > Window) share[t] -= 8'(step);
+        if (share_load(alone) > Window) share[t] -= 8'(step);
       end
     end
   endfunction
@@ -1063,14 +1071,17 @@ module tb_issue_core
       share_windows[t] = 0;
       fewest_window[t] = Window;
     end
-    check_rows = share_load() <= Window;
+    check_rows  = share_load() <= Window;
+    check_alone = share_load(1'b1) <= Window;
     if (with_share) begin
       for (int t = 0; t < Threads; t++) begin
         $display("[share] thread %0d share %0d, floor %0d, wait bound %0d", t, share[t],
                  share_floor(t), wait_bound[t]);
       end
-      $display("[share] load %0d of %0d%s", share_load(), Window,
-               check_rows ? "" : ", floor and wait bound checked, share not");
+      $display("[share] load %0d of %0d, %0d of %0d for a thread alone%s", share_load(), Window,
+               share_load(1'b1), Window,
+               check_alone ? "" : check_rows ? ", share checked only while every thread is issuable" :
+               ", floor and wait bound checked, share not");
       if (!beyond_load && !check_rows) fail("settings outside the guarantee table's condition");
     end
     for (int c = 0; c < windows * Window; c++) begin
@@ -1462,7 +1473,14 @@ module tb_issue_core
           run_full(6, 1'b1, 1'b0);
         end
 
-        $display("[share] drawn settings, threads 1 and up pausing");
+        for (int i = 0; i < 2; i++) begin
+          $display("[share] drawn settings within the load of a thread alone, threads 1 and up pausing");
+          reset_all();
+          draw_settings(1'b1);
+          run_full(8, 1'b1, 1'b1);
+        end
+
+        $display("[share] drawn settings, threads 1 and up pausing, share not checked alone");
         reset_all();
         draw_settings();
         run_full(8, 1'b1, 1'b1);
