@@ -136,8 +136,8 @@ requirements' figures.
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion still named the line its default held before the VRD check was added; the exclusion now names the new line, which a partial run of the issue list matched, and the whole `make coverage` has not been run since | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
-| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 4 to 8 (large) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 20 on the present RTL (3 to 10 large and 1 to 6 small before the scheduler and program memory changes); 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20 on the present RTL, 89.90% to 99.84% (median 98.81%, 8 seeds pass) in the large build; the small build, over the same seeds before the scheduler and program memory changes, gave 91.04% to 100% (median 100%, 18 pass). Before the DMA line buffers and the queue stage, over the same seeds, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Longest replay | at most 12 cycles | not met under the full conditions in the large build: over seeds 1 to 40 on `0542189`, 6 to 16 cycles, with replays over 12 cycles on seeds 21 (1 replay, longest 13), 29 (2, 13), 36 (13, 16) and 40 (11, 14); 4 to 12 cycles in the small build over the same seeds; 3 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20 on `0542189`; 4 to 8 (large) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 20 on the present RTL (3 to 10 large and 1 to 6 small before the scheduler and program memory changes); 56 (23 small) on `0542189` when three threads and both DMA streams share one bank, a case outside the specification's traffic that does not check the limit | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them, and `top_lsu_overload`, `top_small_lsu_overload` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 40 on `0542189`, 91.92% to 99.35% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 7 cycles for the replayed loads in the large build (4 on 25 seeds, 5 on 9), 2 seeds passing; 92.20% to 99.75% (median 98.84%) and 3 to 6 cycles in the small build, 13 seeds passing. With one inbound stream over seeds 1 to 20 on `0542189`, 96.74% to 100% (median 99.37%, 14 seeds pass) and 98.00% to 100% small (median 99.81%, 18 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 20 on the present RTL, 89.90% to 99.84% (median 98.81%, 8 seeds pass) in the large build; the small build, over the same seeds before the scheduler and program memory changes, gave 91.04% to 100% (median 100%, 18 pass) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -458.4 ps, 420,727 µm² with the RAM macros, in the load-store unit (one bank queue's head into another's); groups below | `make synth` |
@@ -232,16 +232,20 @@ test runner reads.
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
 - `kern_replay_full`, `kern_replay_full_small`: under the requirements' full
-  conditions the replayed loads' 99th percentile wait is 3 to 5 cycles in the
-  large build and 3 to 6 in the small one over seeds 1 to 20, against 3,
-  with 0 issue-stall cycles, so most seeds fail. The traffic asks for about
-  0.74 of the eight banks' capacity. The wait monitor gives about 72% of the
-  long loads' waiting cycles to older replays at the head of the bank's
-  queue and about 23% to forced DMA grants (LSU chapter). The DMA streams'
-  line buffers cut the forced grants by about 40% while the DMA moved about
-  60% more beats, and the share within 3 cycles rose in the median, but the
-  target is not met, and the worst small-build seed fell from 93.65% to
-  92.93%.
+  conditions, over seeds 1 to 40 on `0542189` (`dv/run_seeds.sh` over each
+  line), the replayed loads' 99th percentile wait is 3 to 7 cycles in the
+  large build and 3 to 6 in the small one, against 3. Only 2 large and 13
+  small seeds pass. The large build also misses the 12-cycle limit on 4 of
+  the 40 seeds. Seed 36 has 13 replays over 12 cycles and a longest wait
+  of 16, seed 40 has 11 (longest 14), seed 29 has 2 (13) and seed 21 has 1
+  (13). The small build's longest wait is 4 to 12 cycles. Issue stalls are
+  0, and the threads' commit traces, registers and data match the model, in
+  every run. The traffic asks for about 0.74 of the eight banks' capacity.
+  Over these runs the wait monitor gives about 73% of the long loads'
+  waiting cycles to older replays at the head of the bank's queue and about
+  23% to forced DMA grants (LSU chapter). When the DMA streams' line buffers
+  were added, they cut the forced grants by about 40% while the DMA moved
+  about 60% more beats, but the target was not met with them either.
 - `kern_replay_tail`: each thread runs random vector loads and stores on
   two circular buffers of its own area (16 KiB, 8 KiB small), beside an
   inbound and an outbound transfer of 4 rows of 64 beats that are restarted
@@ -255,9 +259,9 @@ test runner reads.
   through host polling, so the DMA moves data on about 63% to 85% of cycles
   rather than at its full rate. `doc/verification.rst` gives the traffic in
   full.
-- `kern_replay` misses 99% on 6 of 20 seeds (96.59% to 99.90%) and
-  `kern_replay_small` on 4 of 20 (97.20% to 100%), although each passes with
-  the seed of its list line in both simulators.
+- Over seeds 1 to 20 on `0542189`, `kern_replay` misses 99% on 6 seeds
+  (96.74% to 100%) and `kern_replay_small` on 2 (98.00% to 100%), although
+  each passes with the seed of its list line.
 - `verif_dmabuf_starve_out` and its small twin: with one bank taken by
   thread stores in every cycle, an outbound transfer keeps 80.3% of W beats
   busy against 90% (73.0% with one line per stream). The stream reads around
