@@ -156,10 +156,10 @@ and run under ``make test``. Timing runs name their own make target.
        measured under its full conditions and the miss is listed.
      - ``kern_replay_full``, ``kern_replay_full_small`` (both DMA
        directions, all threads, over 20,000 cycles; listed as known issues
-       for the 99th percentile), ``kern_replay_tail``,
+       for the 99th percentile and, in the large build, for replays over
+       12 cycles on some seeds), ``kern_replay_tail``,
        ``kern_replay_tail_small`` (each thread in its own area, both
-       directions restarted as they end; the large case is listed as a
-       known issue)
+       directions restarted as they end; listed as known issues)
    * - RC-3
      - All write bursts of a channel share one AXI ID, so write responses
        return in order and each burst waits for the slowest one before it.
