@@ -663,8 +663,8 @@ traffic.
    ========= ================================================ ========== =========
    fifo      ``gj_fifo``, 3 and 4 entries of 4 bits           abc pdr    unbounded
    rr_arb    ``gj_rr_arb``, 3, 4 and 5 requesters             abc pdr    unbounded
-   sched     ``gj_sched``, 4 threads, issue, credits, waits   abc bmc3   12 cycles
-             and share (``large_issue``)
+   sched     ``gj_sched``, 4 threads, issue, credits, waits,  abc bmc3   12 cycles
+             urgent group and share (``large_issue``)
    sched     ``gj_sched``, 4 threads, bundles in RD           abc pdr    unbounded
              (``large_rd``)
    sched     ``gj_sched``, 2 threads, all but the share       abc pdr    unbounded
@@ -707,6 +707,9 @@ sched     the credit count equals the thread's credits less those held in
           RD, EX1 and the LSU, counted from the ports
 sched     a thread whose bundle stays issuable is issued within
           ``wait_bound + threads`` cycles
+sched     a thread of the first rank group (at its wait bound or behind its
+          floor pace) whose bundle stays issuable is issued within
+          ``threads`` cycles
 sched     a thread issuable in every cycle of a window issues at least its
           share in that window, from the second window after reset, when
           the shares and wait bounds keep to the issue chapter's condition
@@ -765,8 +768,8 @@ The assumptions are the interface rules of each module and nothing else.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``sched``: at four threads the properties of issue, credits, waits and
-  share are a bounded check of 12 cycles from reset, because the unbounded
+* ``sched``: at four threads the properties of issue, credits, waits, the
+  urgent group and share are a bounded check of 12 cycles from reset, because the unbounded
   four-thread proof of every property did not finish within 3,600 s before
   the pacing. These properties alone were not tried without a bound. The
   check leaves out the end of the 256-cycle share window, counters near
@@ -776,7 +779,10 @@ What the proofs leave out
   ``sched_share.sby`` does not finish, and that job is kept out of
   ``make formal``. The wrapper has no per-cycle bound on a
   thread's lag behind its paced share from which induction could reach the
-  end of the window.
+  end of the window. The urgent group property takes the group from the
+  scheduler's own register, so it does not show that a thread behind its
+  floor pace is put in the group, nor that a thread issuable throughout a
+  window reaches its floor.
 
 * ``ctrl``: the semaphore model follows the flags, not the program, so it
   does not show that critical sections exclude each other. Debug access,

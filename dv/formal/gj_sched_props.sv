@@ -145,10 +145,25 @@ module gj_sched_props
     load_fits = load <= Window;
   end
 
+  // Take the first rank group from the scheduler, and note the threads in it by their floor alone
+  logic [Threads-1:0] urgent;
+  logic [Threads-1:0] floor_only_q;
+
+  assign urgent = u_dut.urgent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_only_q <= '0;
+    end else begin
+      floor_only_q <= u_dut.floor_d & ~u_dut.late_d;
+    end
+  end
+
   logic [Threads-1:0][CreditBits-1:0] held;
   logic [Threads-1:0][CreditBits-1:0] free_credits;
   logic [Threads-1:0]                 blocked;
   logic [Threads-1:0][  WaitBits-1:0] waited;
+  logic [Threads-1:0][  WaitBits-1:0] passed;
   logic [Threads-1:0]                 share_checked;
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread
@@ -159,6 +174,7 @@ module gj_sched_props
     logic                  blocked_q;
     logic                  issuable;
     logic [  WaitBits-1:0] waited_q;
+    logic [  WaitBits-1:0] passed_q;
     logic [    NumSlots:0] offered;
     logic [    NumSlots:0] placed;
     logic [  NumSlots-1:0] present;
@@ -197,6 +213,7 @@ module gj_sched_props
     assign free_credits[t] = free;
     assign blocked[t]      = blocked_q;
     assign waited[t]       = waited_q;
+    assign passed[t]       = passed_q;
     assign share_checked[t] = share_due;
 
     // Control block as the interface describes it
@@ -221,6 +238,17 @@ module gj_sched_props
         waited_q <= '0;
       end else if (waited_q != '1) begin
         waited_q <= waited_q + 1'b1;
+      end
+    end
+
+    // Count cycles an urgent thread is passed over
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= '0;
+      end else if (!issuable || issue[t] || !urgent[t]) begin
+        passed_q <= '0;
+      end else if (passed_q != '1) begin
+        passed_q <= passed_q + 1'b1;
       end
     end
 
@@ -286,6 +314,10 @@ module gj_sched_props
       assert property (@(posedge clk_i) !rst_ni || !issuable || issue[t] ||
           waited_q < WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
 
+      // Urgent thread issued within T cycles
+      assert property (@(posedge clk_i) !rst_ni || !issuable || issue[t] || !urgent[t] ||
+          passed_q < WaitBits'(Threads - 1));
+
       // Share of a thread issuable throughout the window
       if (CheckShare) begin : g_share
         assert property (@(posedge clk_i) !share_due || count_q + 9'(issue[t]) >= 9'(share_i[t]));
@@ -296,6 +328,8 @@ module gj_sched_props
         waited_q == WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
     cover property (@(posedge clk_i) rst_ni && issue[t] && free == CreditBits'(is_info_i[t].num_mem) &&
         is_info_i[t].num_mem != '0);
+    cover property (@(posedge clk_i) rst_ni && issuable && issue[t] && floor_only_q[t] &&
+        passed_q == WaitBits'(Threads - 1));
 
 `ifdef GJ_SVA
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -308,6 +342,8 @@ module gj_sched_props
     assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.credits_q[t] == free);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issuable && waited_q == WaitBits'(wait_bound_i[t]) + WaitBits'(Threads) |-> issue[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issuable && urgent[t] && passed_q == WaitBits'(Threads - 1) |-> issue[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         share_due |-> count_q + 9'(issue[t]) >= 9'(share_i[t]));
 `endif

@@ -8,7 +8,7 @@ module tb_sched_props;
   localparam int unsigned Threads = GjLargeCfg.threads;
   localparam int unsigned ReturnDelay = 6;
   localparam int unsigned CalmCycles = 768;
-  localparam int SkewedShares[4] = '{60, 110, 20, 40};
+  localparam int SkewedShares[4] = '{64, 90, 20, 64};
 
   gj_op_t       [Threads-1:0][NumSlots-1:0] is_ops;
   gj_binfo_t    [Threads-1:0]               is_info;
@@ -28,6 +28,7 @@ module tb_sched_props;
   int unsigned                              longest;
   int unsigned                              release_timer [Threads];
   int unsigned                              share_checks;
+  int unsigned                              floor_turns;
   logic                                     calm;
   int unsigned                              reset_at = 0;
 
@@ -83,7 +84,8 @@ module tb_sched_props;
       logic [3:0] held;
       held = 4'(u_props.held[t]);
 
-      // Take skewed shares and wait bounds of 16 at the mid-run reset
+      // Take skewed shares and wait bounds of 16 at the mid-run reset. Three of the shares are at
+      // least the full floor of 64, so that several threads can be behind their floor pace at once.
       if (reset_at != 0 && !rst_ni) begin
         share[t]      = 8'(SkewedShares[t]);
         wait_bound[t] = 8'd16;
@@ -132,6 +134,7 @@ module tb_sched_props;
           credit_stalls++;
         if (32'(u_props.waited[t]) > longest) longest = 32'(u_props.waited[t]);
         if (u_props.share_checked[t]) share_checks++;
+        if (u_props.issue[t] && u_props.floor_only_q[t] && u_props.passed[t] != 0) floor_turns++;
       end
       if ($countones(u_props.issue) > 1) merged++;
       for (int s = 0; s < NumSlots; s++) begin
@@ -163,7 +166,10 @@ module tb_sched_props;
     $display("%0d merged cycles, %0d steered operations, %0d credit stalls, longest wait %0d",
              merged, steered, credit_stalls, longest);
     $display("%0d windows with a thread issuable throughout and its share checked", share_checks);
-    enough = merged >= 100 && steered >= 100 && credit_stalls >= 100 && share_checks >= 8;
+    $display("%0d bundles issued behind the floor pace after the thread was passed over",
+             floor_turns);
+    enough = merged >= 100 && steered >= 100 && credit_stalls >= 100 && share_checks >= 8 &&
+             floor_turns >= 10;
     for (int t = 0; t < Threads; t++) begin
       if (issued[t] < 500) enough = 1'b0;
     end
