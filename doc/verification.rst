@@ -782,7 +782,9 @@ What the proofs leave out
   end of the window. The urgent group property takes the group from the
   scheduler's own register, so it does not show that a thread behind its
   floor pace is put in the group, nor that a thread issuable throughout a
-  window reaches its floor.
+  window reaches its floor. A property that such a thread is put in the
+  group was not decided at two threads within 900 s and is not in the
+  wrapper (``dv/formal/README.rst``, section Scheduler job).
 
 * ``ctrl``: the semaphore model follows the flags, not the program, so it
   does not show that critical sections exclude each other. Debug access,
