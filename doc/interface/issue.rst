@@ -258,16 +258,17 @@ because the paces reset to zero rather than to their values for a window's
 first cycle. The shares reset to 0, so software writes them after reset in
 any case.
 
-The margin is not proved. A cycle model of the ranking with one bundle per
-cycle, kept outside the repository, met every share and every floor with 3
-per thread in 17,621 drawn settings at four threads and 6,000 at two
-threads, each from four drawn start states, with every thread eligible. With
-2 per thread it also met every share in 4,000 drawn settings at four
-threads, so the margin of 3 is not known to be tight. With the other threads
-pausing, a copy of the ranking in the same model missed the share of the
-eligible thread by up to 3 bundles in 5 of 64,000 windows whose load was at
-most 256, and in none of FOUR_WINDOWS windows at four threads and 48,000 at
-two threads whose load of a thread alone was at most 256.
+The margin is not proved. Two cycle models of the ranking with one bundle
+per cycle, kept outside the repository, give the figures below, each setting
+from four drawn start states. The first, with every thread eligible, met
+every share and every floor with 3 per thread in 17,621 drawn settings at
+four threads and 6,000 at two threads, and every share with 2 per thread in
+4,000 settings at four threads, so the margin of 3 is not known to be tight.
+The second copies the RTL's ranking and matched the simulator in every cycle
+of 7.2 million. With the other threads pausing, it missed the eligible
+thread's share by up to 3 bundles in 5 of 64,000 windows whose load was at
+most 256, and in none of 96,000 windows at four threads and 48,000 at two
+threads whose load of a thread alone was at most 256.
 
 For example, shares of 60, 110, 20 and 40 with wait bounds of 16 give a load
 of 242, and shares of 230 and 20 with wait bounds of 16 in the small build
