@@ -728,7 +728,7 @@ sched     a thread of the first rank group (at its wait bound or behind its
           ``threads`` cycles
 sched     a thread issuable in every cycle of a window issues at least its
           share in that window, from the second window after reset, when
-          the shares and wait bounds keep to the issue chapter's condition
+          the shares and wait bounds keep to the issue chapter's conditions
 ctrl      a semaphore has at most one owner, and SEM_FLAGS equals the owner
           model; SEMGIVE frees it whoever holds it
 ctrl      SEMGIVE and BARRIER commit only with the replay buffer empty

@@ -294,7 +294,7 @@ beside threads with wait bounds of 16 to 255 and shares of at least 256 / T,
 and the third is the same with shares under 256 / T. Two settings of the
 first kind drawn to a load of a thread alone of at most 256, one more of the
 first kind and one of the second kind are run with all threads but thread 0
-paused now and then. The formal job ``dv/formal/sched_share.sby`` states the third row for two
+paused now and then. The formal job ``dv/formal/sched_share.sby`` states the last row for two
 threads at shares of 186 and 64 with wait bounds of 3, but the prover has
 not finished it (``dv/formal/README.rst``).
 

@@ -130,19 +130,26 @@ module gj_sched_props
 `endif
   end
 
-  // Check the settings against the condition of the guarantee table
+  // Check the settings against the conditions of the guarantee table. A thread issuable alone
+  // counts each thread's share and its returns by the wait bound, the threads issuable together
+  // the larger of the two.
   logic [Threads-1:0][8:0] claim;
   logic                    load_fits;
+  logic                    alone_fits;
 
   always_comb begin
     int unsigned load;
-    load = 3 * Threads;
+    int unsigned alone;
+    load  = 3 * Threads;
+    alone = 3 * Threads;
     for (int t = 0; t < Threads; t++) begin
       claim[t] = 9'((Window + 32'(wait_bound_i[t])) / (32'(wait_bound_i[t]) + 1));
+      alone += 32'(claim[t]) + 32'(share_i[t]);
       if (9'(share_i[t]) > claim[t]) claim[t] = 9'(share_i[t]);
       load += 32'(claim[t]);
     end
-    load_fits = load <= Window;
+    load_fits  = load <= Window;
+    alone_fits = alone <= Window;
   end
 
   // Take the first rank group from the scheduler, and note the threads in it by their floor alone
@@ -165,6 +172,7 @@ module gj_sched_props
   logic [Threads-1:0][  WaitBits-1:0] waited;
   logic [Threads-1:0][  WaitBits-1:0] passed;
   logic [Threads-1:0]                 share_checked;
+  logic [Threads-1:0]                 steady;
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     logic [CreditBits-1:0] rd_mem_q;
@@ -267,7 +275,9 @@ module gj_sched_props
     end
 
     // A share written at reset takes full effect from the second window
-    assign share_due = rst_ni && later_q && load_fits && window_q == '1 && throughout_q && issuable;
+    assign steady[t] = throughout_q && issuable;
+    assign share_due = rst_ni && later_q && window_q == '1 && steady[t] &&
+                       (alone_fits || (load_fits && &steady));
 
     // Count this thread's operations in RD
     always_comb begin
