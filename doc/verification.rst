@@ -249,10 +249,14 @@ Case                   List                    What it checks
 ====================== ======================= =============================================================
 sys_issue_share        ``system.list``         every thread runs a buffered loop of two bundles that each need
                                                V0 and V1 and store their CYCLE reading. Each thread's bundles
-                                               in every window with all threads eligible throughout are held
-                                               to its ISSUE_SHARE, and each wait to ``wait_bound`` + T, with no
-                                               scoreboard or credit stall. The shares are 60, 110, 20 and 40,
-                                               then 110, 40, 60 and 20, and 230 and 20 in the small build
+                                               in every window it is eligible throughout are held to
+                                               min(ISSUE_SHARE, 256 / T), in every window with all threads
+                                               eligible to its ISSUE_SHARE when the load is at most 256, and
+                                               each wait to ``wait_bound`` + T, with no scoreboard or credit
+                                               stall. The shares are 60, 110, 20 and 40, then 110, 40, 60 and
+                                               20, at wait bounds of 16, and then 64, 0, 0 and 0 at wait
+                                               bounds of 16, 1, 1 and 1. The small build runs 230 and 20 at
+                                               16 and 16, then 128 and 0 at 16 and 1
 credit_kill_storm      ``verif_credit.list``   kill loops with withdrawn BARRIER bundles and rounds ending in
                                                data, illegal and misaligned faults; a stretch on free banks
                                                with no credit stall; every credit back in a final round
@@ -287,7 +291,19 @@ two, because MFCR reads CYCLE in EX1, and takes the windows to start where
 CYCLE is a multiple of 256, since both count from the block reset. A thread
 counts as eligible in every cycle from its fifth bundle, when the body plays
 from the loop buffer, to its last loop bundle, and a wait is the number of
-cycles from the cycle after the thread's previous issue to the issue.
+cycles from the cycle after the thread's previous issue to the issue. A
+window is checked only when it starts at or after the CYCLE_LO value read
+after the last write of ISSUE_SHARE and WAIT_BOUND, and both registers are
+put back to their reset values after each run. The load is computed as the
+issue chapter defines it.
+
+The run at 64, 0, 0 and 0 with wait bounds of 16, 1, 1 and 1 has a load of
+460, so only the floor is checked. Thread 0 must issue 64 bundles in every
+window against three threads that rank late after one cycle. The earlier
+ranking, which put the late threads ahead of a thread behind its paced share,
+gave thread 0 13 or 14 bundles a window in this run. The small build's run
+at 128 and 0 with wait bounds of 16 and 1 (load 262) was met by that ranking
+as well.
 
 The queue cases take each access's EX2 cycle, loss report, landing report
 and bank writes from ``dv/tb/gj_queue_mon.sv``, and fail when a report
@@ -672,8 +688,8 @@ traffic.
    ========= ================================================ ========== =========
    fifo      ``gj_fifo``, 3 and 4 entries of 4 bits           abc pdr    unbounded
    rr_arb    ``gj_rr_arb``, 3, 4 and 5 requesters             abc pdr    unbounded
-   sched     ``gj_sched``, 4 threads, issue, credits, waits   abc bmc3   12 cycles
-             and share (``large_issue``)
+   sched     ``gj_sched``, 4 threads, issue, credits, waits,  abc bmc3   12 cycles
+             urgent group and share (``large_issue``)
    sched     ``gj_sched``, 4 threads, bundles in RD           abc pdr    unbounded
              (``large_rd``)
    sched     ``gj_sched``, 2 threads, all but the share       abc pdr    unbounded
@@ -716,9 +732,12 @@ sched     the credit count equals the thread's credits less those held in
           RD, EX1 and the LSU, counted from the ports
 sched     a thread whose bundle stays issuable is issued within
           ``wait_bound + threads`` cycles
+sched     a thread of the first rank group (at its wait bound or behind its
+          floor pace) whose bundle stays issuable is issued within
+          ``threads`` cycles
 sched     a thread issuable in every cycle of a window issues at least its
           share in that window, from the second window after reset, when
-          the shares and wait bounds keep to the issue chapter's condition
+          the shares and wait bounds keep to the issue chapter's conditions
 ctrl      a semaphore has at most one owner, and SEM_FLAGS equals the owner
           model; SEMGIVE frees it whoever holds it
 ctrl      SEMGIVE and BARRIER commit only with the replay buffer empty
@@ -774,8 +793,8 @@ The assumptions are the interface rules of each module and nothing else.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``sched``: at four threads the properties of issue, credits, waits and
-  share are a bounded check of 12 cycles from reset, because the unbounded
+* ``sched``: at four threads the properties of issue, credits, waits, the
+  urgent group and share are a bounded check of 12 cycles from reset, because the unbounded
   four-thread proof of every property did not finish within 3,600 s before
   the pacing. These properties alone were not tried without a bound. The
   check leaves out the end of the 256-cycle share window, counters near
@@ -785,7 +804,12 @@ What the proofs leave out
   ``sched_share.sby`` does not finish, and that job is kept out of
   ``make formal``. The wrapper has no per-cycle bound on a
   thread's lag behind its paced share from which induction could reach the
-  end of the window.
+  end of the window. The urgent group property takes the group from the
+  scheduler's own register, so it does not show that a thread behind its
+  floor pace is put in the group, nor that a thread issuable throughout a
+  window reaches its floor. A property that such a thread is put in the
+  group was not decided at two threads within 900 s and is not in the
+  wrapper (``dv/formal/README.rst``, section Scheduler job).
 
 * ``ctrl``: the semaphore model follows the flags, not the program, so it
   does not show that critical sections exclude each other. Debug access,

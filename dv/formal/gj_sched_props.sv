@@ -130,26 +130,49 @@ module gj_sched_props
 `endif
   end
 
-  // Check the settings against the condition of the guarantee table
+  // Check the settings against the conditions of the guarantee table. A thread issuable alone
+  // counts each thread's share and its returns by the wait bound, the threads issuable together
+  // the larger of the two.
   logic [Threads-1:0][8:0] claim;
   logic                    load_fits;
+  logic                    alone_fits;
 
   always_comb begin
     int unsigned load;
-    load = 3 * Threads;
+    int unsigned alone;
+    load  = 3 * Threads;
+    alone = 3 * Threads;
     for (int t = 0; t < Threads; t++) begin
       claim[t] = 9'((Window + 32'(wait_bound_i[t])) / (32'(wait_bound_i[t]) + 1));
+      alone += 32'(claim[t]) + 32'(share_i[t]);
       if (9'(share_i[t]) > claim[t]) claim[t] = 9'(share_i[t]);
       load += 32'(claim[t]);
     end
-    load_fits = load <= Window;
+    load_fits  = load <= Window;
+    alone_fits = alone <= Window;
+  end
+
+  // Take the first rank group from the scheduler, and note the threads in it by their floor alone
+  logic [Threads-1:0] urgent;
+  logic [Threads-1:0] floor_only_q;
+
+  assign urgent = u_dut.urgent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_only_q <= '0;
+    end else begin
+      floor_only_q <= u_dut.floor_d & ~u_dut.late_d;
+    end
   end
 
   logic [Threads-1:0][CreditBits-1:0] held;
   logic [Threads-1:0][CreditBits-1:0] free_credits;
   logic [Threads-1:0]                 blocked;
   logic [Threads-1:0][  WaitBits-1:0] waited;
+  logic [Threads-1:0][  WaitBits-1:0] passed;
   logic [Threads-1:0]                 share_checked;
+  logic [Threads-1:0]                 steady;
 
   for (genvar t = 0; t < Threads; t++) begin : g_thread
     logic [CreditBits-1:0] rd_mem_q;
@@ -159,6 +182,7 @@ module gj_sched_props
     logic                  blocked_q;
     logic                  issuable;
     logic [  WaitBits-1:0] waited_q;
+    logic [  WaitBits-1:0] passed_q;
     logic [    NumSlots:0] offered;
     logic [    NumSlots:0] placed;
     logic [  NumSlots-1:0] present;
@@ -197,6 +221,7 @@ module gj_sched_props
     assign free_credits[t] = free;
     assign blocked[t]      = blocked_q;
     assign waited[t]       = waited_q;
+    assign passed[t]       = passed_q;
     assign share_checked[t] = share_due;
 
     // Control block as the interface describes it
@@ -224,6 +249,17 @@ module gj_sched_props
       end
     end
 
+    // Count cycles an urgent thread is passed over
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= '0;
+      end else if (!issuable || issue[t] || !urgent[t]) begin
+        passed_q <= '0;
+      end else if (passed_q != '1) begin
+        passed_q <= passed_q + 1'b1;
+      end
+    end
+
     // Count bundles of the window and whether every cycle of it was issuable
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -239,7 +275,9 @@ module gj_sched_props
     end
 
     // A share written at reset takes full effect from the second window
-    assign share_due = rst_ni && later_q && load_fits && window_q == '1 && throughout_q && issuable;
+    assign steady[t] = throughout_q && issuable;
+    assign share_due = rst_ni && later_q && window_q == '1 && steady[t] &&
+                       (alone_fits || (load_fits && &steady));
 
     // Count this thread's operations in RD
     always_comb begin
@@ -286,6 +324,10 @@ module gj_sched_props
       assert property (@(posedge clk_i) !rst_ni || !issuable || issue[t] ||
           waited_q < WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
 
+      // Urgent thread issued within T cycles
+      assert property (@(posedge clk_i) !rst_ni || !issuable || issue[t] || !urgent[t] ||
+          passed_q < WaitBits'(Threads - 1));
+
       // Share of a thread issuable throughout the window
       if (CheckShare) begin : g_share
         assert property (@(posedge clk_i) !share_due || count_q + 9'(issue[t]) >= 9'(share_i[t]));
@@ -296,6 +338,8 @@ module gj_sched_props
         waited_q == WaitBits'(wait_bound_i[t]) + WaitBits'(Threads));
     cover property (@(posedge clk_i) rst_ni && issue[t] && free == CreditBits'(is_info_i[t].num_mem) &&
         is_info_i[t].num_mem != '0);
+    cover property (@(posedge clk_i) rst_ni && issuable && issue[t] && floor_only_q[t] &&
+        passed_q == WaitBits'(Threads - 1));
 
 `ifdef GJ_SVA
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -308,6 +352,8 @@ module gj_sched_props
     assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.credits_q[t] == free);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issuable && waited_q == WaitBits'(wait_bound_i[t]) + WaitBits'(Threads) |-> issue[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issuable && urgent[t] && passed_q == WaitBits'(Threads - 1) |-> issue[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         share_due |-> count_q + 9'(issue[t]) >= 9'(share_i[t]));
 `endif

@@ -136,11 +136,11 @@ requirements' figures.
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion still named the line its default held before the VRD check was added; the exclusion now names the new line, which a partial run of the issue list matched, and the whole `make coverage` has not been run since | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
-| Longest replay | at most 12 cycles | 6 to 11 (large) and 5 to 11 (small) under the full conditions over seeds 1 to 20; 4 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20; 3 to 12 (large) and 1 to 8 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 100 on `0542189`, so no draw exceeds 12 but seed 64 of the large build reaches it; 70 (41 small) when three threads and both DMA streams share one bank | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small`, `top_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 20, 95.40% to 99.29% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 5 cycles for the replayed loads in the large build (4 on 13 seeds, 5 on 6), 1 seed passing; 92.93% to 99.72% (median 98.86%) and 3 to 6 cycles in the small build, 6 seeds passing. With one inbound stream over seeds 1 to 20, 96.59% to 99.90% (14 seeds pass) and 97.20% to 100% small (16 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 100 on `0542189`, the target is not met in either build, with 79.43% to 100% (median 98.67%) in the large build, where 60 of 100 draws miss 99%, and 91.31% to 100% (median 100%) in the small build, where 15 miss. Before the DMA line buffers and the queue stage, over seeds 1 to 20, the full conditions gave 95.93% to 99.00% (median 97.46%, 99th percentile 4 to 5, none passing) and 93.65% to 99.47% small (median 98.39%, 3 to 5, 3 passing) | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Longest replay | at most 12 cycles | not met under the full conditions in the large build: over seeds 1 to 40 on `0542189`, 6 to 16 cycles, with replays over 12 cycles on seeds 21 (1 replay, longest 13), 29 (2, 13), 36 (13, 16) and 40 (11, 14); 4 to 12 cycles in the small build over the same seeds; 3 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20 on `0542189`; 3 to 12 (large) and 1 to 8 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 100 on `0542189`, so no draw exceeds 12 but seed 64 of the large build reaches it; 56 (23 small) on `0542189` when three threads and both DMA streams share one bank, a case outside the specification's traffic that does not check the limit | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them, and `top_lsu_overload`, `top_small_lsu_overload` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 40 on `0542189`, 91.92% to 99.35% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 7 cycles for the replayed loads in the large build (4 on 25 seeds, 5 on 9), 2 seeds passing; 92.20% to 99.75% (median 98.84%) and 3 to 6 cycles in the small build, 13 seeds passing. With one inbound stream over seeds 1 to 20 on `0542189`, 96.74% to 100% (median 99.37%, 14 seeds pass) and 98.00% to 100% small (median 99.81%, 18 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 100 on `0542189`, the target is not met in either build, with 79.43% to 100% (median 98.67%) in the large build, where 60 of 100 draws miss 99%, and 91.31% to 100% (median 100%) in the small build, where 15 miss | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
-| Whole block at 2.5 ns | slack at least 0 | -458.4 ps, 420,727 µm² with the RAM macros, in the load-store unit (one bank queue's head into another's); groups below | `make synth` |
+| Whole block at 2.5 ns | slack at least 0 | -553.9 ps, 420,660 µm² with the RAM macros, in the load-store unit (bank 6's queue head into bank 3's); groups below | `make synth` |
 
 `dma_perf` and `dma_perf_small` move rows of one burst each, in each
 direction. The bound is the limit that 16 read and 8 write bursts in flight
@@ -161,7 +161,7 @@ the worst path of each run.
 | Unit | Worst setup slack at 2.5 ns | Area (µm²) | Measured by |
 |---|---|---|---|
 | Front end | +229.6 ps | 32,005 | `make -f syn/units/units.mk UNIT=fetch` |
-| Issue stage (decode and scheduler) | +24.2 ps | 11,350 | `UNIT=issue` |
+| Issue stage (decode and scheduler) | +67.0 ps | 11,493 | `UNIT=issue` |
 | Load-store unit with replay queues | -612.8 ps | 228,553 | `UNIT=lsu` |
 | Vector MAC | +44.7 ps | 50,974 | `UNIT=vmac` |
 | Vector register file | +46.7 ps | 59,697 | `UNIT=vrf` |
@@ -174,19 +174,19 @@ the worst path of each run.
 
 `make synth` gives the worst setup slack of every unit's path group in the
 whole block, to the group's registers and from them, on the present RTL
-(`0d9d871`). A group's figure moves with the worst path elsewhere in the
+(`0542189`). A group's figure moves with the worst path elsewhere in the
 block (`syn/units/README.rst`), so the unit runs above are the figures to
 compare.
 
 | Group | Slack to | Slack from | Group | Slack to | Slack from |
 |---|---|---|---|---|---|
-| `u_fetch` | +184.9 ps | +184.9 ps | `u_vmac` | -61.1 ps | -61.1 ps |
-| `u_dec` | +72.7 ps | -106.2 ps | `u_valu` | +151.6 ps | +151.6 ps |
-| `u_sched` | -200.2 ps | -200.2 ps | `u_lsu` | -458.4 ps | -458.4 ps |
-| `u_scalar` | +218.5 ps | +218.5 ps | `u_dma` | -50.2 ps | -50.2 ps |
-| `u_agu` | +353.4 ps | -355.0 ps | `u_host` | +21.8 ps | +349.4 ps |
-| `u_vrf` | +353.8 ps | +950.1 ps | `u_ctrl` | +180.7 ps | +180.7 ps |
-| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +274.3 ps | |
+| `u_fetch` | +397.2 ps | +288.5 ps | `u_vmac` | -73.6 ps | -73.6 ps |
+| `u_dec` | -105.9 ps | +46.3 ps | `u_valu` | +152.3 ps | +152.3 ps |
+| `u_sched` | -188.2 ps | -188.2 ps | `u_lsu` | -553.9 ps | -553.9 ps |
+| `u_scalar` | +132.6 ps | -92.8 ps | `u_dma` | -231.4 ps | -231.4 ps |
+| `u_agu` | +92.8 ps | -366.8 ps | `u_host` | -97.4 ps | +253.5 ps |
+| `u_vrf` | +178.0 ps | +1,034.5 ps | `u_ctrl` | -92.8 ps | +30.8 ps |
+| `u_rst_sync` | +2,307.7 ps | +1,962.4 ps | outputs | +246.8 ps | |
 
 Layout results at 400 MHz with the slow (WC) and fast (BC) corners, from
 `make pnr-unit PNR_UNIT=...` or `make pnr` as `syn/pnr/README.rst` gives for
@@ -196,8 +196,8 @@ each row. Cells are standard cells after layout without fill.
 |---|---|---|---|---|---|---|---|---|
 | `host` | full | 10,189 | 1,117.3 | +233.7 / +598.9 | +63.0 / +19.2 | 0 | proved | present |
 | `fetch` | full | 100,133 | 11,189.0 + 25,204 macros | +304.1 / +373.4 | +35.7 / +11.8 | 0 | proved | present |
-| `issue` | full | 115,973 | 13,129.1 | +334.4 / +651.6 | +65.9 / +16.6 | 0 | proved | present |
-| `sched` | full | 21,887 | 2,242.0 | +213.8 / +600.2 | +68.1 / +16.2 | 0 | proved | present |
+| `issue` | full | 116,244 | 13,229.2 | +334.2 / +640.1 | +68.8 / +17.1 | 0 | proved | present |
+| `sched` | full | 21,653 | 2,231.9 | +193.4 / +609.0 | +55.5 / +16.7 | 0 | proved | present |
 | `scalar` | full | 114,512 | 13,944.0 | +31.8 / +117.4 | +45.8 / +11.6 | 0 | proved | present |
 | `agu` | full | 56,784 | 6,252.8 | +359.3 / +664.9 | +73.4 / +15.1 | 0 | proved | present |
 | `vrf_small` | small | 173,006 | 20,566.4 | +149.2 / +544.9 | +53.9 / +19.2 | 0 | proved | present |
@@ -213,8 +213,8 @@ flip-flop clock-to-Q at the fast corner, so that each path between units is
 checked for hold by its receiving unit. `syn/pnr/README.rst` gives the hold
 margin left for assembling the block. "Earlier" marks a layout of RTL that
 has changed since. `make pnr` as one uninterrupted run of every unit has
-not passed. `make pnr-gate` passed on the present RTL: the whole small
-build, synthesized to 817,521 cells, ran the scalar case from unknown
+not passed. `make pnr-gate` passed on the present RTL (`0542189`): the whole
+small build, synthesized to 814,453 cells, ran the scalar case from unknown
 register values to a matching register dump, with every control output
 known in every cycle after reset.
 
@@ -232,16 +232,20 @@ test runner reads.
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
 - `kern_replay_full`, `kern_replay_full_small`: under the requirements' full
-  conditions the replayed loads' 99th percentile wait is 3 to 5 cycles in the
-  large build and 3 to 6 in the small one over seeds 1 to 20, against 3,
-  with 0 issue-stall cycles, so most seeds fail. The traffic asks for about
-  0.74 of the eight banks' capacity. The wait monitor gives about 72% of the
-  long loads' waiting cycles to older replays at the head of the bank's
-  queue and about 23% to forced DMA grants (LSU chapter). The DMA streams'
-  line buffers cut the forced grants by about 40% while the DMA moved about
-  60% more beats, and the share within 3 cycles rose in the median, but the
-  target is not met, and the worst small-build seed fell from 93.65% to
-  92.93%.
+  conditions, over seeds 1 to 40 on `0542189` (`dv/run_seeds.sh` over each
+  line), the replayed loads' 99th percentile wait is 3 to 7 cycles in the
+  large build and 3 to 6 in the small one, against 3. Only 2 large and 13
+  small seeds pass. The large build also misses the 12-cycle limit on 4 of
+  the 40 seeds. Seed 36 has 13 replays over 12 cycles and a longest wait
+  of 16, seed 40 has 11 (longest 14), seed 29 has 2 (13) and seed 21 has 1
+  (13). The small build's longest wait is 4 to 12 cycles. Issue stalls are
+  0, and the threads' commit traces, registers and data match the model, in
+  every run. The traffic asks for about 0.74 of the eight banks' capacity.
+  Over these runs the wait monitor gives about 73% of the long loads'
+  waiting cycles to older replays at the head of the bank's queue and about
+  23% to forced DMA grants (LSU chapter). When the DMA streams' line buffers
+  were added, they cut the forced grants by about 40% while the DMA moved
+  about 60% more beats, but the target was not met with them either.
 - `kern_replay_tail`: each thread runs random vector loads and stores on
   two circular buffers of its own area (16 KiB, 8 KiB small), beside an
   inbound and an outbound transfer of 4 rows of 64 beats (MAX_LEN 63) that
@@ -263,9 +267,9 @@ test runner reads.
   grants. The restarts go through host polling, so the DMA moves data on
   about 78% to 86% of cycles inbound and 64% to 72% outbound (large) rather
   than at its full rate. `doc/verification.rst` gives the traffic in full.
-- `kern_replay` misses 99% on 6 of 20 seeds (96.59% to 99.90%) and
-  `kern_replay_small` on 4 of 20 (97.20% to 100%), although each passes with
-  the seed of its list line in both simulators.
+- Over seeds 1 to 20 on `0542189`, `kern_replay` misses 99% on 6 seeds
+  (96.74% to 100%) and `kern_replay_small` on 2 (98.00% to 100%), although
+  each passes with the seed of its list line.
 - `verif_dmabuf_starve_out` and its small twin: with one bank taken by
   thread stores in every cycle, an outbound transfer keeps 80.3% of W beats
   busy against 90% (73.0% with one line per stream). The stream reads around
@@ -277,11 +281,17 @@ test runner reads.
   grants miss by 403.5 ps and 228.0 ps behind that path
   (`syn/units/README.rst`). The queue heads and the count of returned
   entries are the paths to re-stage next. In the whole block
-  (`make synth`) the load-store unit misses by 458.4 ps, and the scheduler
-  (-200.2 ps), decode (-106.2 ps from its registers), the AGU (-355.0 ps
-  from its registers), the vector MAC (-61.1 ps) and the DMA (-50.2 ps)
-  miss as well. Each of these meets in its own unit run, so they carry the
-  relaxation toward the worst path (`syn/units/README.rst`).
+  (`make synth` on `0542189`) the load-store unit misses by 553.9 ps, and
+  the groups of the DMA (-231.4 ps), the scheduler (-188.2 ps), decode
+  (-105.9 ps to its registers), the AGU (-366.8 ps from its registers), the
+  host port (-97.4 ps to its registers), the control unit (-92.8 ps to its
+  registers), the scalar unit (-92.8 ps from its registers) and the vector
+  MAC (-73.6 ps) miss as well. Each of these meets in its own unit run. The
+  run before, on `0d9d871`, whose RTL differs only in the scheduler's
+  ranking, gave -458.4 ps, with the DMA at -50.2 ps, the host port at
+  +21.8 ps, the control unit at +180.7 ps and the scalar unit at +218.5 ps,
+  so the group figures of unchanged units moved by up to 311 ps between the
+  two runs (`syn/units/README.rst` says why they follow the worst path).
 - The load-store unit has no layout on its present RTL or under the present
   hold credit. The small load-store layout of the replay queues before the
   DMA line buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both
