@@ -305,13 +305,19 @@ test runner reads.
   overload case reaches 70), but it is the only proved-by-argument bound.
 - The formal proofs are bounded where the unbounded ones did not finish:
   the load-store unit's tasks at 8 cycles (7 for its books and queues), and
-  the scheduler's four-thread check of issue, credits, waits and shares at
-  12 cycles. The scheduler's RD properties at four threads, its two-thread
-  tasks and every other job are unbounded. The scheduler's share property
-  is not proved. Its two-thread proof (`dv/formal/sched_share.sby`) left
-  it undecided after 600 s and after 3,000 s, so it is kept out of
-  `make formal`, and the share rows are checked only in simulation
-  (`issue_share`, `formal_sched_sva`, `sys_issue_share`). The load-store proofs run at
+  the scheduler's four-thread check of issue, credits, waits, the urgent
+  group and shares at 12 cycles. The scheduler's RD properties at four
+  threads, its two-thread tasks and every other job are unbounded. The
+  scheduler's share property is not proved. Its two-thread proof
+  (`dv/formal/sched_share.sby`) left it undecided after 600 s and after
+  3,000 s on the ranking before the floor group and was not run again, so
+  it is kept out of `make formal`. The urgent group property takes the
+  group from the scheduler's register, and a property that a thread behind
+  its floor pace joins the group was left undecided at two threads, so the
+  floor and share rows are checked only in simulation (`issue_share`,
+  `formal_sched_sva`, `sys_issue_share`). The margin of 3 bundles per
+  thread in the share rows' loads rests on cycle models kept outside the
+  repository. The load-store proofs run at
   two threads of two credits on two banks, and the DMA proof with two active
   channels and single-beat bursts, with every region open, so no DMA
   protection stop is proved. The stamp order of the lane ranks rests on the
