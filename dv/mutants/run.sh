@@ -197,6 +197,8 @@ if [ -f "$waivers" ]; then
 fi
 
 echo "$killed killed, $survived survived ($waived waived), $broken without a verdict, $skipped skipped"
-echo "$killed passed, $((survived - waived + broken)) failed in $(($(date +%s) - start)) s"
+# Fail on a skipped row too, because a row without a working test was not judged
+failed=$((survived - waived + broken + skipped))
+echo "$killed passed, $failed failed in $(($(date +%s) - start)) s"
 ran=$((killed + survived + broken))
-[ "$ran" -gt 0 ] && [ $((survived - waived + broken)) -eq 0 ] && [ "$waived" -le 2 ]
+[ "$ran" -gt 0 ] && [ "$failed" -eq 0 ] && [ "$waived" -le 2 ]
