@@ -254,7 +254,12 @@ package gj_dmabuf_tests_pkg;
       return lines.size();
     endfunction
 
+    // Look in the rows first, because the guard lines of two transfers placed back to back fall
+    // on each other's rows
     function gj_dmabuf_job local_job(longint addr);
+      int unsigned row;
+      int unsigned offset;
+      foreach (jobs[i]) if (jobs[i].local_row(addr, row, offset)) return jobs[i];
       foreach (jobs[i])
         if (addr >= jobs[i].local_lo() && addr < jobs[i].local_hi()) return jobs[i];
       return null;
@@ -266,8 +271,8 @@ package gj_dmabuf_tests_pkg;
       return null;
     endfunction
 
-    // Bank writes of every source keep the shadow. Job extents are whole lines, so a line
-    // belongs to one transfer at most.
+    // Bank writes of every source keep the shadow. Job extents are whole lines, and a line where
+    // two extents meet goes to the transfer whose rows hold it.
     function void bank_write(int unsigned source, int unsigned line, logic [63:0] mask,
                              logic [511:0] data);
       longint       base = longint'(line) * line_bytes;
@@ -1395,35 +1400,179 @@ package gj_dmabuf_tests_pkg;
     return cfg.dmem_bytes / 16;
   endfunction
 
-  // Two circular buffers of a quarter area each, A6 stepping up and A7 down, with random vector
-  // registers loaded, stored and added
-  function automatic gj_program tail_program(gj_cfg_t cfg, int unsigned thread,
-                                             int unsigned seed);
-    gj_program   prog = new(code_base(thread));
+  // One bundle of the loop body: M0 loads Vv on A6, M1 loads or stores Vw on A7, V2 adds
+  typedef struct {
+    int unsigned v;
+    int unsigned w;
+    int unsigned d;
+    bit          store;
+  } tail_bundle_t;
+
+  // A thread's traffic: its area, both buffers' start and modifier, and the loop body
+  typedef struct {
+    logic [31:0]  base;
+    logic [31:0]  up_addr;
+    logic [31:0]  up_mod;
+    logic [31:0]  down_addr;
+    logic [31:0]  down_mod;
+    tail_bundle_t body[TailBody];
+  } tail_draw_t;
+
+  // Draw filed on an earlier RTL of the large build, where it gave a 13-cycle replay. The bodies
+  // use the notation v/Lw>d, where L (load) or S (store) is the M1 access of Vw and d the VADD's
+  // destination.
+  localparam logic [31:0] FiledUpAddr[4] = '{32'h0003_ed30, 32'h0001_07ac, 32'h0001_82b4,
+                                              32'h0002_0ccc};
+  localparam logic [31:0] FiledUpMod[4] = '{32'h0400_021a, 32'h0400_0206, 32'h0400_038e,
+                                             32'h0400_01f6};
+  localparam logic [31:0] FiledDownAddr[4] = '{32'h0004_0360, 32'h0001_2afc, 32'h0001_a034,
+                                                32'h0002_2920};
+  localparam logic [31:0] FiledDownMod[4] = '{32'h0400_fd48, 32'h0400_fbfe, 32'h0400_fe58,
+                                               32'h0400_fe90};
+  localparam logic [39:0] FiledInSys = 40'h00_0100_0000;
+  localparam logic [31:0] FiledInLocal = 32'h2000;
+  localparam logic [39:0] FiledOutSys = 40'h00_0200_0000;
+  localparam logic [31:0] FiledOutLocal = 32'h6000;
+
+  function automatic string filed_body(int unsigned thread);
+    case (thread)
+      0: return {"6/L10>9 11/L15>14 8/S9>11 0/L15>3 11/S11>14 5/S15>8 12/S14>15 11/S13>14 ",
+                 "9/S3>12 15/L9>2 13/S6>0 7/S13>10 14/S10>1 8/L3>11 0/S13>3 14/S5>1"};
+      1: return {"10/L13>14 15/L8>2 15/S0>2 13/L1>0 0/L12>3 4/L6>7 13/S2>0 7/L3>10 11/L10>14 ",
+                 "2/L5>6 14/S9>1 4/L5>7 12/S1>15 13/L8>0 4/L7>8 4/S5>7"};
+      2: return {"6/L5>9 1/S3>4 14/L5>1 4/S4>7 6/L0>9 12/L5>15 6/L2>9 5/S4>8 10/L0>13 11/L4>14 ",
+                 "0/L2>3 1/S6>4 1/S15>4 13/S4>0 13/L2>0 5/S9>8"};
+      3: return {"3/S8>6 10/L11>13 0/L13>3 10/S9>13 7/L3>10 7/S4>10 11/L7>14 5/L6>8 1/S13>4 ",
+                 "4/S3>7 6/S10>9 12/S8>15 7/S12>10 14/L6>1 4/L0>7 2/S15>5"};
+      default: return "";
+    endcase
+  endfunction
+
+  function automatic string tail_entry(tail_bundle_t b);
+    return $sformatf("%0d/%s%0d>%0d", b.v, b.store ? "S" : "L", b.w, b.d);
+  endfunction
+
+  function automatic string tail_body_text(tail_bundle_t body[TailBody]);
+    string text = "";
+    foreach (body[b]) text = {text, b == 0 ? "" : " ", tail_entry(body[b])};
+    return text;
+  endfunction
+
+  // Parse a filed body, one v/Lw>d or v/Sw>d entry per bundle, and count what did not parse
+  function automatic int unsigned parse_body(string text, output tail_bundle_t body[TailBody]);
+    string       token = "";
+    int unsigned count = 0;
+    int unsigned bad = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      byte c;
+      c = i < text.len() ? text[i] : " ";
+      if (c != " ") begin
+        token = {token, string'(c)};
+        continue;
+      end
+      if (token.len() == 0) continue;
+      if (count >= TailBody) begin
+        bad++;
+      end else begin
+        int  v;
+        int  w;
+        int  d;
+        byte kind;
+        if ($sscanf(token, "%d/%c%d>%d", v, kind, w, d) != 4 || !(kind inside {"L", "S"}) ||
+            v < 0 || v >= NumVregs || w < 0 || w >= NumVregs || d < 0 || d >= NumVregs)
+          bad++;
+        body[count] = '{v: v, w: w, d: d, store: kind == "S"};
+      end
+      count++;
+      token = "";
+    end
+    return bad + (count == TailBody ? 0 : 1);
+  endfunction
+
+  // Draw A6 stepping up and A7 down over two circular buffers of a quarter area each, and a
+  // body of random vector registers loaded, stored and added
+  function automatic tail_draw_t tail_drawn(gj_cfg_t cfg, int unsigned thread, int unsigned seed);
+    tail_draw_t  draw;
     int unsigned area = tail_area(cfg);
     int unsigned ring = area / 4;
-    logic [31:0] base = thread * area;
     logic [31:0] state = 32'h5be0_cd19 ^ (seed * 32'd2654435761) ^ (thread * 32'd40503);
     int unsigned up;
     int unsigned down;
-    int unsigned at;
 
     // Draw both steps and start offsets
-    state = state * 32'd1664525 + 32'd1013904223;
-    up    = 402 + 4 * (state[31:16] % 200);
-    state = state * 32'd1664525 + 32'd1013904223;
-    down  = 300 + 2 * (state[31:16] % 400);
-    prog.load_const(30, {16'(ring / 4), 16'(up)});
+    draw.base      = thread * area;
+    state          = state * 32'd1664525 + 32'd1013904223;
+    up             = 402 + 4 * (state[31:16] % 200);
+    state          = state * 32'd1664525 + 32'd1013904223;
+    down           = 300 + 2 * (state[31:16] % 400);
+    draw.up_mod    = {16'(ring / 4), 16'(up)};
+    draw.down_mod  = {16'(ring / 4), -16'(down)};
+    state          = state * 32'd1664525 + 32'd1013904223;
+    draw.up_addr   = draw.base + 4 * (state[31:16] % (ring / 4));
+    state          = state * 32'd1664525 + 32'd1013904223;
+    draw.down_addr = draw.base + area / 2 + 4 * (state[31:16] % (ring / 4));
+
+    // Draw the body on distinct registers
+    foreach (draw.body[b]) begin
+      int unsigned v;
+      int unsigned w;
+      int unsigned d;
+      state = state * 32'd1664525 + 32'd1013904223;
+      v     = state[19:16];
+      w     = (v + 1 + state[23:20] % 15) % 16;
+      d     = state[27:24];
+      while (d == v || d == w) d = (d + 1) % 16;
+      state = state * 32'd1664525 + 32'd1013904223;
+      draw.body[b] = '{v: v, w: w, d: d, store: state[31:16] % 100 < TailStorePercent};
+    end
+    return draw;
+  endfunction
+
+  // The filed draw of one thread. The filing gives A6 and A7 only, so the area is taken as the
+  // 4 KiB block that holds A6, where the drawn path puts it too.
+  function automatic tail_draw_t tail_filed(gj_cfg_t cfg, int unsigned thread,
+                                            output int unsigned bad);
+    tail_draw_t  draw;
+    int unsigned ring = tail_area(cfg) / 4;
+    draw.up_addr   = FiledUpAddr[thread];
+    draw.up_mod    = FiledUpMod[thread];
+    draw.down_addr = FiledDownAddr[thread];
+    draw.down_mod  = FiledDownMod[thread];
+    draw.base      = draw.up_addr & ~32'(ring - 1);
+    bad            = parse_body(filed_body(thread), draw.body);
+    return draw;
+  endfunction
+
+  // Count where a draw leaves the drawn path's lengths, steps and start offsets
+  function automatic int unsigned tail_draw_errors(gj_cfg_t cfg, tail_draw_t draw);
+    int unsigned area = tail_area(cfg);
+    int unsigned ring = area / 4;
+    int unsigned errors = 0;
+    int          up = int'($signed(draw.up_mod[15:0]));
+    int          down = -int'($signed(draw.down_mod[15:0]));
+    if (draw.up_mod[31:16] != ring / 4 || draw.down_mod[31:16] != ring / 4) errors++;
+    if (up < 402 || up > 1198 || up % 4 != 2) errors++;
+    if (down < 300 || down > 1098 || down % 2 != 0) errors++;
+    if (draw.up_addr % 4 != 0 || draw.up_addr - draw.base >= ring) errors++;
+    if (draw.down_addr % 4 != 0 || draw.down_addr - draw.base - area / 2 >= ring) errors++;
+    return errors;
+  endfunction
+
+  function automatic gj_program tail_program(gj_cfg_t cfg, int unsigned thread, tail_draw_t draw);
+    gj_program   prog = new(code_base(thread));
+    int unsigned area = tail_area(cfg);
+    int unsigned at;
+
+    // Set both buffers
+    prog.load_const(30, draw.up_mod);
     void'(prog.bundle('{m_mmov(6, 30)}));
-    prog.load_const(30, {16'(ring / 4), -16'(down)});
+    prog.load_const(30, draw.down_mod);
     void'(prog.bundle('{m_mmov(7, 30)}));
-    state = state * 32'd1664525 + 32'd1013904223;
-    set_areg(prog, 6, base + 4 * (state[31:16] % (ring / 4)));
-    state = state * 32'd1664525 + 32'd1013904223;
-    set_areg(prog, 7, base + area / 2 + 4 * (state[31:16] % (ring / 4)));
+    set_areg(prog, 6, draw.up_addr);
+    set_areg(prog, 7, draw.down_addr);
 
     // Point A0 at the vector dump between the buffers
-    set_areg(prog, 0, base + 3 * area / 8);
+    set_areg(prog, 0, draw.base + 3 * area / 8);
     prog.load_const(30, 32'(cfg.vec_bits / 8));
     void'(prog.bundle('{m_mmov(0, 30)}));
 
@@ -1431,26 +1580,15 @@ package gj_dmabuf_tests_pkg;
     for (int unsigned v = 0; v < NumVregs; v++)
       void'(prog.bundle('{m_post(MemLdvp, v, 6, AmodCircular, SlotM0)}));
 
-    // Loop body of load, load or store, and add, on distinct registers
+    // Loop body of load, load or store, and add
     at = prog.bundle('{c_loopi(0, TailRounds, 0)});
-    for (int unsigned b = 0; b < TailBody; b++) begin
-      int unsigned v;
-      int unsigned w;
-      int unsigned d;
-      bit          store;
-      state = state * 32'd1664525 + 32'd1013904223;
-      v     = state[19:16];
-      w     = (v + 1 + state[23:20] % 15) % 16;
-      d     = state[27:24];
-      while (d == v || d == w) d = (d + 1) % 16;
-      state = state * 32'd1664525 + 32'd1013904223;
-      store = state[31:16] % 100 < TailStorePercent;
+    foreach (draw.body[b])
       void'(prog.bundle(
-          '{m_post(MemLdvp, v, 6, AmodCircular, SlotM0),
-            m_post(store ? MemStvp : MemLdvp, w, 7, AmodCircular, SlotM1),
-            v_alu(ValAdd, d, v, w)}
+          '{m_post(MemLdvp, draw.body[b].v, 6, AmodCircular, SlotM0),
+            m_post(draw.body[b].store ? MemStvp : MemLdvp, draw.body[b].w, 7, AmodCircular,
+                   SlotM1),
+            v_alu(ValAdd, draw.body[b].d, draw.body[b].v, draw.body[b].w)}
       ));
-    end
     close_loopi(prog, at, 0, TailRounds);
 
     // Store every vector register and halt
@@ -1458,6 +1596,44 @@ package gj_dmabuf_tests_pkg;
       void'(prog.bundle('{m_post(MemStvp, v, 0, AmodLinear, SlotM0)}));
     void'(prog.bundle('{c_halt()}));
     return prog;
+  endfunction
+
+  // Read the loop body back from the assembled words, in the filed notation
+  function automatic string tail_body_words(gj_program prog, output int unsigned bad);
+    string text = "";
+    int    at = -1;
+    bad = 0;
+    foreach (prog.words[i]) begin
+      gj_insn_t op;
+      op = prog.words[i];
+      if (op.slot == SlotC && op.opc == CopLoopi) begin
+        at = i + 1;
+        break;
+      end
+    end
+    if (at < 0 || at + 3 * TailBody > prog.words.size()) begin
+      bad = 1;
+      return "";
+    end
+    for (int unsigned b = 0; b < TailBody; b++) begin
+      gj_insn_t m0;
+      gj_insn_t m1;
+      gj_insn_t v2;
+      bit       store;
+      m0    = prog.words[at];
+      m1    = prog.words[at+1];
+      v2    = prog.words[at+2];
+      store = m1.opc == MemStvp;
+      if (m0.slot != SlotM0 || m0.opc != MemLdvp || m0.a != 6 || m0.c != AmodCircular ||
+          m1.slot != SlotM1 || !(m1.opc inside {MemLdvp, MemStvp}) || m1.a != 7 ||
+          m1.c != AmodCircular || v2.slot != SlotV2 || v2.opc != ValAdd || v2.a != m0.d ||
+          v2.b != m1.d || !v2.stop)
+        bad++;
+      text = {text, b == 0 ? "" : " ",
+              $sformatf("%0d/%s%0d>%0d", m0.d, store ? "S" : "L", m1.d, v2.d)};
+      at += 3;
+    end
+    return text;
   endfunction
 
   // The next run of a channel on the same descriptor, with fresh bytes on the far side so that
@@ -1486,6 +1662,83 @@ package gj_dmabuf_tests_pkg;
         end
     end
     return job;
+  endfunction
+
+  // Bytes of an area below the top of the data memory, the rest wrapping to address 0
+  function automatic int unsigned tail_below(gj_cfg_t cfg, logic [31:0] base);
+    return base + tail_area(cfg) > cfg.dmem_bytes ? cfg.dmem_bytes - base : tail_area(cfg);
+  endfunction
+
+  // Fill a thread's area with random bytes, split where it wraps over the top. Split in place
+  // rather than through a second image, because creating an object draws on the thread's random
+  // state and would change the run of every drawn seed.
+  function automatic void tail_image(gj_image image, gj_cfg_t cfg, logic [31:0] base,
+                                     int unsigned seed);
+    int unsigned  area = tail_area(cfg);
+    int unsigned  below = tail_below(cfg, base);
+    byte unsigned data[$];
+    image.add_random(base, area, seed);
+    if (below == area) return;
+    data = image.bytes[$];
+    void'(image.addr.pop_back());
+    void'(image.bytes.pop_back());
+    image.add(base, data[0:below-1]);
+    image.add(0, data[below:area-1]);
+  endfunction
+
+  // Load again the image bytes in [lo, hi), which a transfer's preparation overwrote
+  task automatic tail_reload(gj_sys_env env, gj_image image, longint lo, longint hi);
+    foreach (image.addr[i]) begin
+      longint first = image.addr[i] > lo ? image.addr[i] : lo;
+      longint last = image.addr[i] + image.bytes[i].size();
+      if (last > hi) last = hi;
+      if (first < last)
+        env.load_data(32'(first), image.bytes[i][first-image.addr[i]:last-image.addr[i]-1]);
+    end
+  endtask
+
+  task automatic tail_compare(gj_sys_env env, gj_ref_thread model, logic [31:0] base,
+                              gj_image image);
+    int unsigned area = tail_area(env.cfg);
+    int unsigned below = tail_below(env.cfg, base);
+    compare_memory(env, model, base, base + below, image);
+    if (below < area) compare_memory(env, model, 0, area - below, image);
+  endtask
+
+  // Print the first accesses of both buffers from the commit trace
+  function automatic void tail_addresses(gj_sys_env env, int unsigned thread, tail_draw_t draw,
+                                         string what);
+    vec_t  up[$];
+    vec_t  down[$];
+    vec_t  up_mod[$];
+    vec_t  down_mod[$];
+    string up_text = "";
+    string down_text = "";
+    env.trace_writes(thread, KindAddr, 6, up);
+    env.trace_writes(thread, KindAddr, 7, down);
+    env.trace_writes(thread, KindMod, 6, up_mod);
+    env.trace_writes(thread, KindMod, 7, down_mod);
+    if (up.size() < NumVregs + 4 || down.size() < 4 || up_mod.size() == 0 ||
+        down_mod.size() == 0) begin
+      env.fail($sformatf("%s: thread %0d wrote A6 %0d, A7 %0d, M6 %0d and M7 %0d times", what,
+                         thread, up.size(), down.size(), up_mod.size(), down_mod.size()));
+      return;
+    end
+
+    // A post-update access uses the value before its update, so write k is access k's address
+    for (int unsigned k = 0; k < NumVregs + 4; k++)
+      up_text = {up_text, $sformatf(" %0h", up[k][31:0])};
+    for (int unsigned k = 0; k < 4; k++) down_text = {down_text, $sformatf(" %0h", down[k][31:0])};
+    $display("dmabuf: %s, thread %0d ran with M6 %h and M7 %h", what, thread, up_mod[0][31:0],
+             down_mod[0][31:0]);
+    $display("dmabuf: %s, thread %0d A6 accesses 1 to %0d (fill, then loop):%s", what, thread,
+             NumVregs + 4, up_text);
+    $display("dmabuf: %s, thread %0d A7 accesses 1 to 4 (loop):%s", what, thread, down_text);
+    if (up[0][31:0] != draw.up_addr || down[0][31:0] != draw.down_addr ||
+        up_mod[0][31:0] != draw.up_mod || down_mod[0][31:0] != draw.down_mod)
+      env.fail($sformatf("%s: thread %0d started from A6 %h M6 %h A7 %h M7 %h, not its draw",
+                         what, thread, up[0][31:0], up_mod[0][31:0], down[0][31:0],
+                         down_mod[0][31:0]));
   endfunction
 
   task automatic replay_tail(gj_sys_env env, gj_dmabuf_probe probe, gj_dmabuf_watch watch,
@@ -1522,25 +1775,78 @@ package gj_dmabuf_tests_pkg;
     int unsigned     monitor_longest;
     real             busy[2];
     real             short_share;
-    string           what = "replay tail";
+    bit              filed = $test$plusargs("tail_filed");
+    string           what = filed ? "filed replay tail" : "replay tail";
+    tail_draw_t      draws[MaxThreads];
+    int unsigned     row;
+    int unsigned     offset;
+
+    // Take the filed draw, which exists for the large build only
+    if (filed && (threads != GjLargeCfg.threads || cfg.dmem_bytes != GjLargeCfg.dmem_bytes ||
+                  cfg.vec_bits != GjLargeCfg.vec_bits)) begin
+      env.fail($sformatf("%s: the filed draw is of the large build", what));
+      return;
+    end
+    for (int unsigned t = 0; t < threads; t++) begin
+      int unsigned bad = 0;
+      draws[t] = filed ? tail_filed(cfg, t, bad) : tail_drawn(cfg, t, seed);
+      if (bad != 0)
+        env.fail($sformatf("%s: %0d entries of thread %0d's filed body do not parse", what, bad,
+                           t));
+      if (tail_draw_errors(cfg, draws[t]) != 0)
+        env.fail($sformatf("%s: thread %0d's draw is outside the case's ranges", what, t));
+    end
 
     // Threads in their own areas, every byte they can reach loaded
     for (int unsigned t = 0; t < threads; t++) begin
-      run.add(t, tail_program(cfg, t, seed));
-      run.image.add_random(t * area, area, seed * 16 + t);
+      string       body;
+      int unsigned bad;
+      run.add(t, tail_program(cfg, t, draws[t]));
+      tail_image(run.image, cfg, draws[t].base, seed * 16 + t);
+      body = tail_body_words(run.progs[t], bad);
+      $display("dmabuf: %s, thread %0d area %h to %h, A6 %h M6 %h, A7 %h M7 %h", what, t,
+               draws[t].base, draws[t].base + area, draws[t].up_addr, draws[t].up_mod,
+               draws[t].down_addr, draws[t].down_mod);
+      $display("dmabuf: %s, thread %0d body %s", what, t, body);
+      if (bad != 0 || body != tail_body_text(draws[t].body))
+        env.fail($sformatf("%s: thread %0d's assembled body is not its draw", what, t));
+      if (filed && body != filed_body(t))
+        env.fail($sformatf("%s: thread %0d's assembled body is not the filed one", what, t));
+
+      // List the bundles that name one register twice, which only the filed draw has. Every
+      // source is read before any write, so a store of the register M0 loads sends the old value.
+      foreach (draws[t].body[b]) begin
+        tail_bundle_t e;
+        e = draws[t].body[b];
+        if (e.v == e.w || e.v == e.d || e.w == e.d)
+          $display("dmabuf: %s, thread %0d bundle %0d (%s) names a register twice", what, t, b,
+                   tail_entry(e));
+      end
     end
     run.model_all(cfg);
     load_run(env, run);
 
-    // Four rows of 64 beats in and out, above the threads' areas
-    jobs[0] = new("inbound transfer 0", cfg, 0, 1'b0, sys_slot(0), local_slot(cfg, 0), row_bytes,
-                  TailRows, row_bytes, row_bytes);
-    jobs[1] = new("outbound transfer 0", cfg, 1, 1'b1, sys_slot(1), local_slot(cfg, 2), row_bytes,
-                  TailRows, row_bytes, row_bytes);
+    // Four rows of 64 beats in and out, clear of the threads' areas
+    jobs[0] = new("inbound transfer 0", cfg, 0, 1'b0, filed ? FiledInSys : sys_slot(0),
+                  filed ? FiledInLocal : local_slot(cfg, 0), row_bytes, TailRows, row_bytes,
+                  row_bytes);
+    jobs[1] = new("outbound transfer 0", cfg, 1, 1'b1, filed ? FiledOutSys : sys_slot(1),
+                  filed ? FiledOutLocal : local_slot(cfg, 2), row_bytes, TailRows, row_bytes,
+                  row_bytes);
+    $display("dmabuf: %s, inbound %0d rows of %0d bytes from %h to %h, outbound from %h to %h, strides %0d",
+             what, TailRows, row_bytes, jobs[0].sys_addr, jobs[0].local_addr, jobs[1].local_addr,
+             jobs[1].sys_addr, row_bytes);
     foreach (jobs[c]) begin
       jobs[c].max_len = TailMaxLen;
       prepare(env, watch, jobs[c], seed + c);
     end
+
+    // Give the threads back their bytes under the guard lines, and expect in the inbound guard
+    // lines what memory holds now. Both matter only where the rows meet a thread's area or each
+    // other, as in the filed draw.
+    foreach (jobs[c]) tail_reload(env, run.image, jobs[c].local_lo(), jobs[c].local_hi());
+    foreach (jobs[0].prior[a])
+      if (!jobs[0].local_row(a, row, offset) && watch.known[a]) jobs[0].prior[a] = watch.shadow[a];
     probe.memory_pace(1, 4, 100);
 
     // Start both channels and every thread from cleared counters
@@ -1668,7 +1974,8 @@ package gj_dmabuf_tests_pkg;
       if (run.models[t] == null) continue;
       expect_halt(env, t, ReasonHaltOp, 0, $sformatf("thread %0d", t));
       void'(compare_thread(env, t, run.models[t]));
-      compare_memory(env, run.models[t], t * area, (t + 1) * area, run.image);
+      tail_compare(env, run.models[t], draws[t].base, run.image);
+      tail_addresses(env, t, draws[t], what);
     end
 
     // Targets of the specification
