@@ -393,6 +393,14 @@ the DMA watch of the ``dmabuf`` cases finds a transfer's bytes wrong, when
 a transfer moves other than 256 beats, or when DMA_BEATS differs from the
 beats seen at the port.
 
+``kern_replay_tail_filed`` runs the same case in the large build with
+``+tail_filed``, which replaces the drawn areas, buffer starts, modifiers,
+loop bodies and DMA rows with those of one draw filed on an earlier RTL
+(held as constants in the package, with the inbound rows at 0x2000, the
+outbound rows at 0x6000 and thread 0's area wrapping over the top of the
+data memory), while the memory latency, the data and the restart times
+still come from the seed.
+
 A wait monitor (``dv/tb/gj_wait_mon.sv``) gives every cycle of a replay wait
 its cause. ``kern_replay_full``, ``kern_replay`` and ``kern_replay_tail``
 print its table and fail when the causes do not add up to the waits, or when

@@ -135,9 +135,9 @@ requirements' figures.
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not measured as one command on the present code; its targets ran in clean clones on a machine shared with layouts and synthesis: lint 206 s, `make test` 2,110 s, `make elab` 8 s, `make mutants` 61 s, `make formal` 488 s and `make coverage` 1,769 s, about 77 minutes one after another; two cores were not measured | `.ci/run` |
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion still named the line its default held before the VRD check was added; the exclusion now names the new line, which a partial run of the issue list matched, and the whole `make coverage` has not been run since | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
-| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
-| Longest replay | at most 12 cycles | not met under the full conditions in the large build: over seeds 1 to 40 on `0542189`, 6 to 16 cycles, with replays over 12 cycles on seeds 21 (1 replay, longest 13), 29 (2, 13), 36 (13, 16) and 40 (11, 14); 4 to 12 cycles in the small build over the same seeds; 3 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20 on `0542189`; 3 to 12 (large) and 1 to 8 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 100 on `0542189`, so no draw exceeds 12 but seed 64 of the large build reaches it; 56 (23 small) on `0542189` when three threads and both DMA streams share one bank, a case outside the specification's traffic that does not check the limit | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them, and `top_lsu_overload`, `top_small_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 40 on `0542189`, 91.92% to 99.35% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 7 cycles for the replayed loads in the large build (4 on 25 seeds, 5 on 9), 2 seeds passing; 92.20% to 99.75% (median 98.84%) and 3 to 6 cycles in the small build, 13 seeds passing. With one inbound stream over seeds 1 to 20 on `0542189`, 96.74% to 100% (median 99.37%, 14 seeds pass) and 98.00% to 100% small (median 99.81%, 18 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 100 on `0542189`, the target is not met in either build, with 79.43% to 100% (median 98.67%) in the large build, where 60 of 100 draws miss 99%, and 91.31% to 100% (median 100%) in the small build, where 15 miss | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Longest replay | at most 12 cycles | not met under the full conditions in the large build: over seeds 1 to 40 on `0542189`, 6 to 16 cycles, with replays over 12 cycles on seeds 21 (1 replay, longest 13), 29 (2, 13), 36 (13, 16) and 40 (11, 14); 4 to 12 cycles in the small build over the same seeds; 3 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20 on `0542189`; 3 to 12 (large) and 1 to 8 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 100 on `0542189`, so no draw exceeds 12 but seed 64 of the large build reaches it; 8 to 14 with the filed draw of that traffic over seeds 1 to 20 on `0542189`, with replays over 12 cycles on seeds 14 (1 replay, longest 13) and 18 (5, 14); 56 (23 small) on `0542189` when three threads and both DMA streams share one bank, a case outside the specification's traffic that does not check the limit | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them, and `top_lsu_overload`, `top_small_lsu_overload` |
+| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 40 on `0542189`, 91.92% to 99.35% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 7 cycles for the replayed loads in the large build (4 on 25 seeds, 5 on 9), 2 seeds passing; 92.20% to 99.75% (median 98.84%) and 3 to 6 cycles in the small build, 13 seeds passing. With one inbound stream over seeds 1 to 20 on `0542189`, 96.74% to 100% (median 99.37%, 14 seeds pass) and 98.00% to 100% small (median 99.81%, 18 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 100 on `0542189`, the target is not met in either build, with 79.43% to 100% (median 98.67%) in the large build, where 60 of 100 draws miss 99%, and 91.31% to 100% (median 100%) in the small build, where 15 miss. With the filed draw of that traffic over seeds 1 to 20 on `0542189`, 83.93% to 93.09% (median 89.63%), and no seed passes | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -553.9 ps, 420,660 µm² with the RAM macros, in the load-store unit (bank 6's queue head into bank 3's); groups below | `make synth` |
@@ -267,6 +267,16 @@ test runner reads.
   grants. The restarts go through host polling, so the DMA moves data on
   about 78% to 86% of cycles inbound and 64% to 72% outbound (large) rather
   than at its full rate. `doc/verification.rst` gives the traffic in full.
+- `kern_replay_tail_filed` runs one draw of that traffic that was filed on
+  an earlier RTL of the large build (WAIT_MAX 13, 3 replays over 12 cycles
+  and 1,943 of 2,179 replays, 89.17%, within 3 cycles), with its buffers,
+  loop bodies and DMA rows taken exactly and the memory latency and restart
+  times left to the seed. On `0542189` it misses 99% on all of seeds 1 to 20
+  (83.93% to 93.09%, median 89.63%, the list's seed 1 with 1,847 of 2,092),
+  and it misses the 12-cycle limit on seed 14 (1 replay over 12, longest
+  13) and seed 18 (5 replays, longest 14), so the limit is not met on the
+  present RTL either. WAIT_MAX is 8 to 14 cycles, issue stalls are 0, and
+  every thread's and transfer's data matched in all 20 runs.
 - Over seeds 1 to 20 on `0542189`, `kern_replay` misses 99% on 6 seeds
   (96.74% to 100%) and `kern_replay_small` on 2 (98.00% to 100%), although
   each passes with the seed of its list line.
