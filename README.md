@@ -127,13 +127,13 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 314 of 320 pass in a clean-clone run of `make test` on `0d9d871` (2,110 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail | `make test` |
+| Tests | all pass | 314 of 321 pass in `.ci/run` on a clean clone of `6eb20b0` (`make test` 1,964 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_filed`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved, or bounded with the depth stated | 34 tasks passed in 488 s with three jobs, in a clean clone of `df9e659`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles for issue, credits and waits, and unbounded for the bundles in RD; two threads unbounded, without the share property), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks. The scheduler's share proof (`dv/formal/sched_share.sby`) has not finished and is kept out of the run | `make formal` |
-| Mutants | 30 rows, at most two waived | 30 killed, none waived, in 61 s on `0d9d871` | `make mutants` |
-| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | not measured as one command on the present code; its targets ran in clean clones on a machine shared with layouts and synthesis: lint 206 s, `make test` 2,110 s, `make elab` 8 s, `make mutants` 61 s, `make formal` 488 s and `make coverage` 1,769 s, about 77 minutes one after another; two cores were not measured | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,149), branch 99.1% (1,273 of 1,284), 308 of 308 cover points, with every test passing in Verilator but the six known issues, on `db27fe3`; that run failed only because decode's slot-case exclusion still named the line its default held before the VRD check was added; the exclusion now names the new line, which a partial run of the issue list matched, and the whole `make coverage` has not been run since | `make coverage` |
+| Formal proofs | proved, or bounded with the depth stated | 34 tasks passed in 2,085 s with two jobs beside `make test` and `make coverage`, in `.ci/run` on a clean clone of `6eb20b0`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles for issue, credits, waits and the urgent group, and unbounded for the bundles in RD; two threads unbounded, without the share property), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks. The scheduler's share proof (`dv/formal/sched_share.sby`) has not finished and is kept out of the run | `make formal` |
+| Mutants | 30 rows, at most two waived | 31 killed, none waived or skipped, in 420 s, in `.ci/run` on a clean clone of `6eb20b0` | `make mutants` |
+| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | 60 minutes on 8 cores for `.ci/run` on a clean clone of `6eb20b0` with an empty HOME, passed (lint 77 s, then `make test` 1,964 s, `make elab` 13 s and `make coverage` 1,556 s beside `make formal` 2,085 s and `make mutants` 420 s); two cores were not measured | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,148), branch 99.1% (1,277 of 1,288), 308 of 308 cover points, with every test passing in Verilator but the seven known issues, in `.ci/run` on a clean clone of `6eb20b0` | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
 | Longest replay | at most 12 cycles | not met under the full conditions in the large build: over seeds 1 to 40 on `0542189`, 6 to 16 cycles, with replays over 12 cycles on seeds 21 (1 replay, longest 13), 29 (2, 13), 36 (13, 16) and 40 (11, 14); 4 to 12 cycles in the small build over the same seeds; 3 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20 on `0542189`; 3 to 12 (large) and 1 to 8 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 100 on `0542189`, so no draw exceeds 12 but seed 64 of the large build reaches it; 8 to 14 with the filed draw of that traffic over seeds 1 to 20 on `0542189`, with replays over 12 cycles on seeds 14 (1 replay, longest 13) and 18 (5, 14); 56 (23 small) on `0542189` when three threads and both DMA streams share one bank, a case outside the specification's traffic that does not check the limit | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them, and `top_lsu_overload`, `top_small_lsu_overload` |
