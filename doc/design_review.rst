@@ -159,7 +159,8 @@ and run under ``make test``. Timing runs name their own make target.
        for the 99th percentile and, in the large build, for replays over
        12 cycles on some seeds), ``kern_replay_tail``,
        ``kern_replay_tail_small`` (each thread in its own area, both
-       directions restarted as they end), ``kern_replay_tail_filed`` (one
+       directions restarted as they end; the large case is listed as a
+       known issue), ``kern_replay_tail_filed`` (one
        filed draw of that traffic; listed as a known issue, with replays
        over 12 cycles on some seeds)
    * - RC-3
