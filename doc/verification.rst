@@ -393,13 +393,18 @@ the DMA watch of the ``dmabuf`` cases finds a transfer's bytes wrong, when
 a transfer moves other than 256 beats, or when DMA_BEATS differs from the
 beats seen at the port.
 
-``kern_replay_tail_filed`` runs the same case in the large build with
-``+tail_filed``, which replaces the drawn areas, buffer starts, modifiers,
-loop bodies and DMA rows with those of one draw filed on an earlier RTL
-(held as constants in the package, with the inbound rows at 0x2000, the
-outbound rows at 0x6000 and thread 0's area wrapping over the top of the
-data memory), while the memory latency, the data and the restart times
-still come from the seed.
+``kern_replay_tail_filed``, ``kern_replay_tail_filed_long`` and
+``kern_replay_tail_filed_small`` run the same case on filed draws 0, 1 and
+2 of that traffic, which you select with ``+tail_filed=N`` (``+tail_filed``
+alone selects draw 0). A filed draw replaces the drawn areas, buffer starts,
+modifiers, loop bodies and DMA rows with constants held in the package,
+while the memory latency, the data and the restart times still come from
+the seed. Draws 0 and 1 are of the large build, with the inbound rows at
+0x2000 and the outbound rows at 0x6000. Draw 2 is of the small build, with
+the rows at 0x1000 and 0x3000. In every draw, thread 0's area wraps over the
+top of the data memory. The case fails when a draw is run in the other
+build, when a filed body does not parse or differs from the assembled one,
+or when a draw leaves the ranges given above.
 
 A wait monitor (``dv/tb/gj_wait_mon.sv``) gives every cycle of a replay wait
 its cause. ``kern_replay_full``, ``kern_replay`` and ``kern_replay_tail``

@@ -1418,32 +1418,77 @@ package gj_dmabuf_tests_pkg;
     tail_bundle_t body[TailBody];
   } tail_draw_t;
 
-  // Draw filed on an earlier RTL of the large build, where it gave a 13-cycle replay. The bodies
-  // use the notation v/Lw>d, where L (load) or S (store) is the M1 access of Vw and d the VADD's
-  // destination.
-  localparam logic [31:0] FiledUpAddr[4] = '{32'h0003_ed30, 32'h0001_07ac, 32'h0001_82b4,
-                                              32'h0002_0ccc};
-  localparam logic [31:0] FiledUpMod[4] = '{32'h0400_021a, 32'h0400_0206, 32'h0400_038e,
-                                             32'h0400_01f6};
-  localparam logic [31:0] FiledDownAddr[4] = '{32'h0004_0360, 32'h0001_2afc, 32'h0001_a034,
-                                                32'h0002_2920};
-  localparam logic [31:0] FiledDownMod[4] = '{32'h0400_fd48, 32'h0400_fbfe, 32'h0400_fe58,
-                                               32'h0400_fe90};
+  // Filed draws: 0 and 1 of the large build, 2 of the small build. Thread 0's area wraps over
+  // the top of the data memory in each, and the threads the small build lacks hold zeros. A body
+  // entry v/Lw>d loads Vv on A6, loads (L) or stores (S) Vw on A7, and adds them into Vd.
+  localparam int unsigned FiledDraws = 3;
+  localparam bit FiledSmall[FiledDraws] = '{1'b0, 1'b0, 1'b1};
+  localparam logic [31:0] FiledUpAddr[FiledDraws][MaxThreads] = '{
+      '{32'h0003_ed30, 32'h0001_07ac, 32'h0001_82b4, 32'h0002_0ccc},
+      '{32'h0003_e960, 32'h0001_0740, 32'h0001_891c, 32'h0002_0974},
+      '{32'h0001_f0a0, 32'h0000_825c, 32'h0, 32'h0}};
+  localparam logic [31:0] FiledUpMod[FiledDraws][MaxThreads] = '{
+      '{32'h0400_021a, 32'h0400_0206, 32'h0400_038e, 32'h0400_01f6},
+      '{32'h0400_0402, 32'h0400_01be, 32'h0400_041e, 32'h0400_01ce},
+      '{32'h0200_040a, 32'h0200_023a, 32'h0, 32'h0}};
+  localparam logic [31:0] FiledDownAddr[FiledDraws][MaxThreads] = '{
+      '{32'h0004_0360, 32'h0001_2afc, 32'h0001_a034, 32'h0002_2920},
+      '{32'h0004_0680, 32'h0001_2850, 32'h0001_ae30, 32'h0002_2c2c},
+      '{32'h0002_0398, 32'h0000_9494, 32'h0, 32'h0}};
+  localparam logic [31:0] FiledDownMod[FiledDraws][MaxThreads] = '{
+      '{32'h0400_fd48, 32'h0400_fbfe, 32'h0400_fe58, 32'h0400_fe90},
+      '{32'h0400_fdfc, 32'h0400_fe6e, 32'h0400_fc48, 32'h0400_fe06},
+      '{32'h0200_fcfa, 32'h0200_fd7e, 32'h0, 32'h0}};
   localparam logic [39:0] FiledInSys = 40'h00_0100_0000;
-  localparam logic [31:0] FiledInLocal = 32'h2000;
+  localparam logic [31:0] FiledInLocal[FiledDraws] = '{32'h2000, 32'h2000, 32'h1000};
   localparam logic [39:0] FiledOutSys = 40'h00_0200_0000;
-  localparam logic [31:0] FiledOutLocal = 32'h6000;
+  localparam logic [31:0] FiledOutLocal[FiledDraws] = '{32'h6000, 32'h6000, 32'h3000};
 
-  function automatic string filed_body(int unsigned thread);
-    case (thread)
-      0: return {"6/L10>9 11/L15>14 8/S9>11 0/L15>3 11/S11>14 5/S15>8 12/S14>15 11/S13>14 ",
-                 "9/S3>12 15/L9>2 13/S6>0 7/S13>10 14/S10>1 8/L3>11 0/S13>3 14/S5>1"};
-      1: return {"10/L13>14 15/L8>2 15/S0>2 13/L1>0 0/L12>3 4/L6>7 13/S2>0 7/L3>10 11/L10>14 ",
-                 "2/L5>6 14/S9>1 4/L5>7 12/S1>15 13/L8>0 4/L7>8 4/S5>7"};
-      2: return {"6/L5>9 1/S3>4 14/L5>1 4/S4>7 6/L0>9 12/L5>15 6/L2>9 5/S4>8 10/L0>13 11/L4>14 ",
-                 "0/L2>3 1/S6>4 1/S15>4 13/S4>0 13/L2>0 5/S9>8"};
-      3: return {"3/S8>6 10/L11>13 0/L13>3 10/S9>13 7/L3>10 7/S4>10 11/L7>14 5/L6>8 1/S13>4 ",
-                 "4/S3>7 6/S10>9 12/S8>15 7/S12>10 14/L6>1 4/L0>7 2/S15>5"};
+  function automatic string filed_name(int unsigned draw);
+    case (draw)
+      0: return "filed replay tail";
+      1: return "filed long replay tail";
+      2: return "filed small replay tail";
+      default: return "";
+    endcase
+  endfunction
+
+  function automatic gj_cfg_t filed_cfg(int unsigned draw);
+    return FiledSmall[draw] ? GjSmallCfg : GjLargeCfg;
+  endfunction
+
+  function automatic string filed_body(int unsigned draw, int unsigned thread);
+    case ({draw[1:0], thread[1:0]})
+      {2'd0, 2'd0}:
+      return {"6/L10>9 11/L15>14 8/S9>11 0/L15>3 11/S11>14 5/S15>8 12/S14>15 11/S13>14 ",
+              "9/S3>12 15/L9>2 13/S6>0 7/S13>10 14/S10>1 8/L3>11 0/S13>3 14/S5>1"};
+      {2'd0, 2'd1}:
+      return {"10/L13>14 15/L8>2 15/S0>2 13/L1>0 0/L12>3 4/L6>7 13/S2>0 7/L3>10 11/L10>14 ",
+              "2/L5>6 14/S9>1 4/L5>7 12/S1>15 13/L8>0 4/L7>8 4/S5>7"};
+      {2'd0, 2'd2}:
+      return {"6/L5>9 1/S3>4 14/L5>1 4/S4>7 6/L0>9 12/L5>15 6/L2>9 5/S4>8 10/L0>13 11/L4>14 ",
+              "0/L2>3 1/S6>4 1/S15>4 13/S4>0 13/L2>0 5/S9>8"};
+      {2'd0, 2'd3}:
+      return {"3/S8>6 10/L11>13 0/L13>3 10/S9>13 7/L3>10 7/S4>10 11/L7>14 5/L6>8 1/S13>4 ",
+              "4/S3>7 6/S10>9 12/S8>15 7/S12>10 14/L6>1 4/L0>7 2/S15>5"};
+      {2'd1, 2'd0}:
+      return {"0/L6>3 3/S13>6 14/S0>1 2/L7>5 14/L9>1 11/S13>14 0/L3>4 15/L10>2 8/L9>11 ",
+              "5/L8>9 3/S7>6 6/L5>9 8/L9>11 11/L13>14 10/S1>13 7/L11>10"};
+      {2'd1, 2'd1}:
+      return {"4/S14>7 11/S4>14 14/S1>1 15/L10>2 15/S0>2 13/L6>0 10/S2>13 1/S6>4 13/L15>0 ",
+              "6/L8>9 10/L11>13 6/L10>9 9/S10>12 12/L6>15 12/L9>15 7/L13>10"};
+      {2'd1, 2'd2}:
+      return {"3/S5>6 2/S7>5 8/S12>11 11/L10>14 0/S15>3 11/L3>14 14/S4>1 2/S2>5 0/L9>3 ",
+              "6/L8>9 4/S8>7 10/L9>13 8/S7>11 8/L7>11 6/S9>9 0/L1>3"};
+      {2'd1, 2'd3}:
+      return {"11/L3>14 8/S11>11 3/L11>6 10/L13>14 4/L12>7 13/S7>0 11/S11>14 10/S9>13 ",
+              "10/L0>13 11/S12>14 6/L4>9 13/S4>0 13/S7>0 0/S7>3 4/S8>7 1/L4>5"};
+      {2'd2, 2'd0}:
+      return {"14/S2>1 6/L4>9 12/L9>15 6/L1>9 5/S14>8 13/S8>0 15/L9>2 7/L8>10 3/L15>6 ",
+              "4/L5>7 7/L10>11 2/L14>5 4/S3>7 0/L11>3 9/S4>12 14/S1>1"};
+      {2'd2, 2'd1}:
+      return {"6/S7>9 5/S4>8 14/L15>1 12/L3>15 9/L0>12 10/S7>13 9/L4>12 5/L9>8 8/S6>11 ",
+              "3/L5>6 1/L9>4 7/L6>10 12/S9>15 6/L8>9 15/L0>2 3/L7>6"};
       default: return "";
     endcase
   endfunction
@@ -1528,18 +1573,18 @@ package gj_dmabuf_tests_pkg;
     return draw;
   endfunction
 
-  // The filed draw of one thread. The filing gives A6 and A7 only, so the area is taken as the
-  // 4 KiB block that holds A6, where the drawn path puts it too.
-  function automatic tail_draw_t tail_filed(gj_cfg_t cfg, int unsigned thread,
+  // One thread of a filed draw. The filing gives A6 and A7 only, so the area is taken as the
+  // buffer-sized block that holds A6, where the drawn path puts it too.
+  function automatic tail_draw_t tail_filed(gj_cfg_t cfg, int unsigned filed, int unsigned thread,
                                             output int unsigned bad);
     tail_draw_t  draw;
     int unsigned ring = tail_area(cfg) / 4;
-    draw.up_addr   = FiledUpAddr[thread];
-    draw.up_mod    = FiledUpMod[thread];
-    draw.down_addr = FiledDownAddr[thread];
-    draw.down_mod  = FiledDownMod[thread];
+    draw.up_addr   = FiledUpAddr[filed][thread];
+    draw.up_mod    = FiledUpMod[filed][thread];
+    draw.down_addr = FiledDownAddr[filed][thread];
+    draw.down_mod  = FiledDownMod[filed][thread];
     draw.base      = draw.up_addr & ~32'(ring - 1);
-    bad            = parse_body(filed_body(thread), draw.body);
+    bad            = parse_body(filed_body(filed, thread), draw.body);
     return draw;
   endfunction
 
@@ -1776,20 +1821,32 @@ package gj_dmabuf_tests_pkg;
     real             busy[2];
     real             short_share;
     bit              filed = $test$plusargs("tail_filed");
-    string           what = filed ? "filed replay tail" : "replay tail";
+    int unsigned     filed_draw = 0;
+    string           what = "replay tail";
     tail_draw_t      draws[MaxThreads];
     int unsigned     row;
     int unsigned     offset;
 
-    // Take the filed draw, which exists for the large build only
-    if (filed && (threads != GjLargeCfg.threads || cfg.dmem_bytes != GjLargeCfg.dmem_bytes ||
-                  cfg.vec_bits != GjLargeCfg.vec_bits)) begin
-      env.fail($sformatf("%s: the filed draw is of the large build", what));
+    // Pick the filed draw that +tail_filed=N names, draw 0 without a number
+    if ($test$plusargs("tail_filed=") &&
+        (!$value$plusargs("tail_filed=%d", filed_draw) || filed_draw >= FiledDraws)) begin
+      env.fail($sformatf("%s: +tail_filed names no filed draw, only 0 to %0d exist", what,
+                         FiledDraws - 1));
       return;
+    end
+
+    // Run a filed draw only in the build it was filed in
+    if (filed) begin
+      what = filed_name(filed_draw);
+      if (cfg != filed_cfg(filed_draw)) begin
+        env.fail($sformatf("%s: filed draw %0d is of the %s build", what, filed_draw,
+                           FiledSmall[filed_draw] ? "small" : "large"));
+        return;
+      end
     end
     for (int unsigned t = 0; t < threads; t++) begin
       int unsigned bad = 0;
-      draws[t] = filed ? tail_filed(cfg, t, bad) : tail_drawn(cfg, t, seed);
+      draws[t] = filed ? tail_filed(cfg, filed_draw, t, bad) : tail_drawn(cfg, t, seed);
       if (bad != 0)
         env.fail($sformatf("%s: %0d entries of thread %0d's filed body do not parse", what, bad,
                            t));
@@ -1810,10 +1867,10 @@ package gj_dmabuf_tests_pkg;
       $display("dmabuf: %s, thread %0d body %s", what, t, body);
       if (bad != 0 || body != tail_body_text(draws[t].body))
         env.fail($sformatf("%s: thread %0d's assembled body is not its draw", what, t));
-      if (filed && body != filed_body(t))
+      if (filed && body != filed_body(filed_draw, t))
         env.fail($sformatf("%s: thread %0d's assembled body is not the filed one", what, t));
 
-      // List the bundles that name one register twice, which only the filed draw has. Every
+      // List the bundles that name one register twice, which only filed draws have. Every
       // source is read before any write, so a store of the register M0 loads sends the old value.
       foreach (draws[t].body[b]) begin
         tail_bundle_t e;
@@ -1828,11 +1885,11 @@ package gj_dmabuf_tests_pkg;
 
     // Four rows of 64 beats in and out, clear of the threads' areas
     jobs[0] = new("inbound transfer 0", cfg, 0, 1'b0, filed ? FiledInSys : sys_slot(0),
-                  filed ? FiledInLocal : local_slot(cfg, 0), row_bytes, TailRows, row_bytes,
-                  row_bytes);
+                  filed ? FiledInLocal[filed_draw] : local_slot(cfg, 0), row_bytes, TailRows,
+                  row_bytes, row_bytes);
     jobs[1] = new("outbound transfer 0", cfg, 1, 1'b1, filed ? FiledOutSys : sys_slot(1),
-                  filed ? FiledOutLocal : local_slot(cfg, 2), row_bytes, TailRows, row_bytes,
-                  row_bytes);
+                  filed ? FiledOutLocal[filed_draw] : local_slot(cfg, 2), row_bytes, TailRows,
+                  row_bytes, row_bytes);
     $display("dmabuf: %s, inbound %0d rows of %0d bytes from %h to %h, outbound from %h to %h, strides %0d",
              what, TailRows, row_bytes, jobs[0].sys_addr, jobs[0].local_addr, jobs[1].local_addr,
              jobs[1].sys_addr, row_bytes);
@@ -1843,7 +1900,7 @@ package gj_dmabuf_tests_pkg;
 
     // Give the threads back their bytes under the guard lines, and expect in the inbound guard
     // lines what memory holds now. Both matter only where the rows meet a thread's area or each
-    // other, as in the filed draw.
+    // other, as in the filed draws.
     foreach (jobs[c]) tail_reload(env, run.image, jobs[c].local_lo(), jobs[c].local_hi());
     foreach (jobs[0].prior[a])
       if (!jobs[0].local_row(a, row, offset) && watch.known[a]) jobs[0].prior[a] = watch.shadow[a];
