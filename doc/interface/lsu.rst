@@ -312,9 +312,9 @@ its assertion in ``gj_lsu_entries`` checks every entry in every test. The
 bound is far from tight, because it lets every entry ahead of every oldest
 entry and every forced agent grant fall on the entry's own banks. The
 top-level case ``lsu_overload`` (three threads and both DMA streams on one
-bank) reaches a longest wait of 70 cycles in the large build and 41 in the
-small one (tests ``top_lsu_overload`` and ``top_small_lsu_overload``), against
-67 on the oldest-first search.
+bank) reaches a longest wait of 56 cycles in the large build and 23 in the
+small one (tests ``top_lsu_overload`` and ``top_small_lsu_overload``, with
+the seeds of their lines).
 
 The LSU proofs, their sizes and their depths are listed in
 ``dv/formal/README.rst``.
@@ -573,66 +573,57 @@ Results
 The LSU testbench (``dv/unit/lsu/tb_lsu.sv``) drives M0 and M1 with random
 addresses from all four threads every cycle, both DMA streams at full rate and
 the host now and then. It checks every load and every DMA or host read against
-a per-thread program-order memory model. Replay waits are counted from the
-access's EX2 to the grant of its last line. The figures below come from the
-lines of ``dv/tests/lsu.list``, which ``make test`` runs (5,000 cycles
-each).
+a per-thread program-order memory model. At the end of each run it prints the
+issue stalls (cycles in which a thread had no credit for its next access), the
+wait of every replayed load from its EX2 to its landing report, and the
+unit's counters. The testbench fails on wrong data or on counters that
+disagree with the loads it saw, but not on a missed target, so you must read
+the targets from its log.
+
+The table below gives each line of ``dv/tests/lsu.list`` that measures the
+targets (5,000 cycles each), first with the seed of its line as ``make test``
+runs it, then as the worst of seeds 1 to 20 (``dv/run_seeds.sh DIR lsu_loads
+1 2 ... 20`` and the same for each line). Each worst figure is taken over
+the 20 seeds on its own, so the figures of one row can come from different
+seeds, and seeds beyond these 20 can do worse. The longest wait is
+``wait_max`` and the share within 3 cycles is ``wait_short`` over
+``replays``, so both count replayed stores as well as loads. The testbench
+times only the loads, so the 99th percentile is that of the replayed loads.
 
 .. table:: Replay targets in the LSU testbench
 
-   =================== ============ ============ ================= ============= =============
-   Test                Issue stalls Longest wait 99th percentile   Within 3      Target
-   =================== ============ ============ ================= ============= =============
-   ``lsu_loads``       0            6            4                 97.78%        0, 12, 3
-   ``lsu_half_stores`` 0            5            4 (loads only)    97.79%        0, 12, 3
-   ``lsu_random``      0            7            4                 97.54%        0, 12, 3
-   ``lsu_pairs``       0            6            4                 97.42%        0, 12, 3
-   =================== ============ ============ ================= ============= =============
+   ============================= ============ ============ ================= ============
+   Test and seeds                Issue stalls Longest wait 99th percentile   Within 3
+                                                           of the loads      cycles
+   ============================= ============ ============ ================= ============
+   Target                        0            12           3                 99%
+   ``lsu_loads``, seed 3         0            7            5                 96.79%
+   ``lsu_loads``, worst          0            13           6                 95.98%
+   ``lsu_half_stores``, seed 3   0            7            5                 96.79%
+   ``lsu_half_stores``, worst    0            13           5                 95.92%
+   ``lsu_random``, seed 1        0            5            3                 98.79%
+   ``lsu_random``, worst         0            8            4                 97.75%
+   ``lsu_pairs``, seed 3         0            6            4                 97.40%
+   ``lsu_pairs``, worst          0            8            5                 96.03%
+   ============================= ============ ============ ================= ============
 
-"Within 3" is the share of replayed loads that land no later than three
-cycles after their EX2, which the testbench prints at the end of each run.
-The 99th percentile misses the specification's limit of 3 cycles. The
-figures are those of the replay queues. Against the oldest-first search that
-the queues replaced, ``lsu_loads``, ``lsu_half_stores`` and ``lsu_random``
-are unchanged and ``lsu_pairs`` improved from a longest wait of 9 and a 99th
-percentile of 5. On the search and without the DMA streams (plusarg
-``+no_agents``) the target was met: ``lsu_random``, ``lsu_loads`` and
-``lsu_pairs`` gave a 99th percentile of 2, 3 and 2 and a longest wait of 4.
-With them, a DMA stream that reaches its bound takes a bank from a waiting
-replay, and replays lose to older replays. Return lanes were never short.
+Every line misses the 99% target with its own seed. Over the 20 seeds,
+``lsu_random`` meets it on seeds 7, 9, 10, 13 and 20 and the other three
+lines meet it on none. ``lsu_loads`` and ``lsu_half_stores`` also miss the
+12-cycle limit with seed 2, on which 5 replays wait over 12 cycles and the
+longest waits 13. No run had an issue stall. The 99th percentile of the
+loads is 3 cycles on 9 of the 20 seeds of ``lsu_random`` and over 3 on
+every other run.
 
-Four changes to the arbiter were tried and measured on the four tests above,
-two on the unpipelined unit and two on the pipelined one. The first two let a
-DMA stream that has lost some cycles go ahead of new accesses (still behind
-replays), so that it reaches its bound less often. The third leaves the
-banks of a new access that is killed, placed behind an older entry or short
-of a lane to the DMA streams and the host. The fourth adds the second change
-to the third.
+Letting a DMA stream that has lost cycles go ahead of new accesses, and
+leaving the unused banks of new accesses to the agents, were tried on
+earlier forms of the unit and rejected, because neither met the target, the
+first departs from the order of Bank arbitration and the second puts the
+order search and ``kill_i`` into the DMA and host grants, which are outputs.
 
-.. table:: Arbiter attempts, 99th percentile and longest wait
-
-   ======================================== ========== =========== ========== ==========
-   Attempt                                  loads      half stores random     pairs
-   ======================================== ========== =========== ========== ==========
-   As built                                 4, 6       4, 5        4, 7       5, 9
-   DMA before new accesses after 1 loss     5, 8       5, 7        4, 4       4, 8
-   DMA before new accesses after 2 losses   4, 7       4, 6        4, 5       4, 6
-   Unused new-access banks to the agents    4, 6       4, 5        4, 6       4, 6
-   The same and DMA after 2 losses          4, 7       4, 7        4, 5       4, 6
-   ======================================== ========== =========== ========== ==========
-
-After one lost cycle, more new accesses lose to the DMA and the extra replays
-crowd the banks. After two, the 99th percentile is unchanged on the target
-tests and the longest wait grows by one cycle. Leaving unused banks to the
-agents shortens the longest wait of ``lsu_pairs`` but leaves the 99th
-percentile at 4, and it would put the order search and ``kill_i`` into the
-DMA and host grants, which are outputs. None meets the target, the first two
-depart from the arbitration order above, and the third costs timing, so the
-arbiter is kept as built.
-
-At the top level, ``kern_replay`` with seed 1 reports 0 issue-stall cycles
-and a longest wait of 4 cycles, and 1,025 of its 1,030 replays wait 3 cycles
-or less (99.5%), so it meets the targets.
+The top-level replay cases (``kern_replay``, ``kern_replay_full``,
+``kern_replay_tail`` and their small and filed lines) and their figures are
+given in the README's results and known issues.
 
 Causes of long replay waits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -677,122 +668,47 @@ counters. ``kern_replay`` makes the same checks against the counters. A copy
 of the monitor that drops the order-wait cycles after EX2 failed
 ``kern_replay_full_small`` with seed 2 on the sum.
 
-The table below gives the waiting cycles of the replayed loads that waited
-over 3 cycles, with the replay queues and before the DMA streams' line
-buffers, for seeds 1 to 4 of each build (``dv/run_seeds.sh BUILD
-kern_replay_full 1 2 3 4`` and the same for ``kern_replay_full_small``).
-Forced host grants, unforced agent grants, missing lanes and other causes
-took no cycle of these loads in any run.
+``kern_replay_full`` and ``kern_replay_full_small`` run random vector
+traffic on every thread beside an inbound and an outbound DMA stream at full
+rate, with the streams' line buffers. The table below gives the waiting
+cycles of the replayed loads that waited over 3 cycles, for seeds 1 to 4 of
+each build (``dv/run_seeds.sh DIR kern_replay_full 1 2 3 4`` and the same
+for ``kern_replay_full_small``). Forced host grants, missing lanes and other
+causes took no cycle of these loads in any run.
 
 .. table:: Waiting cycles of the loads over 3 cycles in ``kern_replay_full``, by cause
 
    ================================== ====== ====== ====== ====== ====== ====== ====== ======
    Cause                              L1     L2     L3     L4     S1     S2     S3     S4
    ================================== ====== ====== ====== ====== ====== ====== ====== ======
-   older replay of the bank           702    888    262    1,247  375    1,465  461    692
-   forced DMA grant                   186    234    119    297    121    390    171    213
-   new access                         16     25     11     38     9      52     7      14
-   order wait                         12     4      8      34     0      23     0      0
-   younger replay ahead in the queue  1      0      1      0      0      2      0      0
-   all causes                         917    1,151  401    1,616  505    1,932  639    919
-   loads over 3 cycles                217    264    98     364    123    436    150    217
-   of all replayed loads              2.57%  3.11%  1.08%  3.97%  1.47%  4.80%  1.49%  2.13%
-   over 3 without own forced cycles   1.18%  1.45%  0.21%  2.04%  0.46%  2.29%  0.43%  0.72%
+   older replay of the bank           545    998    165    1,344  186    966    293    571
+   forced DMA grant                   176    290    81     409    84     275    131    233
+   new access                         16     14     5      32     11     34     9      14
+   order wait                         15     24     0      39     6      19     0      0
+   younger replay ahead in the queue  1      3      0      0      0      5      0      0
+   unforced DMA or host grant         0      1      0      0      0      1      0      0
+   all causes                         753    1,330  251    1,824  287    1,300  433    818
+   loads over 3 cycles                167    285    59     390    69     297    102    187
+   of all replayed loads              2.12%  3.53%  0.69%  4.45%  0.90%  3.39%  1.09%  1.98%
+   over 3 without own forced cycles   0.95%  1.87%  0.09%  2.29%  0.16%  1.50%  0.18%  0.55%
    ================================== ====== ====== ====== ====== ====== ====== ====== ======
 
 L is the large build and S the small one, and the number is the seed. Over
-the eight runs, older replays of the bank take 75.4% of the loads' waiting
-cycles, forced DMA grants 21.4%, new accesses 2.1% and order waits 1.0%. The
-stores that waited over 3 cycles share out alike (75.2%, 19.1%, 2.1% and
-3.4% of 8,381 cycles).
+the eight runs, older replays of the bank take 72.4% of the loads' 6,996
+waiting cycles, forced DMA grants 24.0%, new accesses 1.9% and order waits
+1.5%. The stores that waited over 3 cycles share out alike (71.8%, 23.6%,
+1.6% and 2.7% of 7,259 cycles).
 
 Older replays lead in every run. In such a cycle the bank serves the head of
 its queue, so the bank does useful work and the wait comes from the load
 that the traffic and the DMA put on the banks. Forced DMA grants are second.
 Under the order of Bank arbitration, the bank grant itself decides only the
 cycles lost to new accesses and lanes, about 2% of the loads' waiting
-cycles. No change to the grant can therefore bring the share of loads over
-3 cycles under 1%, and the grant is kept as built. The last row removes
-each load's own forced cycles from its wait and still leaves more than 1% of
-the loads over 3 cycles in four of the eight runs. It does not count the
+cycles, so the grant is kept as built. The last row removes each load's own
+forced cycles from its wait and still leaves more than 1% of the loads over
+3 cycles in three of the eight runs (L2, L4 and S2). It does not count the
 forced grants that delayed the entries ahead of a load, so fewer forced
-grants would gain more than the row shows. Whether the DMA line buffers
-meet the target must be measured with them in place.
-
-Replay waits under both DMA streams
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``kern_replay_full`` and ``kern_replay_full_small`` run random vector
-traffic on every thread beside an inbound and an outbound DMA stream at full
-rate. The figures below were taken with an
-earlier form of the wait monitor, which filed every replay that waited more
-than three cycles under the cause of most of its lost cycles, noted whether a
-forced grant fell on a bank that the replay still needed at any time during
-its wait, and counted the forced grants. The monitor kept in the testbench
-counts waiting cycles by cause, as in the table above.
-The table gives the replayed loads of one seed per build, before the DMA's
-line buffers (one line per stream) and with them.
-
-.. table:: Replayed loads that wait more than three cycles, by cause (``kern_replay_full`` seed 1, ``kern_replay_full_small`` seed 2)
-
-   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
-   Build and DMA streams Replayed Over 3 Forced Older  Own   Saw a  Forced grants   DMA    99th
-                         loads    cycles DMA    replay entry forced (over a replay) beats  pctl.
-   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
-   Large, one line       8,450    217    26     191    0     128    4,060 (1,432)   22,293 4
-   Large, line buffers   7,990    201    17     184    0     158    2,311 (880)     35,342 4
-   Small, one line       9,076    436    41     395    0     273    4,608 (1,972)   21,560 5
-   Small, line buffers   8,719    273    20     253    0     180    2,844 (1,173)   34,537 4
-   ===================== ======== ====== ====== ====== ===== ====== =============== ====== =====
-
-No wait was filed under a new access or a missing lane in any of these runs.
-Forced grants are not the main cause. The replay in front of the waiting one
-at the head of the bank's queue is the last thing in the way of nine long
-waits in ten, because the traffic keeps several replays queued on a bank.
-Forced grants still lie behind most of them, since a forced grant delays the
-head of a queue by a cycle and every entry behind it: between 59% and 79% of
-the long waits saw a forced grant on a bank they needed. The line buffers cut
-the forced grants by 38% to 43% while the DMA moved 58% to 60% more beats,
-and in the small build the long waits fell from 436 to 273. The 99th
-percentile of the replayed loads stays at 4 cycles, against the
-specification's 3.
-
-With the buffers, most forced grants come from the oldest-line bound of the
-DMA chapter, not from the stream bound. In the small build with seed 2, the
-oldest line's bound gave 1,124 inbound and 1,115 outbound forced grants and
-the stream bound 66 and 539.
-
-A trial with the oldest-line bound raised from five lost cycles to twelve, on
-the same small-build run, cut the forced grants to 898 (74 of them from the
-oldest-line bound) and the long waits of replayed loads to 101 of 8,177, but
-the 99th percentile stayed at 4 cycles, and the DMA moved 32,637 beats
-instead of 34,537. A bound of eight left 297 of 16,427 replays waiting more
-than three cycles, also with a 99th percentile of 4. The bound is kept at
-five, as the DMA chapter gives, because neither trial meets the target and
-both let one line hold the W channel longer.
-
-With the line buffers in place, the monitor kept in the testbench gives the
-waiting cycles of the replayed loads over 3 cycles by cause as below
-(``kern_replay_full`` with seed 1 and ``kern_replay_full_small`` with seed 2,
-run in the simulator on the merged design).
-
-.. table:: Waiting cycles of the loads over 3 cycles with the DMA line buffers, by cause
-
-   ================================== ====== ======
-   Cause                              L1     S2
-   ================================== ====== ======
-   older replay of the bank           641    914
-   forced DMA grant                   225    272
-   new access                         18     30
-   order wait                         15     18
-   younger replay ahead in the queue  2      4
-   unforced DMA or host grant         0      1
-   all causes                         901    1,239
-   loads over 3 cycles                201    283
-   ================================== ====== ======
-
-Older replays still lead with about 72% of the cycles, and forced DMA grants
-take about 23%. The loads' 99th percentile is 4 cycles in both runs.
+grants would gain more than the row shows.
 
 Directed tests
 --------------
@@ -865,8 +781,7 @@ credit returns stay quiet in reset.
 Known limits
 ------------
 
-* The 99th percentile of the replay wait misses its target in the LSU
-  testbench (see Results).
+* The replay targets are missed in the LSU testbench (see Results).
 * Synthesized alone at 2.5 ns, the unit with the oldest-first search
   missed timing by 434.5 ps to 600.3 ps (``make -f syn/units/units.mk
   UNIT=lsu``), on paths from the thread of the M1 request into the age bits
