@@ -58,6 +58,7 @@ and run under ``make test``. Timing runs name their own make target.
      - High
      - Four return lanes claimed at grant, each line arbitrated on its own.
      - ``kern_replay``, ``lsu_random``, ``lsu_loads``, ``lsu_half_stores``
+       (the 99th percentile target is still missed, as the README lists)
    * - DR-6
      - Read-merge-write partial stores held a bank for two cycles.
      - High
@@ -154,15 +155,9 @@ and run under ``make test``. Timing runs name their own make target.
      - High
      - None in the design, because the 8 banks are fixed. The target is
        measured under its full conditions and the miss is listed.
-     - ``kern_replay_full``, ``kern_replay_full_small`` (both DMA
-       directions, all threads, over 20,000 cycles; listed as known issues
-       for the 99th percentile and, in the large build, for replays over
-       12 cycles on some seeds), ``kern_replay_tail``,
-       ``kern_replay_tail_small`` (each thread in its own area, both
-       directions restarted as they end; the large case is listed as a
-       known issue), ``kern_replay_tail_filed`` (one
-       filed draw of that traffic; listed as a known issue, with replays
-       over 12 cycles on some seeds)
+     - ``kern_replay_full``, ``kern_replay_tail`` and their small and
+       filed lines, which miss both replay targets (the README's replay
+       table and known issues)
    * - RC-3
      - All write bursts of a channel share one AXI ID, so write responses
        return in order and each burst waits for the slowest one before it.

@@ -5,7 +5,8 @@ baseband processing, written in SystemVerilog. Each cycle the thread
 scheduler merges whole bundles from several threads onto disjoint slots. A
 compiler-timed scoreboard absorbs only the delays that thread merging and
 replays add. Vector loads and stores go to an eight-bank data memory, and an
-access that loses a bank is replayed without stopping issue. A 2D DMA, an
+access that loses a bank is replayed without stopping issue, unless the
+thread runs out of replay credits. A 2D DMA, an
 AXI4 host port, APB4 registers and 32 interrupt lines connect it to the SoC.
 
 ## Block diagram
@@ -135,9 +136,9 @@ requirements' figures.
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | 60 minutes on 8 cores for `.ci/run` on a clean clone of `6eb20b0` with an empty HOME, passed (lint 77 s, then `make test` 1,964 s, `make elab` 13 s and `make coverage` 1,556 s beside `make formal` 2,085 s and `make mutants` 420 s); two cores were not measured | `.ci/run` |
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,148), branch 99.1% (1,277 of 1,288), 308 of 308 cover points, with every test passing in Verilator but the seven known issues, in `.ci/run` on a clean clone of `6eb20b0` | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
-| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run below | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
-| Longest replay | at most 12 cycles | not met under the full conditions in the large build: over seeds 1 to 40 on `0542189`, 6 to 16 cycles, with replays over 12 cycles on seeds 21 (1 replay, longest 13), 29 (2, 13), 36 (13, 16) and 40 (11, 14); 4 to 12 cycles in the small build over the same seeds; 3 to 8 (large) and 3 to 5 (small) with one inbound stream over seeds 1 to 20 on `0542189`; 3 to 12 (large) and 1 to 8 (small) with each thread in its own area and both transfers restarted as they end, over seeds 1 to 100 on `0542189`, so no draw exceeds 12 but seed 64 of the large build reaches it; 8 to 14 with the filed draw of that traffic over seeds 1 to 20 on `0542189`, with replays over 12 cycles on seeds 14 (1 replay, longest 13) and 18 (5, 14); 56 (23 small) on `0542189` when three threads and both DMA streams share one bank, a case outside the specification's traffic that does not check the limit | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them, and `top_lsu_overload`, `top_small_lsu_overload` |
-| Replays within 3 cycles | 99th percentile | not met under the full conditions: over seeds 1 to 40 on `0542189`, 91.92% to 99.35% of replays within 3 cycles (median 97.73%) and a 99th percentile of 3 to 7 cycles for the replayed loads in the large build (4 on 25 seeds, 5 on 9), 2 seeds passing; 92.20% to 99.75% (median 98.84%) and 3 to 6 cycles in the small build, 13 seeds passing. With one inbound stream over seeds 1 to 20 on `0542189`, 96.74% to 100% (median 99.37%, 14 seeds pass) and 98.00% to 100% small (median 99.81%, 18 pass). With each thread in its own area and both transfers restarted as they end, with 1 to 4 cycles of memory latency, over seeds 1 to 100 on `0542189`, the target is not met in either build, with 79.43% to 100% (median 98.67%) in the large build, where 60 of 100 draws miss 99%, and 91.31% to 100% (median 100%) in the small build, where 15 miss. With the filed draw of that traffic over seeds 1 to 20 on `0542189`, 83.93% to 93.09% (median 89.63%), and no seed passes | `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_small`, `kern_replay_tail_filed`, `kern_replay`, `kern_replay_small` over seeds, as `dv/run_seeds.sh` runs them |
+| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run of the replay table below | `dv/run_seeds.sh` over the lines of the replay table |
+| Longest replay | at most 12 cycles | not met: up to 17 cycles in the large build; no small-build run of the replay table waited over 12 | `dv/run_seeds.sh` over the lines of the replay table |
+| Replays within 3 cycles | 99th percentile | not met in either build: as few as 64.80% of a run's replays in the large build and 73.00% in the small one | `dv/run_seeds.sh` over the lines of the replay table |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -553.9 ps, 420,660 µm² with the RAM macros, in the load-store unit (bank 6's queue head into bank 3's); groups below | `make synth` |
@@ -153,6 +154,38 @@ for writes, at most 100%).
 | 8 beats | 68.2% | 66.9% | 100% | 50.0% | 50.1% | 54.2% |
 | 16 beats | 98.2% | 100.0% | 100% | 85.7% | 84.9% | 100% |
 | 64 beats | 100.0% | 100.0% | 100% | 100.0% | 100.0% | 100% |
+
+### Replay waits
+
+Each row runs one line of `dv/tests/stream.list` or `dv/tests/kernels.list`
+with `dv/run_seeds.sh` over the seeds given, on the present RTL. The figures
+describe these runs only, and other seeds of the same traffic can do worse.
+Every run had 0 issue-stall cycles and matched the model's data, and no run
+failed for any reason other than the replay targets. The share within 3
+cycles is WAIT_SHORT over REPLAYS. `doc/verification.rst` gives each line's
+traffic.
+
+| Line | Traffic | Seeds | Lowest share within 3 cycles | Runs under 99% | Longest wait (cycles) | Runs with a wait over 12 cycles |
+|---|---|---|---|---|---|---|
+| `kern_replay_full` | every thread, inbound and outbound DMA streams | 1 to 100 | 91.92% (seed 24) | 97 | 17 (seed 49) | 8 (seeds 21, 29, 36, 40, 49, 58, 78, 85) |
+| `kern_replay_full_small` | the same, small build | 1 to 100 | 90.72% (seed 94) | 65 | 12 (seed 32) | 0 |
+| `kern_replay` | every thread, one inbound DMA stream | 1 to 100 | 93.09% (seed 58) | 32 | 10 (seed 58) | 0 |
+| `kern_replay_small` | the same, small build | 1 to 100 | 94.56% (seed 24) | 15 | 7 (seed 91) | 0 |
+| `kern_replay_tail` | each thread on its own area, both transfers restarted as they end | 1 to 400 | 64.80% (seed 276) | 248 | 16 (seed 276) | 4 (seeds 221, 276, 333, 389) |
+| `kern_replay_tail_small` | the same, small build | 1 to 400 | 73.00% (seed 276) | 72 | 10 (seed 276) | 0 |
+| `kern_replay_tail_filed` | filed draw 0 of that traffic | 1 to 40 | 83.93% (seed 14) | 40 | 14 (seed 18) | 3 (seeds 14, 18, 30) |
+| `kern_replay_tail_filed_long` | filed draw 1 | 1 to 40 | 81.29% (seed 29) | 40 | 15 (seeds 3, 37) | 16 |
+| `kern_replay_tail_filed_small` | filed draw 2, small build | 1 to 40 | 83.63% (seed 29) | 40 | 7 | 0 |
+
+The full lines also time each replayed load, and its 99th percentile is 3 to
+7 cycles over the large runs and 3 to 6 over the small ones, against 3. In
+the replay tail lines the DMA restarts go through host polling, so the
+streams move data on 71.4% to 90.2% of cycles inbound and 61.6% to 80.4%
+outbound rather than at their full rate. The load-store unit's own
+testbench misses both targets too (`doc/interface/lsu.rst`). The overload
+case `top_lsu_overload`, with three threads and both DMA streams on one
+bank, is outside the specification's traffic and reaches 56 cycles (23 in
+`top_small_lsu_overload`).
 
 Unit synthesis runs are netlist timing before placement at the ASAP7 slow
 corner, with the port budgets of `syn/units/README.rst`, which also gives
@@ -231,55 +264,18 @@ test runner reads.
   under the required 1.6. The kernels' own slot mix bounds the ratio at about
   1.42 on eight slots, because the FIR and the equalizer need V0 and V1, and
   the Gold and butterfly kernels need V2, in nearly every bundle.
-- `kern_replay_full`, `kern_replay_full_small`: under the requirements' full
-  conditions, over seeds 1 to 40 on `0542189` (`dv/run_seeds.sh` over each
-  line), the replayed loads' 99th percentile wait is 3 to 7 cycles in the
-  large build and 3 to 6 in the small one, against 3. Only 2 large and 13
-  small seeds pass. The large build also misses the 12-cycle limit on 4 of
-  the 40 seeds. Seed 36 has 13 replays over 12 cycles and a longest wait
-  of 16, seed 40 has 11 (longest 14), seed 29 has 2 (13) and seed 21 has 1
-  (13). The small build's longest wait is 4 to 12 cycles. Issue stalls are
-  0, and the threads' commit traces, registers and data match the model, in
-  every run. The traffic asks for about 0.74 of the eight banks' capacity.
-  Over these runs the wait monitor gives about 73% of the long loads'
-  waiting cycles to older replays at the head of the bank's queue and about
-  23% to forced DMA grants (LSU chapter). When the DMA streams' line buffers
-  were added, they cut the forced grants by about 40% while the DMA moved
-  about 60% more beats, but the target was not met with them either.
-- `kern_replay_tail`: each thread runs random vector loads and stores on
-  two circular buffers of its own area (16 KiB, 8 KiB small), beside an
-  inbound and an outbound transfer of 4 rows of 64 beats (MAX_LEN 63) that
-  are restarted within 15 cycles of the last STATUS read that showed them
-  busy, with 1 to 4 cycles of memory latency. The 99% target is missed.
-  Over seeds 1 to 100 on `0542189` (`dv/run_seeds.sh` over
-  `kern_replay_tail` and `kern_replay_tail_small`), 79.43% to 100% of
-  replays wait 3 cycles or less in the large build (median 98.67%) and 60
-  of 100 draws miss 99%, the worst being seed 51 with 1,742 of 2,193. In
-  the small build 91.31% to 100% do (median 100%) and 15 of 100 draws miss,
-  the worst being seed 10 with 662 of 725. The list's seed 1 gives 96.47%
-  (2,050 of 2,125), and `kern_replay_tail_small` passes with its seed 2.
-  The 12-cycle target is met in every draw, but without margin. WAIT_MAX is
-  3 to 12 cycles in the large build (12 on seed 64, 11 on seeds 51 and 69)
-  and 1 to 8 in the small one, and WAIT_LONG is 0. Issue stalls are 0, and
-  every thread's and transfer's data matched in all 200 draws. In the large
-  build about 76% of the waiting cycles of the waits over 3 cycles go to
-  older replays at the head of the bank's queue and about 23% to forced DMA
-  grants. The restarts go through host polling, so the DMA moves data on
-  about 78% to 86% of cycles inbound and 64% to 72% outbound (large) rather
-  than at its full rate. `doc/verification.rst` gives the traffic in full.
-- `kern_replay_tail_filed` runs one draw of that traffic that was filed on
-  an earlier RTL of the large build (WAIT_MAX 13, 3 replays over 12 cycles
-  and 1,943 of 2,179 replays, 89.17%, within 3 cycles), with its buffers,
-  loop bodies and DMA rows taken exactly and the memory latency and restart
-  times left to the seed. On `0542189` it misses 99% on all of seeds 1 to 20
-  (83.93% to 93.09%, median 89.63%, the list's seed 1 with 1,847 of 2,092),
-  and it misses the 12-cycle limit on seed 14 (1 replay over 12, longest
-  13) and seed 18 (5 replays, longest 14), so the limit is not met on the
-  present RTL either. WAIT_MAX is 8 to 14 cycles, issue stalls are 0, and
-  every thread's and transfer's data matched in all 20 runs.
-- Over seeds 1 to 20 on `0542189`, `kern_replay` misses 99% on 6 seeds
-  (96.74% to 100%) and `kern_replay_small` on 2 (98.00% to 100%), although
-  each passes with the seed of its list line.
+- `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`,
+  `kern_replay_tail_filed`, `kern_replay_tail_filed_long` and
+  `kern_replay_tail_filed_small` fail on the specification's replay targets.
+  Both targets are missed, with the figures of the replay table. Most runs
+  of these lines have fewer than 99% of replays within 3 cycles, and the
+  large build also has replays over 12 cycles. The wait monitor gives most
+  of the long waits' cycles to older replays at the head of the bank's
+  queue and most of the rest to forced DMA grants, in the runs that
+  `doc/interface/lsu.rst` tabulates.
+- `kern_replay`, `kern_replay_small` and `kern_replay_tail_small` pass with
+  the seeds of their lines, but other seeds miss the 99% target (replay
+  table).
 - `verif_dmabuf_starve_out` and its small twin: with one bank taken by
   thread stores in every cycle, an outbound transfer keeps 80.3% of W beats
   busy against 90% (73.0% with one line per stream). The stream reads around
@@ -309,10 +305,9 @@ test runner reads.
   6.1 ps, and its routed netlist was not proved. `make pnr` as one run was
   not run on the present RTL.
 - The replay bound that the LSU chapter derives for the queues is 14,817
-  cycles in the large build (3,708 small), against 154 for the search before
-  them, because it lets every entry ahead of every oldest entry and every
-  forced grant fall on the entry's own banks. It is far from tight (the
-  overload case reaches 70), but it is the only proved-by-argument bound.
+  cycles in the large build (3,708 small), because it lets every entry ahead
+  of every oldest entry and every forced grant fall on the entry's own
+  banks. It is far from tight, but no tighter bound has been derived.
 - The formal proofs are bounded where the unbounded ones did not finish:
   the load-store unit's tasks at 8 cycles (7 for its books and queues), and
   the scheduler's four-thread check of issue, credits, waits, the urgent
