@@ -58,7 +58,8 @@ and run under ``make test``. Timing runs name their own make target.
      - High
      - Four return lanes claimed at grant, each line arbitrated on its own.
      - ``kern_replay``, ``lsu_random``, ``lsu_loads``, ``lsu_half_stores``
-       (the 99th percentile target is still missed, as the README lists)
+       (the 99th percentile target is missed, see the README's replay
+       waits table)
    * - DR-6
      - Read-merge-write partial stores held a bank for two cycles.
      - High
@@ -156,8 +157,8 @@ and run under ``make test``. Timing runs name their own make target.
      - None in the design, because the 8 banks are fixed. The target is
        measured under its full conditions and the miss is listed.
      - ``kern_replay_full``, ``kern_replay_tail`` and their small and
-       filed lines, which miss both replay targets (the README's replay
-       table and known issues)
+       filed lines. They miss the 99% target in both builds and the
+       12-cycle limit in the large build (the README's replay waits table).
    * - RC-3
      - All write bursts of a channel share one AXI ID, so write responses
        return in order and each burst waits for the slowest one before it.

@@ -299,11 +299,8 @@ issue chapter defines it.
 
 The run at 64, 0, 0 and 0 with wait bounds of 16, 1, 1 and 1 has a load of
 460, so only the floor is checked. Thread 0 must issue 64 bundles in every
-window against three threads that rank late after one cycle. The earlier
-ranking, which put the late threads ahead of a thread behind its paced share,
-gave thread 0 13 or 14 bundles a window in this run. The small build's run
-at 128 and 0 with wait bounds of 16 and 1 (load 262) was met by that ranking
-as well.
+window against three threads that rank late after one cycle. The small
+build's run is at 128 and 0 with wait bounds of 16 and 1 (load 262).
 
 The queue cases take each access's EX2 cycle, loss report, landing report
 and bank writes from ``dv/tb/gj_queue_mon.sv``, and fail when a report
@@ -404,7 +401,8 @@ the seed. Draws 0 and 1 are of the large build, with the inbound rows at
 the rows at 0x1000 and 0x3000. In every draw, thread 0's area wraps over the
 top of the data memory. The case fails when a draw is run in the other
 build, when a filed body does not parse or differs from the assembled one,
-or when a draw leaves the ranges given above.
+or when a draw's buffer lengths, steps or A7 start leave the ranges given
+above.
 
 A wait monitor (``dv/tb/gj_wait_mon.sv``) gives every cycle of a replay wait
 its cause. ``kern_replay_full``, ``kern_replay`` and ``kern_replay_tail``

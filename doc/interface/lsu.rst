@@ -261,10 +261,10 @@ Credits
 that left EX2 in the cycle before without taking an entry (completed,
 forwarded, ``exec`` low or killed) and every entry of thread t that was
 freed in the cycle before. No grant, lane claim or kill reaches the
-scheduler's count in its own cycle. An earlier layout of the small build
-missed setup by 164.7 ps on the same-cycle return of accesses that complete
-in EX2, from ``mreq_i`` through the bank arbitration and the lane claims,
-which is why the return is registered and the thread has 10 holding entries.
+scheduler's count in its own cycle. The return is registered, and the
+thread has 10 holding entries for it, because a same-cycle return of
+accesses that complete in EX2 would run from ``mreq_i`` through the bank
+arbitration and the lane claims and does not fit the clock.
 Because a thread never holds more credits than it has free entries, every
 request of EX2 finds a free entry. An assertion checks this.
 
@@ -553,8 +553,8 @@ The proofs leave out the following:
 * Unbounded proofs. A fault that needs more than 7 or 8 cycles after reset
   at this size is found only by the simulation tests.
 * The replay bound itself. The job ``lsu_open`` states it for this size,
-  but ``make formal`` does not run it, because the prover did not finish it
-  on the earlier unit either. The bound follows from the steps above by the
+  but ``make formal`` does not run it, because the prover has not finished
+  it. The bound follows from the steps above by the
   argument of Replay bound, and its assertion runs in every simulation.
 * The stamp order. That every live entry's stamp is older than those of the
   entries allocated after it rests on the replay bound, which no task
@@ -615,15 +615,14 @@ longest waits 13. No run had an issue stall. The 99th percentile of the
 loads is 3 cycles on 9 of the 20 seeds of ``lsu_random`` and over 3 on
 every other run.
 
-Letting a DMA stream that has lost cycles go ahead of new accesses, and
-leaving the unused banks of new accesses to the agents, were tried on
-earlier forms of the unit and rejected, because neither met the target, the
-first departs from the order of Bank arbitration and the second puts the
+A DMA stream that has lost cycles does not go ahead of new accesses,
+because that departs from the order of Bank arbitration. The unused banks
+of new accesses are not left to the agents, because that would put the
 order search and ``kill_i`` into the DMA and host grants, which are outputs.
 
 The top-level replay cases (``kern_replay``, ``kern_replay_full``,
 ``kern_replay_tail`` and their small and filed lines) and their figures are
-given in the README's results and known issues.
+given in the README's replay waits table.
 
 Causes of long replay waits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -704,7 +703,7 @@ its queue, so the bank does useful work and the wait comes from the load
 that the traffic and the DMA put on the banks. Forced DMA grants are second.
 Under the order of Bank arbitration, the bank grant itself decides only the
 cycles lost to new accesses and lanes, about 2% of the loads' waiting
-cycles, so the grant is kept as built. The last row removes each load's own
+cycles, so a change to the grant alone cannot meet the target. The last row removes each load's own
 forced cycles from its wait and still leaves more than 1% of the loads over
 3 cycles in three of the eight runs (L2, L4 and S2). It does not count the
 forced grants that delayed the entries ahead of a load, so fewer forced

@@ -1418,9 +1418,10 @@ package gj_dmabuf_tests_pkg;
     tail_bundle_t body[TailBody];
   } tail_draw_t;
 
-  // Filed draws: 0 and 1 of the large build, 2 of the small build. Thread 0's area wraps over
-  // the top of the data memory in each, and the threads the small build lacks hold zeros. A body
-  // entry v/Lw>d loads Vv on A6, loads (L) or stores (S) Vw on A7, and adds them into Vd.
+  // Filed draws 0 and 1 are of the large build and draw 2 of the small build. Thread 0's area
+  // wraps over the top of the data memory in each, and the threads the small build lacks hold
+  // zeros. A body entry v/Lw>d loads Vv on A6, loads (L) or stores (S) Vw on A7, and adds them
+  // into Vd.
   localparam int unsigned FiledDraws = 3;
   localparam bit FiledSmall[FiledDraws] = '{1'b0, 1'b0, 1'b1};
   localparam logic [31:0] FiledUpAddr[FiledDraws][MaxThreads] = '{
@@ -1822,17 +1823,20 @@ package gj_dmabuf_tests_pkg;
     real             short_share;
     bit              filed = $test$plusargs("tail_filed");
     int unsigned     filed_draw = 0;
+    string           filed_text;
     string           what = "replay tail";
     tail_draw_t      draws[MaxThreads];
     int unsigned     row;
     int unsigned     offset;
 
     // Pick the filed draw that +tail_filed=N names, draw 0 without a number
-    if ($test$plusargs("tail_filed=") &&
-        (!$value$plusargs("tail_filed=%d", filed_draw) || filed_draw >= FiledDraws)) begin
-      env.fail($sformatf("%s: +tail_filed names no filed draw, only 0 to %0d exist", what,
-                         FiledDraws - 1));
-      return;
+    if ($value$plusargs("tail_filed=%s", filed_text)) begin
+      if (filed_text.len() != 1 || filed_text[0] < "0" || filed_text[0] >= "0" + FiledDraws) begin
+        env.fail($sformatf("%s: +tail_filed=%s names no filed draw, only 0 to %0d exist", what,
+                           filed_text, FiledDraws - 1));
+        return;
+      end
+      filed_draw = filed_text[0] - "0";
     end
 
     // Run a filed draw only in the build it was filed in

@@ -6,8 +6,8 @@ scheduler merges whole bundles from several threads onto disjoint slots. A
 compiler-timed scoreboard absorbs only the delays that thread merging and
 replays add. Vector loads and stores go to an eight-bank data memory, and an
 access that loses a bank is replayed without stopping issue, unless the
-thread runs out of replay credits. A 2D DMA, an
-AXI4 host port, APB4 registers and 32 interrupt lines connect it to the SoC.
+thread runs out of replay credits. A 2D DMA, an AXI4 host port, APB4
+registers and 32 interrupt lines connect it to the SoC.
 
 ## Block diagram
 
@@ -136,9 +136,9 @@ requirements' figures.
 | CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | 60 minutes on 8 cores for `.ci/run` on a clean clone of `6eb20b0` with an empty HOME, passed (lint 77 s, then `make test` 1,964 s, `make elab` 13 s and `make coverage` 1,556 s beside `make formal` 2,085 s and `make mutants` 420 s); two cores were not measured | `.ci/run` |
 | Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,148), branch 99.1% (1,277 of 1,288), 308 of 308 cover points, with every test passing in Verilator but the seven known issues, in `.ci/run` on a clean clone of `6eb20b0` | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
-| Issue-stall cycles under random vector traffic and DMA | 0 | 0 in every run of the replay table below | `dv/run_seeds.sh` over the lines of the replay table |
-| Longest replay | at most 12 cycles | not met: up to 17 cycles in the large build; no small-build run of the replay table waited over 12 | `dv/run_seeds.sh` over the lines of the replay table |
-| Replays within 3 cycles | 99th percentile | not met in either build: as few as 64.80% of a run's replays in the large build and 73.00% in the small one | `dv/run_seeds.sh` over the lines of the replay table |
+| Issue-stall cycles under random vector traffic and DMA | 0 | met in every run of the replay waits table below | `dv/run_seeds.sh` over the lines of that table |
+| Longest replay | at most 12 cycles | not met in the large build (replay waits table) | `dv/run_seeds.sh` over the lines of that table |
+| Replays within 3 cycles | 99th percentile | not met in either build (replay waits table) | `dv/run_seeds.sh` over the lines of that table |
 | DMA beats busy, 20 to 200 cycles latency | at least 90% | 100.0% in, 99.9% out (64-beat bursts); at the reset burst length of 16 beats 98.2% in and 85.7% out (large), 100.0% in and 84.9% out (small); table below | `kern_dma`, `dma_perf`, `dma_perf_small` |
 | Protocol models | no error within 5 minutes | `make model` was not run on the present models; the pipeline model alone (two threads, with the queue stage) found no error in 91 s (218,965 states). Earlier, under load, the message model passed in 285 s (601,997 states) and the pipeline model's compile took 294 s | `make model` |
 | Whole block at 2.5 ns | slack at least 0 | -553.9 ps, 420,660 µm² with the RAM macros, in the load-store unit (bank 6's queue head into bank 3's); groups below | `make synth` |
@@ -168,24 +168,23 @@ traffic.
 | Line | Traffic | Seeds | Lowest share within 3 cycles | Runs under 99% | Longest wait (cycles) | Runs with a wait over 12 cycles |
 |---|---|---|---|---|---|---|
 | `kern_replay_full` | every thread, inbound and outbound DMA streams | 1 to 100 | 91.92% (seed 24) | 97 | 17 (seed 49) | 8 (seeds 21, 29, 36, 40, 49, 58, 78, 85) |
-| `kern_replay_full_small` | the same, small build | 1 to 100 | 90.72% (seed 94) | 65 | 12 (seed 32) | 0 |
+| `kern_replay_full_small` | the same, small build | 1 to 100 | 90.72% (seed 94) | 65 | 12 (seeds 32, 56) | 0 |
 | `kern_replay` | every thread, one inbound DMA stream | 1 to 100 | 93.09% (seed 58) | 32 | 10 (seed 58) | 0 |
 | `kern_replay_small` | the same, small build | 1 to 100 | 94.56% (seed 24) | 15 | 7 (seed 91) | 0 |
-| `kern_replay_tail` | each thread on its own area, both transfers restarted as they end | 1 to 400 | 64.80% (seed 276) | 248 | 16 (seed 276) | 4 (seeds 221, 276, 333, 389) |
+| `kern_replay_tail` | each thread in its own area, both transfers restarted as they end | 1 to 400 | 64.80% (seed 276) | 248 | 16 (seed 276) | 4 (seeds 221, 276, 333, 389) |
 | `kern_replay_tail_small` | the same, small build | 1 to 400 | 73.00% (seed 276) | 72 | 10 (seed 276) | 0 |
-| `kern_replay_tail_filed` | filed draw 0 of that traffic | 1 to 40 | 83.93% (seed 14) | 40 | 14 (seed 18) | 3 (seeds 14, 18, 30) |
+| `kern_replay_tail_filed` | filed draw 0 of that traffic | 1 to 40 | 83.93% (seed 14) | 40 | 14 (seeds 18, 30) | 3 (seeds 14, 18, 30) |
 | `kern_replay_tail_filed_long` | filed draw 1 | 1 to 40 | 81.29% (seed 29) | 40 | 15 (seeds 3, 37) | 16 |
-| `kern_replay_tail_filed_small` | filed draw 2, small build | 1 to 40 | 83.63% (seed 29) | 40 | 7 | 0 |
+| `kern_replay_tail_filed_small` | filed draw 2, small build | 1 to 40 | 83.63% (seed 29) | 40 | 7 (6 seeds) | 0 |
 
-The full lines also time each replayed load, and its 99th percentile is 3 to
-7 cycles over the large runs and 3 to 6 over the small ones, against 3. In
-the replay tail lines the DMA restarts go through host polling, so the
-streams move data on 71.4% to 90.2% of cycles inbound and 61.6% to 80.4%
-outbound rather than at their full rate. The load-store unit's own
-testbench misses both targets too (`doc/interface/lsu.rst`). The overload
-case `top_lsu_overload`, with three threads and both DMA streams on one
-bank, is outside the specification's traffic and reaches 56 cycles (23 in
-`top_small_lsu_overload`).
+The full lines also time each replayed load. In these runs the loads' 99th
+percentile reaches 7 cycles in the large build and 6 in the small one,
+against 3. The replay tail lines restart the DMA through host polling, so in
+these runs the streams move data on 71.4% to 90.2% of cycles inbound and
+61.6% to 80.4% outbound rather than at their full rate. The load-store
+unit's own testbench misses both targets too, and the LSU chapter gives its
+figures and those of the overload case, which is outside the
+specification's traffic.
 
 Unit synthesis runs are netlist timing before placement at the ASAP7 slow
 corner, with the port budgets of `syn/units/README.rst`, which also gives
@@ -267,15 +266,14 @@ test runner reads.
 - `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`,
   `kern_replay_tail_filed`, `kern_replay_tail_filed_long` and
   `kern_replay_tail_filed_small` fail on the specification's replay targets.
-  Both targets are missed, with the figures of the replay table. Most runs
-  of these lines have fewer than 99% of replays within 3 cycles, and the
-  large build also has replays over 12 cycles. The wait monitor gives most
+  The large-build lines miss both targets and the small-build lines the
+  99% target, as the replay waits table gives. The wait monitor gives most
   of the long waits' cycles to older replays at the head of the bank's
   queue and most of the rest to forced DMA grants, in the runs that
   `doc/interface/lsu.rst` tabulates.
 - `kern_replay`, `kern_replay_small` and `kern_replay_tail_small` pass with
   the seeds of their lines, but other seeds miss the 99% target (replay
-  table).
+  waits table).
 - `verif_dmabuf_starve_out` and its small twin: with one bank taken by
   thread stores in every cycle, an outbound transfer keeps 80.3% of W beats
   busy against 90% (73.0% with one line per stream). The stream reads around
@@ -288,16 +286,10 @@ test runner reads.
   (`syn/units/README.rst`). The queue heads and the count of returned
   entries are the paths to re-stage next. In the whole block
   (`make synth` on `0542189`) the load-store unit misses by 553.9 ps, and
-  the groups of the DMA (-231.4 ps), the scheduler (-188.2 ps), decode
-  (-105.9 ps to its registers), the AGU (-366.8 ps from its registers), the
-  host port (-97.4 ps to its registers), the control unit (-92.8 ps to its
-  registers), the scalar unit (-92.8 ps from its registers) and the vector
-  MAC (-73.6 ps) miss as well. Each of these meets in its own unit run. The
-  run before, on `0d9d871`, whose RTL differs only in the scheduler's
-  ranking, gave -458.4 ps, with the DMA at -50.2 ps, the host port at
-  +21.8 ps, the control unit at +180.7 ps and the scalar unit at +218.5 ps,
-  so the group figures of unchanged units moved by up to 311 ps between the
-  two runs (`syn/units/README.rst` says why they follow the worst path).
+  eight other groups miss as well (group table above), though each of those
+  units meets in its own unit run. A group's figure follows the worst path
+  elsewhere in the block, and the groups of unchanged units moved by up to
+  311 ps between two `make synth` runs (`syn/units/README.rst`).
 - The load-store unit has no layout on its present RTL or under the present
   hold credit. The small load-store layout of the replay queues before the
   DMA line buffers (`make pnr-unit PNR_UNIT=lsu_small`) met setup at both
