@@ -128,13 +128,13 @@ requirements' figures.
 
 | Measure | Target | Result | Measured by |
 |---|---|---|---|
-| Tests | all pass | 314 of 321 pass in `.ci/run` on a clean clone of `6eb20b0` (`make test` 1,964 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_filed`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail | `make test` |
+| Tests | all pass | 314 of 323 pass in `.ci/run` on a clean clone of `8b1730c` (`make test` 789 s); the known issues `kern_smt`, `kern_replay_full`, `kern_replay_full_small`, `kern_replay_tail`, `kern_replay_tail_filed`, `kern_replay_tail_filed_long`, `kern_replay_tail_filed_small`, `verif_dmabuf_starve_out` and `verif_small_dmabuf_starve_out` fail | `make test` |
 | Lint, both builds | no warnings | no warnings | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| Formal proofs | proved, or bounded with the depth stated | 34 tasks passed in 2,085 s with two jobs beside `make test` and `make coverage`, in `.ci/run` on a clean clone of `6eb20b0`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles for issue, credits, waits and the urgent group, and unbounded for the bundles in RD; two threads unbounded, without the share property), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks. The scheduler's share proof (`dv/formal/sched_share.sby`) has not finished and is kept out of the run | `make formal` |
-| Mutants | 30 rows, at most two waived | 31 killed, none waived or skipped, in 420 s, in `.ci/run` on a clean clone of `6eb20b0` | `make mutants` |
-| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | 60 minutes on 8 cores for `.ci/run` on a clean clone of `6eb20b0` with an empty HOME, passed (lint 77 s, then `make test` 1,964 s, `make elab` 13 s and `make coverage` 1,556 s beside `make formal` 2,085 s and `make mutants` 420 s); two cores were not measured | `.ci/run` |
-| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,148), branch 99.1% (1,277 of 1,288), 308 of 308 cover points, with every test passing in Verilator but the seven known issues, in `.ci/run` on a clean clone of `6eb20b0` | `make coverage` |
+| Formal proofs | proved, or bounded with the depth stated | 34 tasks passed in 1,144 s with two jobs beside `make test` and `make coverage`, in `.ci/run` on a clean clone of `8b1730c`: FIFO, arbiter, scheduler (four threads bounded at 12 cycles for issue, credits, waits and the urgent group, and unbounded for the bundles in RD; two threads unbounded, without the share property), semaphores and barrier at 2 and 4 threads, scoreboard, the DMA in layered induction tasks with the streams' bank grant bounds, and the load-store unit's books, queues, waits, order and progress bounded at 7 or 8 cycles, with the cover tasks. The scheduler's share proof (`dv/formal/sched_share.sby`) has not finished and is kept out of the run | `make formal` |
+| Mutants | 30 rows, at most two waived | 31 killed, none waived or skipped, in 115 s, in `.ci/run` on a clean clone of `8b1730c` | `make mutants` |
+| CI command in a clean clone | about 30 minutes on 8 cores, well inside 120 on 2 | 28 minutes on 8 cores for `.ci/run` on a clean clone of `8b1730c` with an empty HOME, passed (lint 39 s, then `make test` 789 s, `make elab` 7 s and `make coverage` 863 s beside `make formal` 1,144 s and `make mutants` 115 s). Two cores were not measured | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point hit | line 98.3% (1,129 of 1,148), branch 99.1% (1,277 of 1,288), 308 of 308 cover points, with every test passing in Verilator but the nine known issues, in `.ci/run` on a clean clone of `8b1730c` | `make coverage` |
 | Four kernels together over the best alone | at least 1.6 | 1.282 (4.103 against 3.200 operations per cycle over 20,015 cycles) | `kern_smt` in `make test` |
 | Issue-stall cycles under random vector traffic and DMA | 0 | met in every run of the replay waits table below | `dv/run_seeds.sh` over the lines of that table |
 | Longest replay | at most 12 cycles | not met in the large build (replay waits table) | `dv/run_seeds.sh` over the lines of that table |
