@@ -7,8 +7,9 @@ fixed-latency pipelines that read per-thread register files. Loads and stores
 go to an eight-bank data memory, and a bank conflict sends only the losing
 access to a replay buffer, so issue waits for memory only when a thread runs
 out of replay credits. This chapter gives the timing and the contracts
-between the units at the depth a designer of one unit needs. The instruction set is in the ISA chapter and the ports and
-registers in the interface chapter.
+between the units at the depth a designer of one unit needs. The instruction
+set is in the ISA chapter and the ports and registers in the interface
+chapter.
 
 Units
 -----
